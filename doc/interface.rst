@@ -1,0 +1,298 @@
+Interface specification
+=======================
+
+This page specifies everything seen at the ports of ``cu_ifu``: the signals,
+the timing of each handshake, the registers, and the outcome wherever two
+requests meet on one address or resource. It is written to be verified from.
+Types are those of ``cu_pkg``. The micro-op fields are specified in
+:doc:`uop_format`.
+
+Clock, reset and build options
+------------------------------
+
+There is one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``. The L2, the page walker and the back end share the reset. While
+``rst_ni`` is low every valid output and every ready output is low, so no
+port accepts a transfer. The first cycle after reset ends may already carry a
+transfer on any input. Reset returns the block to its initial state: caches,
+ITLB, predictors and queues empty, privilege M, ``satp`` Bare, the control
+register at its reset value and the counters at zero. After reset the unit
+fetches from ``reset_pc_i``, which must be stable while ``rst_ni`` is low and
+in the first cycle after.
+
+==================  =======  ===============================================
+Parameter           Default  Effect
+==================  =======  ===============================================
+``UOP_CACHE_EN``    1        micro-op cache present (not built yet, no effect)
+``PREFETCH_EN``     1        prefetcher present (not built yet, no effect)
+``INDIRECT_EN``     1        indirect target table present (not built yet,
+                             no effect)
+==================  =======  ===============================================
+
+Ports
+-----
+
+=========================  ===  ==============  ====================================
+Port                       Dir  Type            Meaning
+=========================  ===  ==============  ====================================
+``clk_i``                  in   logic           clock
+``rst_ni``                 in   logic           asynchronous reset, active low
+``reset_pc_i``             in   [47:0]          first fetch address after reset
+``deliver_valid_o``        out  [7:0]           lanes holding a micro-op
+``deliver_uop_o``          out  uop_t [7:0]     micro-ops, lane 0 oldest
+``deliver_ready_i``        in   logic           back end takes every valid lane
+``be_redirect_valid_i``    in   logic           back-end redirect
+``be_redirect_i``          in   redirect_t      redirect record
+``commit_valid_i``         in   logic           block commit
+``commit_i``               in   commit_t        youngest committed FTQ entry
+``m_axi_arvalid_o``        out  logic           AXI4 AR valid
+``m_axi_arready_i``        in   logic           AXI4 AR ready
+``m_axi_ar_o``             out  axi_ar_t        id, addr, len, size, burst, prot
+``m_axi_rvalid_i``         in   logic           AXI4 R valid
+``m_axi_rready_o``         out  logic           AXI4 R ready
+``m_axi_r_i``              in   axi_r_t         id, data, resp, last
+``inval_valid_i``          in   logic           line invalidation request
+``inval_ready_o``          out  logic           invalidation accepted
+``inval_addr_i``           in   [47:0]          physical address in the line
+``ptw_req_valid_o``        out  logic           walk request
+``ptw_req_ready_i``        in   logic           walker accepts the request
+``ptw_req_o``              out  ptw_req_t       virtual page number, mode, ASID
+``ptw_resp_valid_i``       in   logic           walk response
+``ptw_resp_i``             in   ptw_resp_t      leaf or fault
+``csr_valid_i``            in   logic           register access
+``csr_ready_o``            out  logic           access accepted
+``csr_i``                  in   csr_req_t       address, write, write data
+``csr_resp_valid_o``       out  logic           read data valid
+``csr_resp_o``             out  csr_resp_t      read data, error
+``trace_valid_o``          out  logic           a block's final prediction
+``trace_o``                out  pred_trace_t    the block and the predictor state
+                                                before it
+=========================  ===  ==============  ====================================
+
+All outputs are driven from registers or from logic of the current cycle.
+Valid-ready handshakes follow the AXI rule: a transfer happens in a cycle with
+both high, and a valid that is not taken stays high with its payload stable.
+The back end's delivery, redirect and commit ports have no ready on the
+unit's side.
+
+Delivery to rename
+------------------
+
+``deliver_valid_o`` is contiguous from lane 0 (``8'b0000_0111`` is legal,
+``8'b0000_0101`` is not). In a cycle with ``deliver_ready_i`` high, every valid
+lane is taken. With ``deliver_ready_i`` low nothing is taken; the lanes may
+then change only by gaining micro-ops at the top, or by being cleared by a
+redirect. Micro-ops leave in program order of the predicted path: FTQ order,
+and within a block in address order, the two halves of a cracked AMO in
+order. After a micro-op of class ``UcFault`` nothing more is delivered until
+the next back-end redirect.
+
+Back-end redirect
+-----------------
+
+A redirect is presented for one cycle. It names the FTQ entry (``ptr``) and
+the parcel offset (``offset``) within that block of the instruction that
+resolves, that is, the micro-op's ``ftq`` and ``offset`` fields. ``target`` is
+the address to fetch next. In the redirect cycle the unit drops every
+undelivered micro-op and every block younger than ``ptr``, including
+micro-ops in the delivery lanes of that cycle, which are then not taken even
+if ``deliver_ready_i`` is high. The first micro-op delivered afterwards has
+``pc == target``.
+
+========================  ======================================================
+Field                     Meaning
+========================  ======================================================
+``ptr``                   FTQ entry of the resolving instruction
+``offset``                parcel offset of the resolving instruction in its block
+``cause``                 ``CauseMispredict``, ``CauseException`` (a trap),
+                          ``CauseTrapReturn``, ``CauseFenceI``,
+                          ``CauseSfenceVma``, ``CauseCsrWrite``
+``br_type``               control-transfer type of the resolving instruction
+                          (``BrNone`` when it is not one, or for a trap)
+``rvc``                   the resolving instruction is 16 bits
+``taken``                 the resolving control transfer was taken
+``target``                next fetch address, 64 bits
+``priv_valid``, ``priv``  new privilege, applied to blocks fetched afterwards
+``sfence_*``              sfence.vma operands: ``vaddr`` when ``rs1`` is not
+                          ``x0``, ``asid`` when ``rs2`` is not ``x0``
+========================  ======================================================
+
+The back end must redirect after any instruction that changes fetch: a
+taken or not-taken branch the front end got wrong, a jump to another target,
+an instruction the front end predicted taken that is not a taken control
+transfer, a trap, ``mret`` or ``sret``, ``fence.i``, ``sfence.vma``, and a
+write to ``satp`` (through the register port, before the redirect). In the
+last three cases ``target`` is the next instruction, so that younger blocks
+are fetched and translated again. A redirect must name an entry whose
+micro-ops the back end has received and not yet committed past.
+
+Effects at the end of the redirect cycle:
+
+* ``CauseFenceI`` clears the instruction cache, marks every outstanding line
+  request stale and drops all fills in progress.
+* ``CauseSfenceVma`` removes ITLB entries as the RISC-V privileged
+  architecture specifies for ``sfence.vma``. With no ``vaddr`` and no ``asid``
+  all entries go. With only ``asid``, non-global entries of that ASID go.
+  With ``vaddr``, every entry that translates ``vaddr`` goes (of that ASID,
+  unless global, when ``asid`` is given), including entries made from a
+  512 GiB Sv48 leaf that holds ``vaddr``. A walk in flight when an
+  ``sfence.vma`` arrives is not installed.
+* ``priv_valid`` sets the privilege for blocks fetched after the redirect.
+
+Predictor state after a redirect
+--------------------------------
+
+The trace port reports each block at its final prediction, one cycle after
+it enters the FTQ, with the predictor state before the block.
+
+====================  ========================================================
+Field                 Meaning
+====================  ========================================================
+``ptr``, ``start``    the block's FTQ entry and start address
+``len``               length in parcels
+``slots``             branch slots (valid, parcel offset, type)
+``taken``             ends with a predicted-taken transfer in ``taken_slot``
+``target``            predicted next block start
+``ghist_ptr``         number of global history bits so far, modulo 512
+``ghist_recent``      the newest 16 history bits, newest in bit 0
+``path``              path history
+``ras_depth``         return-stack depth, 0 to 32
+``ras_top``           return address on top of the stack (undefined at depth 0)
+====================  ========================================================
+
+A block adds to the history one bit for each valid conditional slot up to
+and including its taken slot (all of them when it falls through): 1 for the
+taken slot, 0 for the others. When it ends in a taken transfer at address
+``b``, ``path`` becomes ``{path[14:0], 1'b0} ^ b[16:1]``. A call pushes
+``b + size`` and a return pops. So the next block's reported state is the
+previous block's plus that block's effect, unless a redirect or an override
+came between.
+
+After a back-end redirect naming entry ``p`` at offset ``k``, the first block
+traced afterwards must report the state of ``p`` plus the resolved outcome:
+one 0 bit for each valid conditional slot of ``p`` with offset below ``k``,
+then the ``taken`` bit if ``br_type`` is ``BrCond``. ``path`` changes with
+``b`` = the resolving instruction's address if ``taken`` is set and
+``br_type`` is not ``BrNone``. A ``BrCall`` or ``BrIndCall`` pushes ``b``
+plus 2 or 4 (``rvc``), and a ``BrRet`` pops. The slots of ``p`` used here are
+those of its last trace record. This is invariant three.
+
+A push with depth 32 leaves the depth at 32 and loses the oldest entry. A pop
+at depth 0 leaves it at 0.
+
+Block commit
+------------
+
+``commit_i.ptr`` names the youngest block that the back end has finished:
+all its micro-ops retired, or discarded by a redirect. Commit is cumulative
+and names entries in order; naming the same entry twice is allowed. The
+committed blocks train the predictors in order. A block is committed only
+after every redirect that names it.
+
+AXI4 read master
+----------------
+
+Every request is one line: ``len`` 1 (two beats), ``size`` 5 (32 bytes),
+``burst`` INCR, ``prot`` 3'b100 (instruction), ``addr`` the line address
+(bits 5:0 zero). ``id`` is the index of the line request (0 to 15); at most 16
+are outstanding and no two outstanding requests share an id or a line
+address. Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63,
+``last`` on beat 1. Responses of different ids may come in any order and
+interleave beat by beat. ``m_axi_rready_o`` may be low. A response with
+``resp`` not OKAY on either beat installs nothing, and the demand fetch that
+waits on it delivers an instruction access fault micro-op. Prefetches are not
+built yet, so every request is a demand miss.
+
+Line invalidation
+-----------------
+
+``inval_addr_i`` names a physical line (bits 5:0 ignored). At the handshake
+the line is removed from the instruction cache and any outstanding request
+for it is marked stale: its data is not installed, and a demand waiting on it
+requests the line again. Fetches that read the line before the handshake may
+still deliver the old bytes. ``inval_ready_o`` may be low for a few cycles
+while a fill is being written.
+
+When an invalidation and a fill of the same line meet in one cycle, the
+invalidation wins and the line is not valid afterwards.
+
+Page walker
+-----------
+
+One walk is outstanding at a time. The request carries the virtual page
+number (address bits 47:12), the mode (Sv39 or Sv48) and the ASID. The
+response comes any number of cycles after the request handshake and carries
+either a leaf (``ppn``, ``level``, R, W, X, U, G, A, D) or a fault
+(``FaultPage`` or ``FaultAccess``). The walker must answer every request. A
+512 GiB Sv48 leaf (``level`` 3) is installed as the 1 GiB page that holds the
+address. A non-leaf or otherwise malformed PTE is the walker's concern and
+comes back as a fault.
+
+Translation and fetch faults
+----------------------------
+
+In Bare mode, and always in M mode, the physical address is the virtual
+address, and a fetch address with bit 47 set, or any of bits 63:48 set in a
+redirect target, raises an instruction access fault. In Sv39 and Sv48 an
+address whose bits 63:39 (Sv39) or 63:48 (Sv48) do not all equal bit 38 or 47
+raises an instruction page fault. A leaf without X, without A, with U set in
+S mode, or with U clear in U mode raises an instruction page fault. A walker
+page fault or access fault is raised as such. Faults are recorded per page,
+so a block whose first instructions lie in a good page delivers them and then
+one fault micro-op for the first instruction with a byte in the faulting page.
+Its ``pc`` is the instruction's address and ``fault_second`` is set when the
+faulting part is its second half, whose address (``pc + 2``) is then the trap
+value.
+
+Register port
+-------------
+
+An access is accepted at its handshake and answered in the next cycle with
+``csr_resp_valid_o``. Writes answer too, with ``rdata`` zero. An address that
+is not listed answers with ``error`` set and changes nothing. The unit keeps
+only shadows: the back end owns the architectural registers and writes them
+here. A write applies to blocks translated after it, and the back end
+redirects to the next instruction after a ``satp`` write.
+
+=========  ========================  ======  ======================================
+Address    Name                      Access  Meaning
+=========  ========================  ======  ======================================
+``0x180``  ``satp``                  RW      shadow of satp: MODE (63:60, Bare, Sv39
+                                             or Sv48; other values leave MODE
+                                             unchanged), ASID (59:44), PPN (43:0)
+``0x7C0``  ``cuctrl``                RW      bit 0 micro-op cache enable, bit 1
+                                             prefetch enable. Reset: the build
+                                             options. A bit whose unit is not in
+                                             the build reads 0 and ignores writes.
+``0xFC0``  ``cublocks``              RO      blocks predicted
+``0xFC1``  ``cuoverrides``           RO      P3 overrides
+``0xFC2``  ``curedirects``           RO      redirects taken (all sources)
+``0xFC3``  ``cuicmiss``              RO      instruction cache demand misses
+``0xFC4``  ``cuuops``                RO      micro-ops delivered
+``0xFC5``  ``cuitlbmiss``            RO      ITLB misses
+``0xFC6``  ``cuearly``               RO      predecode early redirects
+``0xFC7``  ``cuidle``                RO      cycles with the back end ready and no
+                                             micro-op delivered
+=========  ========================  ======  ======================================
+
+The C header ``sw/cu_ifu_regs.h`` gives these addresses and fields.
+
+Requests that meet
+------------------
+
+==========================================  ===============================================
+Meeting                                     Outcome
+==========================================  ===============================================
+back-end redirect and commit in one cycle   both apply; the commit must not name an entry
+                                            younger than the redirect's
+redirect and delivery in one cycle          the lanes of that cycle are dropped
+two redirects                               impossible at the port (one record a cycle)
+invalidation and fill of one line           the invalidation wins
+invalidation and a fetch reading the line   the fetch may deliver the old bytes
+fence.i and a fill in progress              the fill is not installed
+sfence.vma and a walk in flight             the walk's result is not installed
+satp write and blocks already translated    those blocks keep the old translation;
+                                            the back end's redirect refetches them
+CSR write and read of one register          accesses complete in handshake order
+two outstanding misses on one line          merged into one request
+==========================================  ===============================================

@@ -1,0 +1,267 @@
+Microarchitecture
+=================
+
+Culiacan-IFU is a decoupled front end. The predictor runs ahead of fetch and
+writes one fetch block a cycle into the 48-entry fetch target queue (FTQ). The
+steer stage hands queued blocks, in order, to the slow path, which reads the
+instruction cache, predecodes, aligns and decodes. The micro-op queue gives
+every block its placeholders in FTQ order and delivers up to eight micro-ops a
+cycle in order. Recovery arbitrates every redirect, squashes younger work in
+all units and restores the predictor from the checkpoint of the named block.
+
+This page describes the units, their timing and the contracts between them.
+What is seen at the top-level ports is specified in :doc:`interface`. The
+micro-op cache, the fetch-directed prefetcher, the indirect target table, the
+tagged TAGE tables and PMP are not built yet (see the known issues in the
+README), and the parts below that mention them describe where they attach.
+
+Terms
+-----
+
+=============  =================================================================
+Term           Meaning
+=============  =================================================================
+parcel         16 bits. PCs are parcel aligned.
+window         a 32-byte aligned region, the micro-op cache's unit
+line           a 64-byte aligned region, the instruction cache's unit
+half-line      a 32-byte aligned half of a line, one data bank word
+fetch block    a byte range of 1 to 16 parcels starting at ``start`` with at
+               most two branch slots. It ends after a predicted-taken branch,
+               after its second branch, at the fallthrough the BTB recorded,
+               or 16 parcels after its start on a BTB miss. It may cross a
+               window, line or page boundary.
+owner          an instruction belongs to the block that holds its first parcel
+exit           the address after the last instruction a block owns. It is the
+               block end, or two bytes past it when the last instruction
+               straddles the end.
+=============  =================================================================
+
+Virtual addresses are held as 48 bits and sign-extended to 64 where a port
+shows them. Physical addresses are 48 bits. An FTQ pointer is a 6-bit index
+(0 to 47) and a wrap bit that toggles when the index passes 47. Pointer ``a``
+is younger than ``b`` when ``a.wrap == b.wrap`` and ``a.idx > b.idx``, or the
+wrap bits differ and ``a.idx < b.idx`` (``cu_pkg::ftq_younger``).
+
+Units
+-----
+
+================  ==============================================================
+Module            Job
+================  ==============================================================
+``cu_pred``       P0 to P3 pipeline, PC register, micro-BTB, main BTB, next-PC
+                  mux, override, training update buffer and arbitration
+``cu_ubtb``       32-entry fully associative micro-BTB in flops
+``cu_btb``        4,096-entry 4-way main BTB in four one-port RAMs
+``cu_tage``       bimodal base, speculative global history, folded and path
+                  histories, checkpoint and restore
+``cu_ras``        32-entry committed return stack and 32-entry speculative store
+``cu_ftq``        48 entries, enqueue, final write, steer stage with
+                  provisional dispatch, redirect read port, resolve write,
+                  commit and training walk
+``cu_recovery``   arbitration of back-end, continuity and predecode redirects,
+                  squash broadcast, predictor restart, fence.i, sfence.vma and
+                  privilege updates
+``cu_itlb``       48-entry fully associative ITLB, walker port, permission and
+                  canonical checks
+``cu_csr``        satp shadow, privilege, control register and event counters
+``cu_icache``     32 KiB 8-way cache, 16 MSHRs, AXI4 read master,
+                  invalidation port
+``cu_predecode``  slow-path stages S1 (cache access and align) and S2
+                  (predecode, prediction check, allocation)
+``cu_decode``     instruction buffer and six decoders writing up to eight
+                  micro-ops a cycle
+``cu_uopq``       64-entry micro-op queue, continuity check, in-order delivery
+``cu_ram_1p``     one-port RAM wrapper (no write mask, read data one cycle
+                  after the request)
+================  ==============================================================
+
+Pipeline timing
+---------------
+
+Cycle 0 is the cycle in which a back-end redirect is presented. The redirect
+drives the next-PC mux in that cycle, so the redirected block is in P1 in
+cycle 1.
+
+=====  ==============  ==========================================================
+Cycle  Stage           Work
+=====  ==============  ==========================================================
+0      P0              next-PC mux: restart, override, micro-BTB target, sequential
+1      P1              micro-BTB lookup, BTB and bimodal RAM read, ITLB search,
+                       speculative history update from the micro-BTB's guess
+2      P2              BTB data, translation, FTQ enqueue, provisional dispatch
+                       to the slow path and instruction cache RAM read issued
+3      P3 and S1       final prediction and override; cache tag compare, way
+                       select and align
+4      S2              predecode, prediction check, early redirect, placeholder
+                       allocation
+5      decode          six decoders, micro-op queue write
+6      deliver         first micro-op leaves the queue
+=====  ==============  ==========================================================
+
+A redirect to an instruction-cache hit therefore delivers its first micro-op
+six cycles after the redirect cycle (limit 9). An override costs two bubbles.
+
+Prediction
+----------
+
+``cu_pred`` holds one block per stage. P1 fires (moves to P2) when P2 is empty
+or fires in the same cycle, no training write uses the arrays this cycle, and
+no restart or override is raised. P2 fires when the translation is ready
+(``itlb_resp_valid_i``) and the FTQ has room (``ftq_enq_ready_i``). P3 always
+completes in one cycle unless the return stack's speculative store is full
+and the block pushes.
+
+The micro-BTB gives, at P1, the block's length, slots, taken slot and target.
+On a micro-BTB miss the block is 16 parcels long with no slots and falls
+through. The history is updated at P1 from this guess (``tage_spec_o``). At
+P3 the final prediction is formed from the BTB entry, the bimodal counters
+and the return stack. The BTB's block length is its recorded fallthrough; a
+taken slot cuts the block after the branch. If the final block differs from
+the guess in length, slots, taken slot or target, the FTQ entry is corrected
+through ``ftq_final_o`` with ``override`` set, the P1 and P2 blocks are
+dropped, the history is repaired to the block's checkpoint plus its final
+bits (``tage_repair_*``) and P0 restarts at the final target. ``ftq_final_o``
+is written for every block, override or not, and carries the return-stack
+checkpoint and the prediction metadata. A restart from recovery in the same
+cycle wins over an override.
+
+Branch slot types are ``BrCond``, ``BrJump`` (``jal`` with ``rd`` not a link
+register), ``BrCall`` (``jal`` with ``rd`` = ``x1`` or ``x5``), ``BrRet``
+(``jalr`` with ``rs1`` = ``x1`` or ``x5`` and ``rd`` not a link register),
+``BrInd`` and ``BrIndCall`` (``jalr`` with a link ``rd``). A return's target
+comes from the return stack. Without the indirect table, indirect targets come
+from the BTB target field.
+
+The BTB stores per entry a tag, the recorded fallthrough length, and per slot
+its offset, type and a 20-bit low target with a 2-bit carry (0: same upper
+bits, 1: upper bits plus one, 2: upper bits minus one). A target that the
+carry cannot express is not stored, and the slot predicts fallthrough.
+
+Training
+~~~~~~~~
+
+The FTQ walks committed entries in order, one a cycle, and hands each to
+``cu_pred`` (``train_i``) and, for a committed call or return, to the return
+stack's commit port. ``cu_pred`` computes the new BTB entry and asks
+``cu_tage`` whether its counters change (``tage_chk_o``). Records that change
+an array wait in an eight-entry update buffer. A write takes the arrays'
+ports for one cycle. The buffer writes in cycles where P1 is stalled, and
+steals a prediction cycle when it holds more than six records. The micro-BTB
+is trained at P3 from the final prediction.
+
+History
+~~~~~~~
+
+The global history holds one bit per conditional branch slot that a block
+executes, ending at the taken branch. A block adds ``count`` bits
+(``hist_upd_t``). The path history changes once per block that ends in a
+taken control transfer at address ``pc``::
+
+  path = {path[14:0], 1'b0} ^ pc[16:1]
+
+``recent`` is the newest 16 history bits, newest in bit 0, and ``ptr`` counts
+history bits modulo 512. The folded histories follow the usual TAGE folding
+of the newest 8, 16, 32, 64, 128 and 256 bits into the index and tag widths.
+
+The return stack's checkpoint is the top pointer, the depth (0 to 32) and
+the top address. A push sets depth to ``min(depth + 1, 32)`` and a pop to
+``max(depth - 1, 0)``.
+
+Restart after a redirect
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Recovery reads the named entry and forms ``restart_t``: the entry's history
+and return-stack checkpoints, plus the outcome of the block up to the
+resolving instruction at parcel offset ``k``. One 0 bit is added for each
+conditional slot of the entry with offset below ``k``, and one bit, the
+resolved direction, when the resolving instruction is a conditional branch.
+The path history is updated when the resolving instruction is a taken control
+transfer. A call pushes its return address (block start plus ``2 * k`` plus
+the instruction size), and a return pops. Anything else leaves the stack at
+the checkpoint.
+
+Fetch target queue
+------------------
+
+Pointers run from oldest to youngest: commit, steer, tail. The tail is the
+index the P2 block receives (``ftq_enq_ptr_i``). The queue is full at 48
+entries. The P3 final record is written into the entry enqueued in the
+previous cycle. A resolve record (from a back-end or predecode redirect) is
+written into the named entry and kept for training.
+
+The steer stage hands one block a cycle to the slow path. When the steer
+pointer equals the tail and a block is being enqueued, that block is
+dispatched in the same cycle with ``provisional`` set, so the instruction
+cache read starts at P2. The slow path then takes the final range from the
+P3 final record in the next cycle. Otherwise the entry at the steer pointer is
+dispatched, with any final record written in the same cycle bypassed.
+
+A squash keeps entries up to ``keep_ptr`` and drops younger ones: the tail
+moves to the entry after ``keep_ptr``, and the steer pointer too if it was
+younger.
+
+Commit names the youngest committed entry. The queue trains committed
+entries one a cycle, while ``train_ready_i`` is high, and frees each after it
+is trained.
+
+Recovery
+--------
+
+Sources in priority order, which is also their age order: the back end, the
+continuity check of the micro-op queue and the early redirect of predecode.
+An override is handled inside ``cu_pred``. Only one redirect takes effect per
+cycle.
+
+==================  ========  ============  ========================================
+Source              keep_ptr  ``all``       Restart PC
+==================  ========  ============  ========================================
+back end            named     1             ``target``
+continuity check    named-1   0             the named block's start, checkpoints
+                                            unchanged
+predecode           named     0             the corrected target or fallthrough
+==================  ========  ============  ========================================
+
+With ``all`` set, the slow path, the decoders and the micro-op queue drop
+everything they hold. Without it they drop what belongs to blocks younger
+than ``keep_ptr``. A back-end redirect also writes the resolve record, and
+applies fence.i (instruction cache cleared), sfence.vma (ITLB entries removed
+as the redirect names) and a new privilege. All of these take effect at the
+end of the redirect cycle.
+
+Slow path
+---------
+
+S1 issues the cache request in the dispatch cycle. The request names the
+half-line that holds the block start and, when the block or a straddling last
+instruction reaches it, the next half-line, with its physical address taken
+from the second page of the translation when it lies across a page boundary.
+A half-line in a faulting page is not requested. The cache answers in the
+next cycle on a hit and later on a miss, and holds ``fetch_req_ready_o`` low
+until it answers. S1 rotates the two half-lines so that the block start is at
+parcel 0 and registers the result into S2.
+
+S2 finds instruction starts from the entry parcel (1 after a block whose last
+instruction straddled into this one, otherwise 0). It counts micro-ops (AMO
+instructions other than ``lr`` and ``sc`` are two, everything else one),
+checks the prediction, allocates the block's placeholders and hands its
+instructions to the decoders in one cycle. A ``jal`` the block did not predict
+taken, or a predicted slot that holds no branch at an instruction start, ends
+the block there and raises an early redirect. A fault on a page or on the
+cache access ends the block at the first instruction with a byte in the
+faulting part, which becomes one fault micro-op. Its trap value is the
+address of the faulting part (``fault_second`` set when that is the second
+half of a straddling instruction).
+
+Decode and the micro-op queue
+-----------------------------
+
+The decoders take up to six instructions a cycle from the instruction buffer
+in order, across block boundaries, and write up to eight micro-ops a cycle
+into the placeholders named in each instruction. The queue's entries each
+have a filled bit. Delivery takes up to eight filled entries from the head in
+order and stops at the first unfilled one. After a fault micro-op nothing is
+delivered until the next squash with ``all`` set.
+
+At allocation the queue compares the block's first instruction address with
+the exit of the previously allocated block, when that block fell through.
+A mismatch refuses the allocation and raises the continuity redirect.

@@ -1,0 +1,624 @@
+// Shared types of the Culiacan-IFU fetch unit
+package cu_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Xlen = 64;
+  localparam int unsigned VaddrWidth = 48;
+  localparam int unsigned PaddrWidth = 48;
+  localparam int unsigned PageOffsetWidth = 12;
+  localparam int unsigned VpnWidth = VaddrWidth - PageOffsetWidth;
+  localparam int unsigned PpnWidth = PaddrWidth - PageOffsetWidth;
+  localparam int unsigned VpnLevelWidth = 9;
+  localparam int unsigned AsidWidth = 16;
+
+  localparam int unsigned ParcelBytes = 2;
+  localparam int unsigned BlockBytes = 32;
+  localparam int unsigned BlockParcels = BlockBytes / ParcelBytes;
+  localparam int unsigned BlockOffsetWidth = $clog2(BlockParcels);
+  // lengths run from 0 to BlockParcels, so one bit wider than an offset
+  localparam int unsigned BlockLenWidth = BlockOffsetWidth + 1;
+  localparam int unsigned WindowBytes = 32;
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned HalfLineBytes = 32;
+  localparam int unsigned LineOffsetWidth = $clog2(LineBytes);
+  localparam int unsigned HalfLineBits = HalfLineBytes * 8;
+  localparam int unsigned LineBits = LineBytes * 8;
+  localparam int unsigned LineAddrWidth = PaddrWidth - LineOffsetWidth;
+  localparam int unsigned NumSlots = 2;
+
+  // fetch target queue
+  localparam int unsigned FtqDepth = 48;
+  localparam int unsigned FtqIdxWidth = 6;
+
+  // micro-op queue and delivery
+  localparam int unsigned UopqDepth = 64;
+  localparam int unsigned UopqIdxWidth = 6;
+  localparam int unsigned DeliverWidth = 8;
+  localparam int unsigned DecodeWidth = 6;
+  localparam int unsigned DecodeWriteWidth = 8;
+  // 15 compressed instructions plus an AMO whose first parcel is the last one
+  localparam int unsigned MaxBlockUops = 17;
+  localparam int unsigned MaxBlockInsns = BlockParcels;
+  localparam int unsigned BlockUopCntWidth = $clog2(MaxBlockUops + 1);
+
+  // direction predictor and history
+  localparam int unsigned TageTables = 6;
+  localparam int unsigned TageTableEntries = 1024;
+  localparam int unsigned TageIdxWidth = $clog2(TageTableEntries);
+  localparam int unsigned TageTagWidth = 11;
+  localparam int unsigned GhistBufLen = 512;
+  localparam int unsigned GhistPtrWidth = $clog2(GhistBufLen);
+  localparam int unsigned GhistRecentWidth = 16;
+  localparam int unsigned PathHistWidth = 16;
+  localparam int unsigned BimEntries = 2048;
+  localparam int unsigned BimIdxWidth = $clog2(BimEntries);
+  localparam int unsigned CtrWidth = 2;
+
+  // next-fetch predictor
+  localparam int unsigned UbtbEntries = 32;
+  localparam int unsigned BtbEntries = 4096;
+  localparam int unsigned BtbWays = 4;
+  localparam int unsigned BtbSets = BtbEntries / BtbWays;
+  localparam int unsigned BtbWayWidth = $clog2(BtbWays);
+  localparam int unsigned BtbTargetLowWidth = 20;
+  localparam int unsigned BtbCarryWidth = 2;
+
+  // return stack
+  localparam int unsigned RasEntries = 32;
+  localparam int unsigned RasSpecEntries = 32;
+  // speculative store index plus epoch bits that tell a freed entry from a live one
+  localparam int unsigned RasPtrWidth = 8;
+  localparam int unsigned RasDepthWidth = $clog2(RasEntries + 1);
+
+  // instruction cache
+  localparam int unsigned IcacheWays = 8;
+  localparam int unsigned IcacheSets = 64;
+  localparam int unsigned IcacheSetWidth = $clog2(IcacheSets);
+  localparam int unsigned IcacheWayWidth = $clog2(IcacheWays);
+  localparam int unsigned IcacheTagWidth = PaddrWidth - PageOffsetWidth;
+  localparam int unsigned NumMshrs = 16;
+  localparam int unsigned MshrIdxWidth = $clog2(NumMshrs);
+
+  // ITLB
+  localparam int unsigned ItlbEntries = 48;
+
+  // AXI4 read master
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxiAddrWidth = PaddrWidth;
+  localparam int unsigned AxiDataWidth = 256;
+  localparam int unsigned AxiBeatsPerLine = LineBits / AxiDataWidth;
+
+  // register unit
+  localparam int unsigned CsrAddrWidth = 12;
+  localparam int unsigned NumEvents = 8;
+  localparam int unsigned CounterWidth = 64;
+
+  // ---------------------------------------------------------------------------
+  // Enumerations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PrivU = 2'd0,
+    PrivS = 2'd1,
+    PrivM = 2'd3
+  } priv_e;
+
+  typedef enum logic [3:0] {
+    SatpBare = 4'd0,
+    SatpSv39 = 4'd8,
+    SatpSv48 = 4'd9
+  } satp_mode_e;
+
+  // control-transfer type of a branch slot or of a resolved instruction
+  typedef enum logic [2:0] {
+    BrNone    = 3'd0,
+    BrCond    = 3'd1,
+    BrJump    = 3'd2,
+    BrCall    = 3'd3,
+    BrRet     = 3'd4,
+    BrInd     = 3'd5,
+    BrIndCall = 3'd6
+  } br_type_e;
+
+  typedef enum logic [1:0] {
+    FaultNone   = 2'd0,
+    FaultPage   = 2'd1,
+    FaultAccess = 2'd2
+  } fault_e;
+
+  typedef enum logic [2:0] {
+    CauseMispredict = 3'd0,
+    CauseException  = 3'd1,
+    CauseTrapReturn = 3'd2,
+    CauseFenceI     = 3'd3,
+    CauseSfenceVma  = 3'd4,
+    CauseCsrWrite   = 3'd5
+  } redirect_cause_e;
+
+  typedef enum logic [1:0] {
+    RasNop  = 2'd0,
+    RasPush = 2'd1,
+    RasPop  = 2'd2
+  } ras_op_e;
+
+  // micro-op classes
+  typedef enum logic [4:0] {
+    UcAlu     = 5'd0,
+    UcBranch  = 5'd1,
+    UcJal     = 5'd2,
+    UcJalr    = 5'd3,
+    UcLoad    = 5'd4,
+    UcStore   = 5'd5,
+    UcAmo     = 5'd6,
+    UcMul     = 5'd7,
+    UcDiv     = 5'd8,
+    UcFpu     = 5'd9,
+    UcFload   = 5'd10,
+    UcFstore  = 5'd11,
+    UcCsr     = 5'd12,
+    UcFence   = 5'd13,
+    UcFenceI  = 5'd14,
+    UcSystem  = 5'd15,
+    UcIllegal = 5'd16,
+    UcFault   = 5'd17
+  } uop_class_e;
+
+  // operation within a class; the encoding per class is listed in the interface specification
+  typedef enum logic [5:0] {
+    // integer ALU
+    FnAdd    = 6'd0,
+    FnSub    = 6'd1,
+    FnSll    = 6'd2,
+    FnSlt    = 6'd3,
+    FnSltu   = 6'd4,
+    FnXor    = 6'd5,
+    FnSrl    = 6'd6,
+    FnSra    = 6'd7,
+    FnOr     = 6'd8,
+    FnAnd    = 6'd9,
+    FnLui    = 6'd10,
+    FnAuipc  = 6'd11,
+    // conditional branches
+    FnBeq    = 6'd16,
+    FnBne    = 6'd17,
+    FnBlt    = 6'd18,
+    FnBge    = 6'd19,
+    FnBltu   = 6'd20,
+    FnBgeu   = 6'd21,
+    // system
+    FnEcall  = 6'd24,
+    FnEbreak = 6'd25,
+    FnMret   = 6'd26,
+    FnSret   = 6'd27,
+    FnWfi    = 6'd28,
+    FnSfence = 6'd29
+  } uop_fn_e;
+
+  // ---------------------------------------------------------------------------
+  // Pointers
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   wrap;
+    logic [FtqIdxWidth-1:0] idx;
+  } ftq_ptr_t;
+
+  typedef struct packed {
+    logic                    wrap;
+    logic [UopqIdxWidth-1:0] idx;
+  } uopq_ptr_t;
+
+  // true when a is younger than b; both must lie within one queue's span
+  function automatic logic ftq_younger(ftq_ptr_t a, ftq_ptr_t b);
+    return (a.wrap == b.wrap) ? (a.idx > b.idx) : (a.idx < b.idx);
+  endfunction
+
+  function automatic ftq_ptr_t ftq_inc(ftq_ptr_t p);
+    ftq_ptr_t r;
+    if (p.idx == FtqIdxWidth'(FtqDepth - 1)) begin
+      r.idx  = '0;
+      r.wrap = ~p.wrap;
+    end else begin
+      r.idx  = p.idx + 1'b1;
+      r.wrap = p.wrap;
+    end
+    return r;
+  endfunction
+
+  function automatic ftq_ptr_t ftq_dec(ftq_ptr_t p);
+    ftq_ptr_t r;
+    if (p.idx == '0) begin
+      r.idx  = FtqIdxWidth'(FtqDepth - 1);
+      r.wrap = ~p.wrap;
+    end else begin
+      r.idx  = p.idx - 1'b1;
+      r.wrap = p.wrap;
+    end
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Prediction records
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                        valid;
+    logic [BlockOffsetWidth-1:0] offset;
+    br_type_e                    br_type;
+  } br_slot_t;
+
+  typedef struct packed {
+    logic [TageIdxWidth-1:0] idx;
+    logic [TageTagWidth-1:0] tag0;
+    logic [TageTagWidth-2:0] tag1;
+  } tage_fold_t;
+
+  // history state before a block
+  typedef struct packed {
+    logic [GhistPtrWidth-1:0]    ptr;
+    logic [GhistRecentWidth-1:0] recent;
+    logic [PathHistWidth-1:0]    path;
+    tage_fold_t [TageTables-1:0] folds;
+  } hist_ckpt_t;
+
+  // return-stack state before a block
+  typedef struct packed {
+    logic [RasPtrWidth-1:0]   top_ptr;
+    logic [RasDepthWidth-1:0] depth;
+    logic [VaddrWidth-1:0]    top_addr;
+  } ras_ckpt_t;
+
+  // metadata read at prediction time and used for training at commit
+  typedef struct packed {
+    logic                               ubtb_hit;
+    logic                               btb_hit;
+    logic [BtbWayWidth-1:0]             btb_way;
+    logic [NumSlots-1:0][CtrWidth-1:0]  bim_ctr;
+    logic [NumSlots-1:0]                cond_pred;
+  } pred_meta_t;
+
+  // translation of a block: page 0 holds the start, page 1 the following page
+  typedef struct packed {
+    logic [PpnWidth-1:0] ppn0;
+    fault_e              fault0;
+    logic                cross;
+    logic [PpnWidth-1:0] ppn1;
+    fault_e              fault1;
+  } trans_t;
+
+  // block as the P2 stage enqueues it, with the micro-BTB's guess of its range
+  typedef struct packed {
+    logic [VaddrWidth-1:0]  start;
+    logic [BlockLenWidth-1:0] len;
+    br_slot_t [NumSlots-1:0] slots;
+    logic                   taken;
+    logic                   taken_slot;
+    logic [VaddrWidth-1:0]  target;
+    trans_t                 trans;
+    hist_ckpt_t             hist;
+  } ftq_enq_t;
+
+  // final prediction of the block at P3, written for every block
+  typedef struct packed {
+    ftq_ptr_t               ptr;
+    logic                   override;
+    logic [BlockLenWidth-1:0] len;
+    br_slot_t [NumSlots-1:0] slots;
+    logic                   taken;
+    logic                   taken_slot;
+    logic [VaddrWidth-1:0]  target;
+    pred_meta_t             meta;
+    ras_ckpt_t              ras;
+  } ftq_final_t;
+
+  // outcome written into an entry by a redirect that names it
+  typedef struct packed {
+    logic                        valid;
+    logic [BlockOffsetWidth-1:0] offset;
+    br_type_e                    br_type;
+    logic                        rvc;
+    logic                        taken;
+    logic [VaddrWidth-1:0]       target;
+    // a predicted slot that predecode found to hold no branch
+    logic [NumSlots-1:0]         false_slot;
+  } resolve_t;
+
+  typedef struct packed {
+    logic [VaddrWidth-1:0]    start;
+    logic [BlockLenWidth-1:0] len;
+    br_slot_t [NumSlots-1:0]  slots;
+    logic                     taken;
+    logic                     taken_slot;
+    logic [VaddrWidth-1:0]    target;
+    trans_t                   trans;
+    hist_ckpt_t               hist;
+    pred_meta_t               meta;
+    ras_ckpt_t                ras;
+    resolve_t                 resolve;
+  } ftq_entry_t;
+
+  // block handed to a fetch path by the steer stage
+  typedef struct packed {
+    ftq_ptr_t                 ptr;
+    logic                     provisional;
+    logic [VaddrWidth-1:0]    start;
+    logic [BlockLenWidth-1:0] len;
+    br_slot_t [NumSlots-1:0]  slots;
+    logic                     taken;
+    logic                     taken_slot;
+    logic [VaddrWidth-1:0]    target;
+    trans_t                   trans;
+  } fetch_block_t;
+
+  // training record of one committed block
+  typedef struct packed {
+    ftq_ptr_t   ptr;
+    ftq_entry_t entry;
+  } train_t;
+
+  // ---------------------------------------------------------------------------
+  // Redirect, squash and commit
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    ftq_ptr_t                    ptr;
+    logic [BlockOffsetWidth-1:0] offset;
+    redirect_cause_e             cause;
+    br_type_e                    br_type;
+    logic                        rvc;
+    logic                        taken;
+    logic [Xlen-1:0]             target;
+    logic                        priv_valid;
+    priv_e                       priv;
+    logic [VaddrWidth-1:0]       sfence_vaddr;
+    logic                        sfence_vaddr_valid;
+    logic [AsidWidth-1:0]        sfence_asid;
+    logic                        sfence_asid_valid;
+  } redirect_t;
+
+  typedef struct packed {
+    ftq_ptr_t ptr;
+  } commit_t;
+
+  // early redirect raised by predecode for the block it holds
+  typedef struct packed {
+    ftq_ptr_t                    ptr;
+    logic [BlockOffsetWidth-1:0] offset;
+    logic [BlockLenWidth-1:0]    len;
+    br_type_e                    br_type;
+    logic                        rvc;
+    logic                        taken;
+    logic [VaddrWidth-1:0]       target;
+    logic [NumSlots-1:0]         false_slot;
+  } early_redirect_t;
+
+  // continuity failure found by the micro-op queue at allocation
+  typedef struct packed {
+    ftq_ptr_t ptr;
+  } cont_redirect_t;
+
+  // squash broadcast: entries younger than keep_ptr die; all also empties the delivery side
+  typedef struct packed {
+    logic     valid;
+    logic     all;
+    ftq_ptr_t keep_ptr;
+  } squash_t;
+
+  // history bits a block adds: count bits, bits[0] shifted in first, and its taken
+  // control transfer for the path history
+  typedef struct packed {
+    logic [1:0]            count;
+    logic [1:0]            bits;
+    logic                  path_valid;
+    logic [VaddrWidth-1:0] path_pc;
+  } hist_upd_t;
+
+  // predictor restart: the named block's checkpoints plus its resolved outcome
+  typedef struct packed {
+    logic [VaddrWidth-1:0] pc;
+    // target bits 63:47 were not all equal
+    logic                  noncanonical;
+    hist_ckpt_t            hist;
+    hist_upd_t             hist_upd;
+    ras_ckpt_t             ras;
+    ras_op_e               ras_op;
+    logic [VaddrWidth-1:0] ras_push_addr;
+  } restart_t;
+
+  // ---------------------------------------------------------------------------
+  // Micro-op format
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [4:0] idx;
+    logic       valid;
+    logic       fp;
+  } reg_ref_t;
+
+  typedef struct packed {
+    logic [Xlen-1:0]             pc;
+    ftq_ptr_t                    ftq;
+    logic [BlockOffsetWidth-1:0] offset;
+    logic                        rvc;
+    logic [31:0]                 insn;
+    uop_class_e                  uclass;
+    uop_fn_e                     fn;
+    logic [2:0]                  funct3;
+    logic [6:0]                  funct7;
+    logic                        word;
+    reg_ref_t                    rd;
+    reg_ref_t                    rs1;
+    reg_ref_t                    rs2;
+    reg_ref_t                    rs3;
+    logic [31:0]                 imm;
+    logic                        crack_idx;
+    logic                        crack_last;
+    logic                        pred_taken;
+    logic                        block_end;
+    fault_e                      fault;
+    logic                        fault_second;
+  } uop_t;
+
+  // instruction handed from predecode to the decoders
+  typedef struct packed {
+    logic [VaddrWidth-1:0]       pc;
+    ftq_ptr_t                    ftq;
+    logic [BlockOffsetWidth-1:0] offset;
+    logic [31:0]                 bits;
+    logic                        rvc;
+    fault_e                      fault;
+    logic                        fault_second;
+    logic                        pred_taken;
+    logic                        block_end;
+    uopq_ptr_t                   slot;
+  } pd_insn_t;
+
+  // placeholder allocation request of one block
+  typedef struct packed {
+    ftq_ptr_t                 ptr;
+    logic [BlockUopCntWidth-1:0] count;
+    logic [VaddrWidth-1:0]    first_pc;
+    logic [VaddrWidth-1:0]    exit_pc;
+    logic                     fell_through;
+    logic                     from_fast;
+  } uopq_alloc_t;
+
+  typedef struct packed {
+    uopq_ptr_t slot;
+    uop_t      uop;
+  } uopq_write_t;
+
+  // ---------------------------------------------------------------------------
+  // Translation and protection
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [VpnWidth-1:0]  vpn;
+    satp_mode_e           mode;
+    logic [AsidWidth-1:0] asid;
+  } ptw_req_t;
+
+  typedef struct packed {
+    logic [PpnWidth-1:0] ppn;
+    // 0: 4 KiB, 1: 2 MiB, 2: 1 GiB, 3: 512 GiB
+    logic [1:0]          level;
+    logic                r;
+    logic                w;
+    logic                x;
+    logic                u;
+    logic                g;
+    logic                a;
+    logic                d;
+    fault_e              fault;
+  } ptw_resp_t;
+
+  typedef struct packed {
+    logic [VaddrWidth-1:0] start;
+    logic                  cross;
+    logic                  noncanonical;
+  } itlb_req_t;
+
+  typedef struct packed {
+    logic [VaddrWidth-1:0] vaddr;
+    logic                  vaddr_valid;
+    logic [AsidWidth-1:0]  asid;
+    logic                  asid_valid;
+  } sfence_t;
+
+  // ---------------------------------------------------------------------------
+  // Register unit
+  // ---------------------------------------------------------------------------
+  localparam logic [CsrAddrWidth-1:0] CsrSatp = 12'h180;
+  localparam logic [CsrAddrWidth-1:0] CsrCtrl = 12'h7C0;
+  localparam logic [CsrAddrWidth-1:0] CsrEventBase = 12'hFC0;
+
+  typedef struct packed {
+    logic [CsrAddrWidth-1:0] addr;
+    logic                    write;
+    logic [Xlen-1:0]         wdata;
+  } csr_req_t;
+
+  typedef struct packed {
+    logic [Xlen-1:0] rdata;
+    logic            error;
+  } csr_resp_t;
+
+  typedef struct packed {
+    satp_mode_e           mode;
+    logic [AsidWidth-1:0] asid;
+    logic [43:0]          ppn;
+  } satp_t;
+
+  typedef struct packed {
+    logic uop_cache_en;
+    logic prefetch_en;
+  } ctrl_t;
+
+  typedef enum logic [2:0] {
+    EvBlocks      = 3'd0,
+    EvOverrides   = 3'd1,
+    EvRedirects   = 3'd2,
+    EvIcacheMiss  = 3'd3,
+    EvUops        = 3'd4,
+    EvItlbMiss    = 3'd5,
+    EvEarlyRedir  = 3'd6,
+    EvDeliverIdle = 3'd7
+  } event_e;
+
+  // ---------------------------------------------------------------------------
+  // AXI4 read channels
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [2:0] AxiSize32B = 3'd5;
+  localparam logic [2:0] AxiProtInsn = 3'b100;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic [2:0]              prot;
+  } axi_ar_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiDataWidth-1:0] data;
+    logic [1:0]              resp;
+    logic                    last;
+  } axi_r_t;
+
+  // ---------------------------------------------------------------------------
+  // Instruction cache fetch port
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    // physical address of the half-line holding the block start, and of the next half-line
+    logic [PaddrWidth-1:0] paddr_lo;
+    logic                  need_lo;
+    logic [PaddrWidth-1:0] paddr_hi;
+    logic                  need_hi;
+  } ic_req_t;
+
+  typedef struct packed {
+    logic [HalfLineBits-1:0] data_lo;
+    logic [HalfLineBits-1:0] data_hi;
+    logic                    err_lo;
+    logic                    err_hi;
+  } ic_resp_t;
+
+  // ---------------------------------------------------------------------------
+  // Trace of the predictor state, for the testbench's history check
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    ftq_ptr_t                    ptr;
+    logic [VaddrWidth-1:0]       start;
+    logic [BlockLenWidth-1:0]    len;
+    br_slot_t [NumSlots-1:0]     slots;
+    logic                        taken;
+    logic                        taken_slot;
+    logic [VaddrWidth-1:0]       target;
+    logic [GhistPtrWidth-1:0]    ghist_ptr;
+    logic [GhistRecentWidth-1:0] ghist_recent;
+    logic [PathHistWidth-1:0]    path;
+    logic [RasDepthWidth-1:0]    ras_depth;
+    logic [VaddrWidth-1:0]       ras_top;
+  } pred_trace_t;
+
+endpackage

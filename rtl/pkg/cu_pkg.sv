@@ -280,7 +280,7 @@ package cu_pkg;
   typedef struct packed {
     logic [PpnWidth-1:0] ppn0;
     fault_e              fault0;
-    logic                cross;
+    logic                crosses;
     logic [PpnWidth-1:0] ppn1;
     fault_e              fault1;
   } trans_t;
@@ -510,7 +510,7 @@ package cu_pkg;
 
   typedef struct packed {
     logic [VaddrWidth-1:0] start;
-    logic                  cross;
+    logic                  crosses;
     logic                  noncanonical;
   } itlb_req_t;
 

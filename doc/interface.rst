@@ -93,10 +93,10 @@ Back-end redirect
 A redirect is presented for one cycle. It names the FTQ entry (``ptr``) and
 the parcel offset (``offset``) within that block of the instruction that
 resolves, that is, the micro-op's ``ftq`` and ``offset`` fields. ``target`` is
-the address to fetch next. In the redirect cycle the unit drops every
-undelivered micro-op and every block younger than ``ptr``, including
-micro-ops in the delivery lanes of that cycle, which are then not taken even
-if ``deliver_ready_i`` is high. The first micro-op delivered afterwards has
+the address to fetch next. At the end of the redirect cycle the unit drops
+every undelivered micro-op and every block younger than ``ptr``. Micro-ops
+taken in the redirect cycle itself still belong to the old path, and the back
+end discards them. The first micro-op delivered after the redirect cycle has
 ``pc == target``.
 
 ========================  ======================================================
@@ -150,7 +150,7 @@ Field                 Meaning
 ====================  ========================================================
 ``ptr``, ``start``    the block's FTQ entry and start address
 ``len``               length in parcels
-``slots``             branch slots (valid, parcel offset, type)
+``slots``             branch slots (valid, parcel offset, type, 16-bit)
 ``taken``             ends with a predicted-taken transfer in ``taken_slot``
 ``target``            predicted next block start
 ``ghist_ptr``         number of global history bits so far, modulo 512
@@ -285,7 +285,8 @@ Meeting                                     Outcome
 ==========================================  ===============================================
 back-end redirect and commit in one cycle   both apply; the commit must not name an entry
                                             younger than the redirect's
-redirect and delivery in one cycle          the lanes of that cycle are dropped
+redirect and delivery in one cycle          the lanes of that cycle are taken and
+                                            discarded by the back end
 two redirects                               impossible at the port (one record a cycle)
 invalidation and fill of one line           the invalidation wins
 invalidation and a fetch reading the line   the fetch may deliver the old bytes

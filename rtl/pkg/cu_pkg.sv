@@ -244,6 +244,7 @@ package cu_pkg;
     logic                        valid;
     logic [BlockOffsetWidth-1:0] offset;
     br_type_e                    br_type;
+    logic                        rvc;
   } br_slot_t;
 
   typedef struct packed {

@@ -4,9 +4,12 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect
 export BUILD
 
-.PHONY: all lint test elab mutants model synth pnr clean
+.PHONY: all ci lint test elab mutants clean
 
 all: lint elab test
+
+# what CI runs on every landing
+ci: lint elab test
 
 lint:
 	scripts/lint.sh $(BUILDS)
@@ -18,16 +21,7 @@ test:
 	dv/run_tests.sh
 
 mutants:
-	scripts/mutants.sh run
-
-model:
-	scripts/model.sh
-
-synth:
-	scripts/synth.sh
-
-pnr:
-	scripts/pnr.sh
+	scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

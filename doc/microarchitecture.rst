@@ -265,3 +265,25 @@ delivered until the next squash with ``all`` set.
 At allocation the queue compares the block's first instruction address with
 the exit of the previously allocated block, when that block fell through.
 A mismatch refuses the allocation and raises the continuity redirect.
+
+Rules for the units still to come
+---------------------------------
+
+The micro-op cache, its fill unit and the prefetcher are not built yet. The
+rules below were settled in review and bind them when they are.
+
+* When micro-ops are selected on the fast path, every predicted slot up to
+  the block's exit must hold a control transfer of the slot's type at an
+  instruction start. Otherwise the block ends after the instruction holding
+  that parcel and the same early redirect as predecode is raised, so a stale
+  BTB entry (for example one trained by another process at the same virtual
+  address) can never skip code.
+* A block holds at most 17 micro-ops (15 compressed instructions and an AMO
+  whose first parcel is the block's last one). The fast-path selection, the
+  window's line budget and the queue's fast-path write port are sized for 17.
+* A provisional fast-path dispatch also starts the instruction cache read of
+  the block. At P3 the path that the final range selects is kept and the
+  other is dropped, so a block whose final range is not covered costs no more
+  than a plain slow-path dispatch.
+* The prefetcher takes every block at its pointer, whatever its path, and
+  never holds the FTQ.

@@ -1,0 +1,132 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reading it against the
+requirements. Each finding below was worked through as a concrete case. The
+table gives the case, its severity, the fix now in the design (or the reason
+for none) and the test or run that covers it. A second review of the plan
+added the cases marked "second review". Tests are named as in
+``dv/tests/testlist.txt``. Where the test does not exist yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Override after steer. Block A is steered at P2 on the micro-BTB's range
+       [X, X+8). At P3 the final prediction widens it to [X, X+32), but the
+       fast path still holds [X, X+8), so X+8 to X+28 are lost or refetched
+       forever.
+     - high
+     - The path is decided on the final range. Dispatch at P2 is provisional
+       and P3 confirms it. The slow path takes the final range from the P3
+       record in the next cycle. An uncovered final range on the fast path
+       restarts the block on the slow path (fast path not built yet).
+     - Slow path: random top-level tests with overrides in both directions.
+       Fast path: not built yet.
+   * - Steer on the micro-BTB guess. After a redirect to X, which the micro-BTB
+       does not hold, P1 guesses [X, X+32). A cached chain ends at the real
+       branch at X+12, so coverage fails and a micro-op cache hit takes the
+       slow path, against the limit of 6 cycles.
+     - high
+     - Provisional dispatch goes to the fast path whenever the cached lines
+       cover the block's first instruction. P3 decides on the final range.
+     - Not built yet (micro-op cache).
+   * - Fast-to-slow switch. A fast block dispatched at t leaves at t+3 and a
+       slow block dispatched at t+1 leaves at t+7, three bubbles against one.
+     - medium
+     - The slow path from dispatch to delivery is four cycles: cache read, way
+       select and align; predecode and allocate; decode and write; deliver.
+     - ``perf_redirect`` measures the slow path's four cycles from dispatch.
+       The switch itself is not built yet.
+   * - Uncompressed 17-instruction loop. Seventeen 4-byte instructions need
+       three 32-byte blocks, 5.67 micro-ops a cycle.
+     - medium
+     - None. The 32-byte block and one prediction a cycle are the
+       requirements'. The kernel suite runs compressed and uncompressed
+       loops and reports every figure; a figure below 6.0 is a listed miss.
+     - Not built yet (micro-op cache delivery measurement).
+   * - Window ranges replace each other. A loop branches over part of window
+       W; two fills of W replace each other's chain, so neither stays
+       resident.
+     - medium
+     - A window may hold several chains in its three lines. Only a chain that
+       overlaps a fill with different instruction starts is replaced.
+     - Not built yet (micro-op cache).
+   * - Return-stack slot reuse. Function g calls a leaf 40 times; commits free
+       every speculative slot and the 32nd call overwrites g's return.
+     - medium
+     - Speculative entries older than the oldest uncommitted push are never
+       read. A pop below them continues in the committed stack at the
+       checkpointed depth.
+     - ``ras_calls40``, ``ras_overflow`` and the unit bench of the return
+       stack.
+   * - Tag fill without write mask. Two fills to one set, ways 2 and 6, with
+       8-way tag words: the second write restores way 2's old tag.
+     - high
+     - Tags are stored one way per word and split by set parity, so a fill is
+       one write per copy.
+     - ``unit_icache`` back-to-back fill case; random top-level tests with
+       out-of-order AXI responses.
+   * - Prefetch on an unknown path. Blocks ahead of steer have no path yet, so
+       a prefetcher that takes only slow-path blocks prefetches nothing
+       behind a demand miss.
+     - high
+     - The prefetcher takes every block at its pointer and filters resident
+       lines through the probe port.
+     - Not built yet (prefetcher).
+   * - Fault on an unreached page. Block [0x1FF0, 0x2010) with page 0x2000
+       unmapped; the code at 0x1FF0 ends with ``j back``, but the whole block
+       became one fault.
+     - high
+     - Fault status per page (and per line for PMP). The slow path delivers
+       instructions up to the first one with a byte in a faulting part, then
+       its fault micro-op.
+     - ``fault_unreached_page``, ``fault_straddle_second_half``,
+       ``fault_page_end``.
+   * - Fill unit after fence.i. ``L: I; sw over I; fence.i; j L`` leaves the
+       old I pending in the fill unit, which writes it after fence.i.
+     - high
+     - Fence.i and every back-end redirect drop the fill unit's pending
+       windows. A clear wins over a write in the same cycle.
+     - Not built yet (fill unit). ``fencei_traffic`` covers fence.i on the
+       instruction cache.
+   * - satp write without retranslation. Blocks translated under Bare before
+       the write keep the old physical address and the expected page fault
+       never comes.
+     - high
+     - The back end redirects to the next instruction after a write to satp
+       or a PMP register, so younger blocks are translated again. The
+       interface specification states the rule.
+     - ``satp_write``.
+   * - Second review, case 1. The fast path never checks that a
+       predicted-taken slot holds a branch, so a stale BTB entry from another
+       process makes an add end the block and code is skipped.
+     - high
+     - When micro-ops are selected on the fast path, a predicted slot must be
+       a control transfer of its type at an instruction start; otherwise the
+       block ends there with the same early redirect as predecode. The slow
+       path already checks this.
+     - Slow path: ``early_false_slot``. Fast path: not built yet.
+   * - Second review, case 2. A block of 15 compressed instructions whose
+       last parcel starts an AMO holds 17 micro-ops, but the fast path and
+       queue write were sized for 16.
+     - high
+     - Blocks and windows are sized for 17 micro-ops (``MaxBlockUops``).
+     - ``amo_17_uops``. Fast path: not built yet.
+   * - Second review, case 3. An Sv48 512 GiB leaf installed as two 1 GiB
+       entries; sfence.vma by the address of one leaves the other.
+     - high
+     - Entries made from a 512 GiB leaf are marked, and an address-based
+       fence compares only address bits 47:39 for them.
+     - ``unit_itlb`` sfence case.
+   * - Second review, case 4. A provisional fast-path dispatch whose final
+       range is not covered restarts on the slow path two cycles late, two
+       bubbles against one.
+     - medium
+     - A provisional fast-path dispatch also starts the instruction cache
+       read, and P3 keeps the path that the final range selects.
+     - Not built yet (micro-op cache).

@@ -1,0 +1,4 @@
+// without the indirect target table
+-GUOP_CACHE_EN=1
+-GPREFETCH_EN=1
+-GINDIRECT_EN=0

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants listed in dv/mutants/table.tsv."""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "ci"]
+
+# fixed operator list: pattern, replacement
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"'0", "'1"),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|fire|stall|flush|squash|state|ptr|full|empty|hold|busy|count|wrap|head|tail|grant|hit")
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"mutants: malformed row: {line.strip()}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def candidates(unit_dir):
+    found = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl", unit_dir))):
+        if not name.endswith(".sv") or name.endswith("_pkg.sv"):
+            continue
+        rel = os.path.join("rtl", unit_dir, name)
+        with open(os.path.join(ROOT, rel)) as handle:
+            lines = handle.read().split("\n")
+        for number, text in enumerate(lines, 1):
+            code = text.split("//")[0]
+            if not code.strip() or "CU_ASSERT" in code or "CU_COVER" in code:
+                continue
+            if re.match(r"\s*(input|output|logic|localparam|parameter|import|module|typedef)\b", code):
+                continue
+            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                kind = "control" if CONTROL.search(code) else "data"
+                found.append((rel, number, kind))
+    return found
+
+
+def shuf(items, count):
+    if not items:
+        return []
+    text = "\n".join(f"{rel}\t{number}\t{kind}" for rel, number, kind in items) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count)], input=text, capture_output=True,
+                         text=True, check=True).stdout
+    return [tuple(line.split("\t")) for line in out.strip().split("\n") if line]
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    applicable = [(p, r) for p, r in OPERATORS if re.search(p, code)]
+    listing = "\n".join(str(i) for i in range(len(applicable))) + "\n"
+    pick = int(subprocess.run(["shuf", "-n", "1"], input=listing, capture_output=True,
+                              text=True, check=True).stdout)
+    pattern, replacement = applicable[pick]
+    return re.sub(pattern, replacement, code, count=1) + text[len(code):]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    new_rows = []
+    for spec in args.units:
+        unit, count, test = spec.split(":")
+        pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        control = [c for c in pool if c[2] == "control"]
+        data = [c for c in pool if c[2] == "data"]
+        half = int(count) // 2
+        for rel, number, kind in shuf(control, int(count) - half) + shuf(data, half):
+            with open(os.path.join(ROOT, rel)) as handle:
+                old = handle.read().split("\n")[int(number) - 1]
+            new_rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": rel,
+                             "line": number, "old": old.strip(), "new": mutate(old).strip(),
+                             "test": test, "ci": "no"})
+            next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "a") as handle:
+        if not rows:
+            handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.\n")
+            handle.write("#" + "\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+    print(f"mutants: drew {len(new_rows)} rows")
+
+
+def run(args):
+    rows = [r for r in read_table() if args.all or r["ci"] == "yes"]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
+    if not rows:
+        sys.exit("mutants: no rows to run")
+    work = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
+    killed, survived, broken = [], [], []
+    for row in rows:
+        copy = os.path.join(work, row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            broken.append(row["id"])
+            print(f"{row['id']} line gone")
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
+        env = dict(os.environ, BUILD=os.path.join(copy, "build"))
+        result = subprocess.run(["dv/run_tests.sh", "--mutant", row["test"]], cwd=copy, env=env,
+                                capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        if "BUILD FAILED" in log:
+            broken.append(row["id"])
+            print(f"{row['id']} does not build")
+        elif result.returncode != 0:
+            killed.append(row["id"])
+            print(f"{row['id']} killed by {row['test']}")
+        else:
+            survived.append(row["id"])
+            print(f"{row['id']} survived {row['test']}")
+        if not args.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+    print(f"mutants: {len(killed)} killed, {len(survived)} survived, {len(broken)} not built")
+    print(f"{len(killed)} passed, {len(survived)} failed")
+    sys.exit(1 if survived or broken else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="+", help="unit_dir:count:test")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--all", action="store_true", help="rows not yet in CI too")
+    run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,310 @@
+`include "cu_assert.svh"
+
+// Fetch target queue. P2 enqueues each predicted block at the tail and P3
+// overwrites its range a cycle later with the final prediction. The steer stage
+// hands entries in order to the slow path, sending a block in its enqueue cycle
+// when the queue has nothing older to steer. Redirects read and annotate
+// entries by pointer, and committed entries are walked one a cycle into
+// training and freed as their training record is taken.
+module cu_ftq
+  import cu_pkg::*;
+(
+    input logic clk_i,
+    // The assertions sample the reset synchronously in their disable clause,
+    // which Verilator reports against the asynchronous flops.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // P2 enqueue and P3 final record
+    input  logic       enq_valid_i,
+    input  ftq_enq_t   enq_i,
+    output logic       enq_ready_o,
+    output ftq_ptr_t   enq_ptr_o,
+    input  logic       final_valid_i,
+    input  ftq_final_t final_i,
+
+    // steer stage
+    output logic         sp_valid_o,
+    input  logic         sp_ready_i,
+    output fetch_block_t sp_block_o,
+
+    // recovery
+    input  ftq_ptr_t   rd_ptr_i,
+    output ftq_entry_t rd_entry_o,
+    input  squash_t    squash_i,
+    input  logic       resolve_valid_i,
+    input  ftq_ptr_t   resolve_ptr_i,
+    input  resolve_t   resolve_i,
+
+    // commit and training
+    input  logic                     commit_valid_i,
+    input  commit_t                  commit_i,
+    output logic                     train_valid_o,
+    output train_t                   train_o,
+    input  logic                     train_ready_i,
+    output logic                     ras_commit_valid_o,
+    output ras_op_e                  ras_commit_op_o,
+    output logic    [VaddrWidth-1:0] ras_commit_addr_o
+);
+
+  localparam int unsigned CountWidth = $clog2(FtqDepth + 1);
+  localparam int unsigned InsnBytes = 2 * ParcelBytes;
+  // byte offset of the instruction after a branch, up to one full-size past the block
+  localparam int unsigned ReturnOffsetWidth = BlockOffsetWidth + 2;
+
+  // oldest live entry first: train, commit, steer, tail
+  ftq_ptr_t train_ptr_q, train_ptr_d;
+  ftq_ptr_t commit_ptr_q, commit_ptr_d;
+  ftq_ptr_t steer_ptr_q, steer_ptr_d;
+  ftq_ptr_t tail_ptr_q, tail_ptr_d;
+
+  ftq_entry_t                  entries_q    [FtqDepth];
+  logic       [  FtqDepth-1:0] final_seen_q;
+  logic       [  FtqDepth-1:0] final_seen_d;
+
+  logic       [CountWidth-1:0] occupancy;
+  logic                        full;
+  logic                        enq_fire;
+  logic                        final_fire;
+  logic                        steer_fire;
+  logic                        train_fire;
+  logic       [  FtqDepth-1:0] enq_we;
+  logic       [  FtqDepth-1:0] final_we;
+  logic       [  FtqDepth-1:0] resolve_we;
+
+  function automatic logic ptr_live(ftq_ptr_t ptr, ftq_ptr_t oldest, ftq_ptr_t tail);
+    return !ftq_younger(oldest, ptr) && ftq_younger(tail, ptr);
+  endfunction
+
+  // The record's pointer and override flag only steer the write, so the
+  // function leaves them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ftq_entry_t apply_final(ftq_entry_t entry, ftq_final_t fin);
+    ftq_entry_t result;
+    result            = entry;
+    result.len        = fin.len;
+    result.slots      = fin.slots;
+    result.taken      = fin.taken;
+    result.taken_slot = fin.taken_slot;
+    result.target     = fin.target;
+    result.meta       = fin.meta;
+    result.ras        = fin.ras;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Occupancy and handshakes
+  assign occupancy = (tail_ptr_q.wrap == train_ptr_q.wrap) ?
+      CountWidth'(tail_ptr_q.idx - train_ptr_q.idx) :
+      CountWidth'(FtqDepth) - CountWidth'(train_ptr_q.idx) + CountWidth'(tail_ptr_q.idx);
+  assign full = (occupancy == CountWidth'(FtqDepth));
+
+  assign enq_ready_o = !full;
+  assign enq_ptr_o = tail_ptr_q;
+  assign enq_fire = enq_valid_i && enq_ready_o;
+
+  // A final record for a block squashed since its enqueue is dropped here, so a
+  // late record can never land in an entry the tail has handed out again.
+  assign final_fire = final_valid_i && ptr_live(final_i.ptr, train_ptr_q, tail_ptr_q);
+
+  // Write enables
+  always_comb begin
+    for (int unsigned i = 0; i < FtqDepth; i++) begin
+      enq_we[i]     = enq_fire && (tail_ptr_q.idx == FtqIdxWidth'(i));
+      final_we[i]   = final_fire && (final_i.ptr.idx == FtqIdxWidth'(i));
+      resolve_we[i] = resolve_valid_i && (resolve_ptr_i.idx == FtqIdxWidth'(i));
+    end
+  end
+
+  // Entry storage, not reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < FtqDepth; i++) begin
+      if (enq_we[i]) begin
+        entries_q[i].start      <= enq_i.start;
+        entries_q[i].len        <= enq_i.len;
+        entries_q[i].slots      <= enq_i.slots;
+        entries_q[i].taken      <= enq_i.taken;
+        entries_q[i].taken_slot <= enq_i.taken_slot;
+        entries_q[i].target     <= enq_i.target;
+        entries_q[i].trans      <= enq_i.trans;
+        entries_q[i].hist       <= enq_i.hist;
+        entries_q[i].resolve    <= '0;
+      end
+      if (final_we[i]) begin
+        entries_q[i] <= apply_final(entries_q[i], final_i);
+      end
+      if (resolve_we[i]) begin
+        entries_q[i].resolve <= resolve_i;
+      end
+    end
+  end
+
+  assign final_seen_d = (final_seen_q & ~enq_we) | final_we;
+
+  // Steer stage
+  always_comb begin
+    ftq_entry_t steer_entry;
+    steer_entry = entries_q[steer_ptr_q.idx];
+    if (final_fire && (final_i.ptr == steer_ptr_q)) begin
+      steer_entry = apply_final(steer_entry, final_i);
+    end
+
+    sp_block_o.ptr = steer_ptr_q;
+    if (steer_ptr_q == tail_ptr_q) begin
+      sp_valid_o             = enq_fire;
+      sp_block_o.provisional = 1'b1;
+      sp_block_o.start       = enq_i.start;
+      sp_block_o.len         = enq_i.len;
+      sp_block_o.slots       = enq_i.slots;
+      sp_block_o.taken       = enq_i.taken;
+      sp_block_o.taken_slot  = enq_i.taken_slot;
+      sp_block_o.target      = enq_i.target;
+      sp_block_o.trans       = enq_i.trans;
+    end else begin
+      // An entry whose P3 record is late (the return stack stalled P3) is still
+      // sent as provisional, so the slow path never mistakes its range for final.
+      sp_valid_o             = 1'b1;
+      sp_block_o.provisional = !final_seen_q[steer_ptr_q.idx] && !final_we[steer_ptr_q.idx];
+      sp_block_o.start       = steer_entry.start;
+      sp_block_o.len         = steer_entry.len;
+      sp_block_o.slots       = steer_entry.slots;
+      sp_block_o.taken       = steer_entry.taken;
+      sp_block_o.taken_slot  = steer_entry.taken_slot;
+      sp_block_o.target      = steer_entry.target;
+      sp_block_o.trans       = steer_entry.trans;
+    end
+  end
+
+  assign steer_fire = sp_valid_o && sp_ready_i;
+
+  // Redirect read port
+  always_comb begin
+    rd_entry_o = entries_q[rd_ptr_i.idx];
+    if (final_fire && (final_i.ptr == rd_ptr_i)) begin
+      rd_entry_o = apply_final(rd_entry_o, final_i);
+    end
+  end
+
+  // Training walk
+  assign train_valid_o = (train_ptr_q != commit_ptr_q);
+  assign train_o.ptr = train_ptr_q;
+  assign train_o.entry = entries_q[train_ptr_q.idx];
+  assign train_fire = train_valid_o && train_ready_i;
+
+  // Committed exit for the return stack
+  always_comb begin
+    br_slot_t                         slot;
+    br_type_e                         exit_type;
+    logic                             exit_taken;
+    logic     [ BlockOffsetWidth-1:0] exit_offset;
+    logic                             exit_rvc;
+    logic     [ReturnOffsetWidth-1:0] return_offset;
+
+    slot = train_o.entry.slots[train_o.entry.taken_slot];
+    if (train_o.entry.resolve.valid) begin
+      exit_type   = train_o.entry.resolve.br_type;
+      exit_offset = train_o.entry.resolve.offset;
+      exit_rvc    = train_o.entry.resolve.rvc;
+      // a resolved return has left the block whatever its taken bit says
+      exit_taken  = train_o.entry.resolve.taken || (train_o.entry.resolve.br_type == BrRet);
+    end else begin
+      exit_type   = slot.valid ? slot.br_type : BrNone;
+      exit_offset = slot.offset;
+      exit_rvc    = slot.rvc;
+      exit_taken  = train_o.entry.taken;
+    end
+
+    return_offset = ReturnOffsetWidth'({exit_offset, 1'b0})
+        + (exit_rvc ? ReturnOffsetWidth'(ParcelBytes) : ReturnOffsetWidth'(InsnBytes));
+    ras_commit_addr_o = train_o.entry.start + VaddrWidth'(return_offset);
+
+    ras_commit_op_o = RasNop;
+    if (exit_taken) begin
+      unique case (exit_type)
+        BrCall, BrIndCall: ras_commit_op_o = RasPush;
+        BrRet:             ras_commit_op_o = RasPop;
+        default:           ras_commit_op_o = RasNop;
+      endcase
+    end
+    ras_commit_valid_o = train_fire && (ras_commit_op_o != RasNop);
+  end
+
+  // Pointer updates
+  always_comb begin
+    ftq_ptr_t keep_next;
+    keep_next    = ftq_inc(squash_i.keep_ptr);
+
+    tail_ptr_d   = enq_fire ? ftq_inc(tail_ptr_q) : tail_ptr_q;
+    steer_ptr_d  = steer_fire ? ftq_inc(steer_ptr_q) : steer_ptr_q;
+    commit_ptr_d = commit_valid_i ? ftq_inc(commit_i.ptr) : commit_ptr_q;
+    train_ptr_d  = train_fire ? ftq_inc(train_ptr_q) : train_ptr_q;
+
+    // a squash drops this cycle's enqueue too, it belongs to the old path
+    if (squash_i.valid) begin
+      tail_ptr_d = keep_next;
+      if (ftq_younger(steer_ptr_d, keep_next)) begin
+        steer_ptr_d = keep_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_ptr_q  <= '0;
+      commit_ptr_q <= '0;
+      steer_ptr_q  <= '0;
+      tail_ptr_q   <= '0;
+      final_seen_q <= '0;
+    end else begin
+      train_ptr_q  <= train_ptr_d;
+      commit_ptr_q <= commit_ptr_d;
+      steer_ptr_q  <= steer_ptr_d;
+      tail_ptr_q   <= tail_ptr_d;
+      final_seen_q <= final_seen_d;
+    end
+  end
+
+  // a squash drops the same blocks in the queue whether or not it clears the slow path
+  logic unused_squash;
+  assign unused_squash = squash_i.all;
+
+  // Assertions
+  `CU_ASSERT(OccupancyBound, occupancy <= CountWidth'(FtqDepth))
+  `CU_ASSERT(NoEnqWhenFull, enq_fire |-> !full)
+  `CU_ASSERT(PtrOrderTrainCommit, !ftq_younger(train_ptr_q, commit_ptr_q))
+  `CU_ASSERT(PtrOrderCommitSteer, !ftq_younger(commit_ptr_q, steer_ptr_q))
+  `CU_ASSERT(PtrOrderSteerTail, !ftq_younger(steer_ptr_q, tail_ptr_q))
+  `CU_ASSERT(FinalNotThisCycle, final_valid_i |-> (final_i.ptr != tail_ptr_q))
+  `CU_ASSERT(ResolveLive, resolve_valid_i |-> ptr_live(resolve_ptr_i, train_ptr_q, tail_ptr_q))
+  `CU_ASSERT(RedirectReadLive, squash_i.valid |-> ptr_live(rd_ptr_i, train_ptr_q, tail_ptr_q))
+  `CU_ASSERT(SquashKeepsCommitted, squash_i.valid |-> !ftq_younger(commit_ptr_q, ftq_inc(
+                                                                   squash_i.keep_ptr)))
+  `CU_ASSERT(SquashWithinQueue, squash_i.valid |-> !ftq_younger(ftq_inc(squash_i.keep_ptr),
+                                                                tail_ptr_q))
+  `CU_ASSERT(CommitInOrder, commit_valid_i |-> !ftq_younger(commit_ptr_q, ftq_inc(commit_i.ptr)))
+  `CU_ASSERT(CommitSteered, commit_valid_i |-> !ftq_younger(ftq_inc(commit_i.ptr), steer_ptr_q))
+
+  // A provisional block may be replaced by its final range while it waits,
+  // so only its identity is held; a final block is held whole.
+  `CU_ASSERT(
+      SpBlockStable,
+      (sp_valid_o && !sp_ready_i && !squash_i.valid && !sp_block_o.provisional) |=> (sp_valid_o && $stable
+      (sp_block_o)))
+  `CU_ASSERT(SpBlockIdentityStable,
+             (sp_valid_o && !sp_ready_i && !squash_i.valid) |=> (sp_valid_o && $stable
+             (sp_block_o.ptr) && $stable(sp_block_o.start)))
+  `CU_ASSERT_STABLE_HS(TrainStable, train_valid_o, train_ready_i, train_o)
+  `CU_ASSERT_KNOWN(SpValidKnown, sp_valid_o)
+  `CU_ASSERT_KNOWN(EnqReadyKnown, enq_ready_o)
+  `CU_ASSERT_KNOWN(TrainValidKnown, train_valid_o)
+  `CU_ASSERT_KNOWN(RasCommitValidKnown, ras_commit_valid_o)
+
+  `CU_COVER(CoverFull, full)
+  `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
+  `CU_COVER(CoverFinalBypass, steer_fire && final_fire && (final_i.ptr == steer_ptr_q))
+  `CU_COVER(CoverSquashWrap, squash_i.valid && (squash_i.keep_ptr.wrap != tail_ptr_q.wrap))
+  `CU_COVER(CoverRasCommitPush, ras_commit_valid_o && (ras_commit_op_o == RasPush))
+  `CU_COVER(CoverRasCommitPop, ras_commit_valid_o && (ras_commit_op_o == RasPop))
+
+endmodule

@@ -1,0 +1,372 @@
+`include "cu_assert.svh"
+
+// Training: each committed block is registered, turned into a new BTB entry and
+// checked against the direction predictor; records that change either array
+// wait in an eight-entry buffer until a write slot is granted. We keep the BTB
+// data each block read at prediction in a table beside the FTQ, and written
+// records stay in the buffer after their write, so a block trained shortly
+// after another with the same start builds on that update instead of on a
+// stale read.
+module cu_pred_update
+  import cu_pkg::*;
+  import cu_pred_pkg::*;
+(
+    input logic clk_i,
+    // The assertions sample the reset synchronously in their disable clause,
+    // which Verilator reports against the asynchronous flops.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // BTB data read by each enqueued block
+    input logic                        snap_valid_i,
+    input logic      [FtqIdxWidth-1:0] snap_idx_i,
+    input btb_data_t                   snap_data_i,
+
+    // committed blocks from the FTQ
+    input  logic   train_valid_i,
+    input  train_t train_i,
+    output logic   train_ready_o,
+
+    // direction predictor check
+    output train_t tage_chk_o,
+    input  logic   tage_chk_change_i,
+
+    // write slot
+    input  logic p1_idle_i,
+    output logic grant_o,
+
+    output logic                         btb_wr_valid_o,
+    output logic       [BtbSetWidth-1:0] btb_wr_set_o,
+    output logic       [BtbWayWidth-1:0] btb_wr_way_o,
+    output logic                         btb_wr_entry_valid_o,
+    output btb_entry_t                   btb_wr_entry_o,
+
+    output logic [BtbSetWidth-1:0] vld_set_o,
+    input  logic [    BtbWays-1:0] vld_i,
+
+    output logic   tage_wr_valid_o,
+    output train_t tage_wr_o
+);
+
+  // ---------------------------------------------------------------------------
+  // BTB data per FTQ entry
+  // ---------------------------------------------------------------------------
+  btb_data_t [FtqDepth-1:0] snap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (snap_valid_i) begin
+      snap_q[snap_idx_i] <= snap_data_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Training stage
+  // ---------------------------------------------------------------------------
+  logic      t1_valid_q;
+  train_t    t1_q;
+  btb_data_t t1_snap_q;
+  logic      t1_leave;
+  logic      t1_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+    end else if (train_ready_o) begin
+      t1_valid_q <= train_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_valid_i && train_ready_o) begin
+      t1_q      <= train_i;
+      t1_snap_q <= snap_q[train_i.ptr.idx];
+    end
+  end
+
+  assign train_ready_o = !t1_valid_q || t1_leave;
+  assign tage_chk_o    = t1_q;
+
+  // Training needs neither the translation nor the return-stack checkpoint.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ftq_entry_t                   entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  resolve_t                     resolve;
+  logic       [BtbSetWidth-1:0] t1_set;
+  logic       [BtbTagWidth-1:0] t1_tag;
+
+  assign entry     = t1_q.entry;
+  assign resolve   = entry.resolve;
+  assign t1_set    = btb_set(entry.start);
+  assign t1_tag    = btb_tag(entry.start);
+  assign vld_set_o = t1_set;
+
+  // ---------------------------------------------------------------------------
+  // Update buffer
+  // ---------------------------------------------------------------------------
+  // Entries between head and tail wait for a write; the others hold records
+  // already written, kept only as the base for later training.
+  btb_upd_t  [   UpdEntries-1:0] btb_buf_q;
+  tage_upd_t [   UpdEntries-1:0] tage_buf_q;
+  logic      [   UpdEntries-1:0] filled_q;
+  logic      [  UpdIdxWidth-1:0] head_q;
+  logic      [  UpdIdxWidth-1:0] tail_q;
+  logic      [UpdCountWidth-1:0] count_q;
+  logic                          buf_full;
+  logic                          buf_empty;
+
+  assign buf_full  = (count_q == UpdCountWidth'(UpdEntries));
+  assign buf_empty = (count_q == '0);
+
+  // youngest buffered record for the same block start
+  logic                   fwd_hit;
+  logic [UpdIdxWidth-1:0] fwd_idx;
+
+  always_comb begin
+    logic [UpdIdxWidth-1:0] idx;
+    fwd_hit = 1'b0;
+    fwd_idx = '0;
+    for (int age = UpdEntries; age >= 1; age--) begin
+      idx = tail_q - UpdIdxWidth'(age);
+      if (filled_q[idx] && btb_buf_q[idx].we && (btb_buf_q[idx].set == t1_set) &&
+          (btb_buf_q[idx].entry.tag == t1_tag)) begin
+        fwd_hit = 1'b1;
+        fwd_idx = idx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // New BTB entry
+  // ---------------------------------------------------------------------------
+  logic                        base_valid;
+  btb_data_t                   base;
+  logic      [BtbWayWidth-1:0] way;
+  logic      [BtbWayWidth-1:0] victim_q;
+  logic                        free_found;
+  logic      [BtbWayWidth-1:0] free_way;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_way   = '0;
+    for (int w = BtbWays - 1; w >= 0; w--) begin
+      if (!vld_i[w]) begin
+        free_found = 1'b1;
+        free_way   = BtbWayWidth'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    if (fwd_hit) begin
+      base_valid = btb_buf_q[fwd_idx].valid;
+      base       = btb_buf_q[fwd_idx].entry.data;
+      way        = btb_buf_q[fwd_idx].way;
+    end else if (entry.meta.btb_hit) begin
+      base_valid = 1'b1;
+      base       = t1_snap_q;
+      way        = entry.meta.btb_way;
+    end else begin
+      base_valid = 1'b0;
+      base       = BtbDataEmpty;
+      way        = free_found ? free_way : victim_q;
+    end
+    if (!base_valid) begin
+      base = BtbDataEmpty;
+    end
+  end
+
+  // slot of the resolved control transfer
+  btb_slot_t resolved;
+  logic      resolved_branch;
+  logic      resolved_none;
+
+  always_comb begin
+    resolved.valid      = 1'b1;
+    resolved.offset     = resolve.offset;
+    resolved.br_type    = resolve.br_type;
+    resolved.rvc        = resolve.rvc;
+    resolved.target_low = resolve.target[1+:BtbTargetLowWidth];
+    resolved.carry      = resolve.taken ? target_carry(entry.start, resolve.target) : CarryNone;
+    if (resolve.br_type == BrRet) begin
+      resolved.target_low = '0;
+      resolved.carry      = CarrySame;
+    end
+    resolved_branch = resolve.valid && (resolve.br_type != BrNone);
+    resolved_none   = resolve.valid && (resolve.br_type == BrNone);
+  end
+
+  btb_slot_t [NumSlots-1:0] kept;
+  btb_slot_t [NumSlots-1:0] merged;
+  btb_data_t                next;
+  logic                     next_valid;
+  logic                     btb_change;
+
+  always_comb begin
+    btb_slot_t [NumSlots-1:0] live;
+    logic                     matched;
+
+    // drop slots found to hold no branch
+    live = base.slots;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int f = 0; f < NumSlots; f++) begin
+        if (resolve.false_slot[f] && entry.slots[f].valid &&
+            (entry.slots[f].offset == live[s].offset)) begin
+          live[s].valid = 1'b0;
+        end
+      end
+      if (resolved_none && (resolve.offset == live[s].offset)) begin
+        live[s].valid = 1'b0;
+      end
+    end
+
+    // compact
+    kept = live;
+    if (!live[0].valid) begin
+      kept[0] = live[1];
+      kept[1] = '0;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!kept[s].valid) begin
+        kept[s] = '0;
+      end
+    end
+
+    // fix or add the resolved slot, in offset order
+    merged  = kept;
+    matched = 1'b0;
+    if (resolved_branch) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (kept[s].valid && (kept[s].offset == resolve.offset)) begin
+          matched   = 1'b1;
+          merged[s] = resolved;
+          if (!resolve.taken) begin
+            merged[s].target_low = kept[s].target_low;
+            merged[s].carry      = kept[s].carry;
+          end
+        end
+      end
+      if (!matched) begin
+        if (!kept[0].valid) begin
+          merged[0] = resolved;
+        end else if (resolve.offset < kept[0].offset) begin
+          merged[0] = resolved;
+          merged[1] = kept[0];
+        end else if (!kept[1].valid || (resolve.offset < kept[1].offset)) begin
+          merged[1] = resolved;
+        end
+      end
+    end
+
+    next.slots = merged;
+    next.fall_len = merged[1].valid ? slot_end_len(merged[1].offset, merged[1].rvc) :
+        BlockLenWidth'(BlockParcels);
+    next_valid = merged[0].valid;
+    btb_change = (next_valid != base_valid) || (next_valid && (next != base));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer write and read
+  // ---------------------------------------------------------------------------
+  btb_upd_t  push_btb;
+  tage_upd_t push_tage;
+  logic      pop;
+
+  always_comb begin
+    push_btb.we          = btb_change;
+    push_btb.valid       = next_valid;
+    push_btb.set         = t1_set;
+    push_btb.way         = way;
+    push_btb.entry.tag   = t1_tag;
+    push_btb.entry.data  = next;
+
+    push_tage.we         = tage_chk_change_i;
+    push_tage.ptr        = t1_q.ptr;
+    push_tage.start      = entry.start;
+    push_tage.len        = entry.len;
+    push_tage.slots      = entry.slots;
+    push_tage.taken      = entry.taken;
+    push_tage.taken_slot = entry.taken_slot;
+    push_tage.target     = entry.target;
+    push_tage.hist       = entry.hist;
+    push_tage.meta       = entry.meta;
+    push_tage.resolve    = entry.resolve;
+  end
+
+  assign t1_leave = !(btb_change || tage_chk_change_i) || !buf_full;
+  assign t1_push  = t1_valid_q && (btb_change || tage_chk_change_i) && !buf_full;
+
+  assign grant_o  = !buf_empty && (p1_idle_i || (count_q > UpdCountWidth'(UpdStealAbove)));
+  assign pop      = grant_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      tail_q   <= '0;
+      count_q  <= '0;
+      filled_q <= '0;
+      victim_q <= '0;
+    end else begin
+      if (t1_push) begin
+        tail_q           <= tail_q + 1'b1;
+        filled_q[tail_q] <= 1'b1;
+        if (btb_change && !fwd_hit && !entry.meta.btb_hit && !free_found) begin
+          victim_q <= victim_q + 1'b1;
+        end
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + UpdCountWidth'(t1_push) - UpdCountWidth'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_push) begin
+      btb_buf_q[tail_q]  <= push_btb;
+      tage_buf_q[tail_q] <= push_tage;
+    end
+  end
+
+  btb_upd_t  head_btb;
+  tage_upd_t head_tage;
+
+  assign head_btb             = btb_buf_q[head_q];
+  assign head_tage            = tage_buf_q[head_q];
+
+  assign btb_wr_valid_o       = grant_o && head_btb.we;
+  assign btb_wr_set_o         = head_btb.set;
+  assign btb_wr_way_o         = head_btb.way;
+  assign btb_wr_entry_valid_o = head_btb.valid;
+  assign btb_wr_entry_o       = head_btb.entry;
+
+  always_comb begin
+    tage_wr_o                  = '0;
+    tage_wr_o.ptr              = head_tage.ptr;
+    tage_wr_o.entry.start      = head_tage.start;
+    tage_wr_o.entry.len        = head_tage.len;
+    tage_wr_o.entry.slots      = head_tage.slots;
+    tage_wr_o.entry.taken      = head_tage.taken;
+    tage_wr_o.entry.taken_slot = head_tage.taken_slot;
+    tage_wr_o.entry.target     = head_tage.target;
+    tage_wr_o.entry.hist       = head_tage.hist;
+    tage_wr_o.entry.meta       = head_tage.meta;
+    tage_wr_o.entry.resolve    = head_tage.resolve;
+  end
+
+  assign tage_wr_valid_o = grant_o && head_tage.we;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT_STABLE_HS(TrainStable, train_valid_i, train_ready_o, train_i)
+  `CU_ASSERT_KNOWN(TrainReadyKnown, train_ready_o)
+  `CU_ASSERT(UpdCountRange, count_q <= UpdCountWidth'(UpdEntries))
+  `CU_ASSERT(UpdNoPushWhenFull, buf_full |-> !t1_push)
+  `CU_ASSERT(UpdGrantHasWork, grant_o |-> (head_btb.we || head_tage.we))
+  `CU_ASSERT(UpdPointers, UpdIdxWidth'(tail_q - head_q) == UpdIdxWidth'(count_q))
+  `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
+  `CU_COVER(UpdFull, buf_full && t1_valid_q)
+  `CU_COVER(UpdForward, t1_push && fwd_hit)
+
+endmodule

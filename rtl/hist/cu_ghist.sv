@@ -1,0 +1,202 @@
+`include "cu_assert.svh"
+
+// Speculative global history with its folded and path forms. The last 512
+// history bits sit in a circular buffer indexed by the bit count, and the
+// checkpoint carries only the count, the newest bits, the path and the folds.
+// A restore therefore only reloads the checkpoint: the wrong path writes past
+// the restored count, never into the 256 bits behind it that the folds read.
+module cu_ghist
+  import cu_pkg::*;
+(
+    input logic clk_i,
+    // The assertions sample the reset synchronously in their disable clause,
+    // which Verilator reports against the asynchronous flops.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic      spec_valid_i,
+    input hist_upd_t spec_i,
+
+    input logic       repair_valid_i,
+    input hist_ckpt_t repair_ckpt_i,
+    input hist_upd_t  repair_upd_i,
+
+    input logic       restart_valid_i,
+    input hist_ckpt_t restart_ckpt_i,
+    input hist_upd_t  restart_upd_i,
+
+    output hist_ckpt_t ckpt_o
+);
+
+  localparam int unsigned HistLen[TageTables] = '{8, 16, 32, 64, 128, 256};
+  localparam int unsigned IdxFoldWidth = TageIdxWidth;
+  localparam int unsigned Tag0FoldWidth = TageTagWidth;
+  localparam int unsigned Tag1FoldWidth = TageTagWidth - 1;
+  localparam int unsigned FoldMaxWidth = TageTagWidth;
+  localparam int unsigned FoldPosWidth = $clog2(FoldMaxWidth);
+  localparam int unsigned UpdBits = 2;
+  localparam int unsigned MaxUpdCount = 2;
+
+  // One bit of TAGE folding: rotate left by one, add the new bit at 0 and
+  // cancel the bit leaving the window at its length modulo the fold width.
+  function automatic logic [FoldMaxWidth-1:0] fold_shift(
+      input logic [FoldMaxWidth-1:0] fold, input int unsigned width,
+      input logic [FoldPosWidth-1:0] out_pos, input logic new_bit, input logic old_bit);
+    logic [FoldMaxWidth-1:0] result;
+    result = '0;
+    for (int unsigned b = 0; b < FoldMaxWidth; b++) begin
+      if (b < width) begin
+        result[b] = (b == 0) ? fold[width-1] : fold[b-1];
+      end
+    end
+    result[0] = result[0] ^ new_bit;
+    result[out_pos] = result[out_pos] ^ old_bit;
+    return result;
+  endfunction
+
+  function automatic logic [FoldMaxWidth-1:0] fold_update(
+      input logic [FoldMaxWidth-1:0] fold, input int unsigned width,
+      input logic [FoldPosWidth-1:0] out_pos, input logic [1:0] count,
+      input logic [UpdBits-1:0] new_bits, input logic [UpdBits-1:0] old_bits);
+    logic [FoldMaxWidth-1:0] result;
+    result = fold;
+    for (int unsigned b = 0; b < UpdBits; b++) begin
+      if (b < 32'(count)) begin
+        result = fold_shift(result, width, out_pos, new_bits[b], old_bits[b]);
+      end
+    end
+    return result;
+  endfunction
+
+  logic       [GhistBufLen-1:0] hist_q;
+  hist_ckpt_t                   state_q;
+  hist_ckpt_t                   state_d;
+
+  // Source and update
+  hist_ckpt_t                   base;
+  hist_upd_t                    upd;
+  tage_fold_t [ TageTables-1:0] folds_d;
+
+  always_comb begin
+    if (restart_valid_i) begin
+      base = restart_ckpt_i;
+      upd  = restart_upd_i;
+    end else if (repair_valid_i) begin
+      base = repair_ckpt_i;
+      upd  = repair_upd_i;
+    end else begin
+      base = state_q;
+      upd  = spec_valid_i ? spec_i : '0;
+    end
+  end
+
+  // Buffer positions of the incoming bits
+  logic [UpdBits-1:0][GhistPtrWidth-1:0] write_pos;
+
+  always_comb begin
+    for (int unsigned b = 0; b < UpdBits; b++) begin
+      write_pos[b] = base.ptr + GhistPtrWidth'(b);
+    end
+  end
+
+  // Folds
+  for (genvar t = 0; t < TageTables; t++) begin : g_fold
+    localparam int unsigned Len = HistLen[t];
+    localparam int unsigned IdxOutPos = Len % IdxFoldWidth;
+    localparam int unsigned Tag0OutPos = Len % Tag0FoldWidth;
+    localparam int unsigned Tag1OutPos = Len % Tag1FoldWidth;
+
+    logic [UpdBits-1:0] old_bits;
+
+    always_comb begin
+      for (int unsigned b = 0; b < UpdBits; b++) begin
+        old_bits[b] = hist_q[write_pos[b]-GhistPtrWidth'(Len)];
+      end
+    end
+
+    assign folds_d[t].idx = IdxFoldWidth'(fold_update(
+        FoldMaxWidth'(base.folds[t].idx),
+        IdxFoldWidth,
+        FoldPosWidth'(IdxOutPos),
+        upd.count,
+        upd.bits,
+        old_bits
+    ));
+    assign folds_d[t].tag0 = Tag0FoldWidth'(fold_update(
+        FoldMaxWidth'(base.folds[t].tag0),
+        Tag0FoldWidth,
+        FoldPosWidth'(Tag0OutPos),
+        upd.count,
+        upd.bits,
+        old_bits
+    ));
+    assign folds_d[t].tag1 = Tag1FoldWidth'(fold_update(
+        FoldMaxWidth'(base.folds[t].tag1),
+        Tag1FoldWidth,
+        FoldPosWidth'(Tag1OutPos),
+        upd.count,
+        upd.bits,
+        old_bits
+    ));
+  end
+
+  // Count, newest bits and path
+  always_comb begin
+    state_d.ptr    = base.ptr + GhistPtrWidth'(upd.count);
+    state_d.folds  = folds_d;
+    state_d.recent = base.recent;
+    for (int unsigned b = 0; b < UpdBits; b++) begin
+      if (b < 32'(upd.count)) begin
+        state_d.recent = {state_d.recent[GhistRecentWidth-2:0], upd.bits[b]};
+      end
+    end
+    state_d.path = base.path;
+    if (upd.path_valid) begin
+      state_d.path = {base.path[PathHistWidth-2:0], 1'b0} ^ upd.path_pc[PathHistWidth:1];
+    end
+  end
+
+  // State
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // The buffer is reset so that the bits leaving a fold window are known from
+  // the start, matching the all-zero folds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < UpdBits; b++) begin
+        if (b < 32'(upd.count)) begin
+          hist_q[write_pos[b]] <= upd.bits[b];
+        end
+      end
+    end
+  end
+
+  assign ckpt_o = state_q;
+
+  // Assertions
+  `CU_ASSERT_KNOWN(SpecValidKnown, spec_valid_i)
+  `CU_ASSERT_KNOWN(RepairValidKnown, repair_valid_i)
+  `CU_ASSERT_KNOWN(RestartValidKnown, restart_valid_i)
+  `CU_ASSERT_KNOWN(CkptKnown, ckpt_o)
+  `CU_ASSERT(SpecCountLegal, spec_valid_i |-> (32'(spec_i.count) <= MaxUpdCount))
+  `CU_ASSERT(RepairCountLegal, repair_valid_i |-> (32'(repair_upd_i.count) <= MaxUpdCount))
+  `CU_ASSERT(RestartCountLegal, restart_valid_i |-> (32'(restart_upd_i.count) <= MaxUpdCount))
+  `CU_ASSERT(RestartWins, restart_valid_i |=> (state_q.ptr == $past
+                          (restart_ckpt_i.ptr + GhistPtrWidth'(restart_upd_i.count))))
+  `CU_ASSERT(RepairBeatsSpec, (repair_valid_i && !restart_valid_i) |=> (state_q.ptr == $past
+                              (repair_ckpt_i.ptr + GhistPtrWidth'(repair_upd_i.count))))
+  `CU_ASSERT(HoldWhenIdle, !(spec_valid_i || repair_valid_i || restart_valid_i) |=> $stable(state_q
+                                                                                               ))
+  `CU_COVER(CoverRestartTwoBits, restart_valid_i && (restart_upd_i.count == 2'd2))
+  `CU_COVER(CoverRepairAndSpec, repair_valid_i && spec_valid_i)
+
+endmodule

@@ -1,0 +1,396 @@
+`include "cu_assert.svh"
+
+// Slow-path stage S1. A block is taken from the steer stage in the cycle its cache
+// request is issued, waits in one of two entries for the response, and leaves for S2
+// with its parcels rotated so that the block start is parcel 0. A provisional block
+// also waits for its final record, and requests again when the final length reaches
+// a half-line that was not read.
+module cu_align
+  import cu_pkg::*;
+#(
+    localparam int unsigned ParcelBits = ParcelBytes * 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // blocks from the steer stage
+    input  logic         blk_valid_i,
+    output logic         blk_ready_o,
+    input  fetch_block_t blk_i,
+
+    // final record of a provisional block
+    input logic       final_valid_i,
+    input ftq_final_t final_i,
+
+    input squash_t squash_i,
+
+    // instruction cache fetch port
+    output logic     ic_req_valid_o,
+    input  logic     ic_req_ready_i,
+    output ic_req_t  ic_req_o,
+    input  logic     ic_resp_valid_i,
+    input  ic_resp_t ic_resp_i,
+    output logic     ic_flush_o,
+
+    // aligned block to S2
+    output logic                                          out_valid_o,
+    input  logic                                          out_ready_i,
+    output fetch_block_t                                  out_blk_o,
+    output logic         [BlockParcels:0][ParcelBits-1:0] out_parcels_o,
+    output fault_e                                        out_fault_lo_o,
+    output fault_e                                        out_fault_hi_o
+);
+
+  localparam int unsigned AlignParcels = BlockParcels + 1;
+  localparam int unsigned HalfParcels = HalfLineBytes / ParcelBytes;
+  localparam int unsigned HalfOffsetWidth = $clog2(HalfLineBytes);
+  localparam int unsigned HalfIdxWidth = PageOffsetWidth - HalfOffsetWidth;
+  localparam int unsigned ShiftWidth = HalfOffsetWidth - 1;
+  localparam int unsigned Entries = 2;
+
+  // ---------------------------------------------------------------------------
+  // Request helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic hi_next_page(logic [HalfIdxWidth-1:0] half_idx);
+    return &half_idx;
+  endfunction
+
+  function automatic fault_e hi_page_fault(logic [HalfIdxWidth-1:0] half_idx, fault_e fault0,
+                                           fault_e fault1);
+    return hi_next_page(half_idx) ? fault1 : fault0;
+  endfunction
+
+  // The block, or a 32-bit instruction in its last parcel, reaches the next half-line.
+  function automatic logic reaches_hi(logic [ShiftWidth-1:0] shift, logic [BlockLenWidth-1:0] len);
+    logic [BlockLenWidth:0] reach;
+    reach = (BlockLenWidth + 1)'(shift) + (BlockLenWidth + 1)'(len);
+    return reach >= (BlockLenWidth + 1)'(HalfParcels);
+  endfunction
+
+  function automatic ic_req_t make_req(logic [PageOffsetWidth-1:1] page_off,
+                                       logic [BlockLenWidth-1:0] len, logic [PpnWidth-1:0] ppn0,
+                                       fault_e fault0, logic [PpnWidth-1:0] ppn1, fault_e fault1);
+    ic_req_t req;
+    logic [HalfIdxWidth-1:0] half_idx;
+    half_idx = page_off[PageOffsetWidth-1:HalfOffsetWidth];
+    req.need_lo = (fault0 == FaultNone);
+    req.need_hi = req.need_lo && reaches_hi(page_off[HalfOffsetWidth-1:1], len) &&
+        (hi_page_fault(half_idx, fault0, fault1) == FaultNone);
+    req.paddr_lo = {ppn0, half_idx, HalfOffsetWidth'(0)};
+    if (hi_next_page(half_idx)) begin
+      req.paddr_hi = {ppn1, HalfIdxWidth'(0), HalfOffsetWidth'(0)};
+    end else begin
+      req.paddr_hi = {ppn0, half_idx + 1'b1, HalfOffsetWidth'(0)};
+    end
+    return req;
+  endfunction
+
+  function automatic logic dropped(ftq_ptr_t ptr, squash_t squash);
+    return squash.valid && (squash.all || ftq_younger(ptr, squash.keep_ptr));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  logic         [Entries-1:0]                                   ent_valid_q;
+  logic         [Entries-1:0]                                   ent_wait_q;
+  logic         [Entries-1:0]                                   ent_req_hi_q;
+  logic         [Entries-1:0]                                   ent_data_q;
+  logic         [Entries-1:0]                                   ent_reissue_q;
+  fetch_block_t [Entries-1:0]                                   ent_blk_q;
+  logic         [Entries-1:0][AlignParcels-1:0][ParcelBits-1:0] ent_parcels_q;
+  fault_e                                                       ent_fault_lo_q[Entries];
+  fault_e                                                       ent_fault_hi_q[Entries];
+  logic                                                         head_q;
+  logic                                                         pending_q;
+  logic                                                         pending_idx_q;
+
+  logic         [Entries-1:0]                                   ent_valid_d;
+  logic         [Entries-1:0]                                   ent_wait_d;
+  logic         [Entries-1:0]                                   ent_req_hi_d;
+  logic         [Entries-1:0]                                   ent_data_d;
+  logic         [Entries-1:0]                                   ent_reissue_d;
+  fetch_block_t [Entries-1:0]                                   ent_blk_d;
+  logic         [Entries-1:0][AlignParcels-1:0][ParcelBits-1:0] ent_parcels_d;
+  fault_e                                                       ent_fault_lo_d[Entries];
+  fault_e                                                       ent_fault_hi_d[Entries];
+  logic                                                         head_d;
+  logic                                                         pending_d;
+  logic                                                         pending_idx_d;
+
+  // ---------------------------------------------------------------------------
+  // Final record snoop
+  // ---------------------------------------------------------------------------
+  logic         [Entries-1:0]                                   final_hit;
+  logic         [Entries-1:0]                                   final_more;
+  logic         [Entries-1:0]                                   ent_drop;
+  fetch_block_t [Entries-1:0]                                   blk_now;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      final_hit[e] = final_valid_i && ent_valid_q[e] && ent_wait_q[e] &&
+          (final_i.ptr == ent_blk_q[e].ptr);
+      blk_now[e] = ent_blk_q[e];
+      if (final_hit[e]) begin
+        blk_now[e].len        = final_i.len;
+        blk_now[e].slots      = final_i.slots;
+        blk_now[e].taken      = final_i.taken;
+        blk_now[e].taken_slot = final_i.taken_slot;
+        blk_now[e].target     = final_i.target;
+      end
+      final_more[e] = final_hit[e] && !ent_req_hi_q[e] && make_req(
+        blk_now[e].start[PageOffsetWidth-1:1],
+        blk_now[e].len,
+        blk_now[e].trans.ppn0,
+        blk_now[e].trans.fault0,
+        blk_now[e].trans.ppn1,
+        blk_now[e].trans.fault1
+      ).need_hi;
+      ent_drop[e] = ent_valid_q[e] && dropped(ent_blk_q[e].ptr, squash_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response rotation
+  // ---------------------------------------------------------------------------
+  logic   [  2*HalfParcels-1:0][ParcelBits-1:0] resp_window;
+  logic   [   AlignParcels-1:0][ParcelBits-1:0] resp_rotated;
+  logic                                         resp_lo_used;
+  logic                                         resp_hi_used;
+  fault_e                                       resp_fault_lo;
+  fault_e                                       resp_fault_hi;
+  fault_e                                       pend_page_lo;
+  fault_e                                       pend_page_hi;
+  logic   [PageOffsetWidth-1:1]                 pend_start;
+  logic   [     ShiftWidth-1:0]                 pend_shift;
+
+  // Halves that were not read or came back with an error are zeroed, so the parcels
+  // past a fault decode as known values.
+  always_comb begin
+    pend_start = ent_blk_q[pending_idx_q].start[PageOffsetWidth-1:1];
+    pend_page_lo = ent_blk_q[pending_idx_q].trans.fault0;
+    pend_page_hi = hi_page_fault(
+      pend_start[PageOffsetWidth-1:HalfOffsetWidth],
+      pend_page_lo,
+      ent_blk_q[pending_idx_q].trans.fault1
+    );
+    resp_lo_used = (pend_page_lo == FaultNone) && !ic_resp_i.err_lo;
+    resp_hi_used = ent_req_hi_q[pending_idx_q] && !ic_resp_i.err_hi;
+    resp_window = {
+      (resp_hi_used ? ic_resp_i.data_hi : HalfLineBits'(0)),
+      (resp_lo_used ? ic_resp_i.data_lo : HalfLineBits'(0))
+    };
+    pend_shift = pend_start[HalfOffsetWidth-1:1];
+    for (int j = 0; j < AlignParcels; j++) begin
+      resp_rotated[j] = resp_window[5'(pend_shift)+5'(j)];
+    end
+
+    resp_fault_lo = pend_page_lo;
+    if (pend_page_lo == FaultNone && ic_resp_i.err_lo) begin
+      resp_fault_lo = FaultAccess;
+    end
+    resp_fault_hi = pend_page_hi;
+    if (pend_page_hi == FaultNone && ent_req_hi_q[pending_idx_q] && ic_resp_i.err_hi) begin
+      resp_fault_hi = FaultAccess;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  logic    entries_full;
+  logic    tail_idx;
+  logic    reissue_any;
+  logic    reissue_idx;
+  logic    blk_need_any;
+  ic_req_t blk_req;
+  ic_req_t reissue_req;
+  logic    req_fire;
+  logic    blk_fire;
+  logic    reissue_fire;
+  logic    resp_take;
+
+  assign entries_full = &ent_valid_q;
+  assign tail_idx = ent_valid_q[head_q] ? ~head_q : head_q;
+  assign reissue_any = |(ent_valid_q & ent_reissue_q);
+  assign reissue_idx = (ent_valid_q[head_q] && ent_reissue_q[head_q]) ? head_q : ~head_q;
+  assign blk_req = make_req(
+      blk_i.start[PageOffsetWidth-1:1],
+      blk_i.len,
+      blk_i.trans.ppn0,
+      blk_i.trans.fault0,
+      blk_i.trans.ppn1,
+      blk_i.trans.fault1
+  );
+  assign reissue_req = make_req(
+      ent_blk_q[reissue_idx].start[PageOffsetWidth-1:1],
+      ent_blk_q[reissue_idx].len,
+      ent_blk_q[reissue_idx].trans.ppn0,
+      ent_blk_q[reissue_idx].trans.fault0,
+      ent_blk_q[reissue_idx].trans.ppn1,
+      ent_blk_q[reissue_idx].trans.fault1
+  );
+  assign blk_need_any = blk_req.need_lo;
+
+  // A pending re-request goes ahead of new blocks. Nothing is issued in a squash cycle,
+  // because the block offered then is always younger than the one kept.
+  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid &&
+      (ic_req_ready_i || !blk_need_any);
+  assign ic_req_valid_o = !squash_i.valid &&
+      (reissue_any || (blk_valid_i && !entries_full && blk_need_any));
+  assign ic_req_o = reissue_any ? reissue_req : blk_req;
+
+  assign req_fire = ic_req_valid_o && ic_req_ready_i;
+  assign reissue_fire = req_fire && reissue_any;
+  assign blk_fire = blk_valid_i && blk_ready_o;
+  assign resp_take = ic_resp_valid_i && pending_q;
+
+  assign ic_flush_o = pending_q && ent_drop[pending_idx_q] && !ic_resp_valid_i;
+
+  // ---------------------------------------------------------------------------
+  // Output to S2
+  // ---------------------------------------------------------------------------
+  logic head_resp;
+  logic head_final_ok;
+  logic out_fire;
+
+  assign head_resp = resp_take && (pending_idx_q == head_q);
+  assign head_final_ok = !ent_wait_q[head_q] || (final_hit[head_q] && !final_more[head_q]);
+  assign out_valid_o = ent_valid_q[head_q] && !ent_reissue_q[head_q] && head_final_ok &&
+      (ent_data_q[head_q] || head_resp) && !ent_drop[head_q];
+  assign out_fire = out_valid_o && out_ready_i;
+
+  assign out_blk_o = blk_now[head_q];
+  assign out_parcels_o = head_resp ? resp_rotated : ent_parcels_q[head_q];
+  assign out_fault_lo_o = head_resp ? resp_fault_lo : ent_fault_lo_q[head_q];
+  assign out_fault_hi_o = head_resp ? resp_fault_hi : ent_fault_hi_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    ent_valid_d    = ent_valid_q;
+    ent_wait_d     = ent_wait_q;
+    ent_req_hi_d   = ent_req_hi_q;
+    ent_data_d     = ent_data_q;
+    ent_reissue_d  = ent_reissue_q;
+    ent_blk_d      = ent_blk_q;
+    ent_parcels_d  = ent_parcels_q;
+    ent_fault_lo_d = ent_fault_lo_q;
+    ent_fault_hi_d = ent_fault_hi_q;
+    head_d         = head_q;
+    pending_d      = pending_q;
+    pending_idx_d  = pending_idx_q;
+
+    // final records
+    for (int e = 0; e < Entries; e++) begin
+      if (final_hit[e]) begin
+        ent_blk_d[e]  = blk_now[e];
+        ent_wait_d[e] = 1'b0;
+        if (final_more[e]) begin
+          ent_reissue_d[e] = 1'b1;
+        end
+      end
+    end
+
+    // responses
+    if (resp_take) begin
+      pending_d = 1'b0;
+      ent_data_d[pending_idx_q] = 1'b1;
+      ent_parcels_d[pending_idx_q] = resp_rotated;
+      ent_fault_lo_d[pending_idx_q] = resp_fault_lo;
+      ent_fault_hi_d[pending_idx_q] = resp_fault_hi;
+    end
+    if (ic_flush_o) begin
+      pending_d = 1'b0;
+    end
+
+    // head moves to S2
+    if (out_fire) begin
+      ent_valid_d[head_q] = 1'b0;
+      head_d = ~head_q;
+    end
+
+    // requests
+    if (reissue_fire) begin
+      ent_reissue_d[reissue_idx] = 1'b0;
+      ent_data_d[reissue_idx]    = 1'b0;
+      ent_req_hi_d[reissue_idx]  = reissue_req.need_hi;
+      pending_d                  = 1'b1;
+      pending_idx_d              = reissue_idx;
+    end
+    if (blk_fire) begin
+      ent_valid_d[tail_idx] = 1'b1;
+      ent_wait_d[tail_idx] = blk_i.provisional;
+      ent_req_hi_d[tail_idx] = blk_req.need_hi;
+      ent_data_d[tail_idx] = !blk_need_any;
+      ent_reissue_d[tail_idx] = 1'b0;
+      ent_blk_d[tail_idx] = blk_i;
+      ent_parcels_d[tail_idx] = '0;
+      ent_fault_lo_d[tail_idx] = blk_i.trans.fault0;
+      ent_fault_hi_d[tail_idx] = hi_page_fault(blk_i.start[PageOffsetWidth-1:HalfOffsetWidth],
+                                               blk_i.trans.fault0, blk_i.trans.fault1);
+      if (blk_need_any) begin
+        pending_d     = 1'b1;
+        pending_idx_d = tail_idx;
+      end
+    end
+
+    // squash
+    for (int e = 0; e < Entries; e++) begin
+      if (ent_drop[e]) begin
+        ent_valid_d[e] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_valid_q   <= '0;
+      ent_wait_q    <= '0;
+      ent_req_hi_q  <= '0;
+      ent_data_q    <= '0;
+      ent_reissue_q <= '0;
+      head_q        <= 1'b0;
+      pending_q     <= 1'b0;
+      pending_idx_q <= 1'b0;
+    end else begin
+      ent_valid_q   <= ent_valid_d;
+      ent_wait_q    <= ent_wait_d;
+      ent_req_hi_q  <= ent_req_hi_d;
+      ent_data_q    <= ent_data_d;
+      ent_reissue_q <= ent_reissue_d;
+      head_q        <= head_d;
+      pending_q     <= pending_d;
+      pending_idx_q <= pending_idx_d;
+    end
+  end
+
+  // block records and parcels need no reset
+  always_ff @(posedge clk_i) begin
+    ent_blk_q      <= ent_blk_d;
+    ent_parcels_q  <= ent_parcels_d;
+    ent_fault_lo_q <= ent_fault_lo_d;
+    ent_fault_hi_q <= ent_fault_hi_d;
+  end
+
+  logic unused_final;
+  assign unused_final = ^{final_i.override, final_i.meta, final_i.ras};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT_KNOWN(BlkReadyKnown, blk_ready_o)
+  `CU_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
+  `CU_ASSERT_KNOWN(OutValidKnown, out_valid_o)
+  `CU_ASSERT(IcRespExpected, ic_resp_valid_i |-> pending_q)
+  `CU_ASSERT(IcOneOutstanding, req_fire |-> (!pending_q || ic_resp_valid_i))
+  `CU_ASSERT(NoFlushWithRequest, !(ic_flush_o && ic_req_valid_o))
+  `CU_ASSERT(DispatchIntoFree, blk_fire |-> !ent_valid_q[tail_idx])
+  `CU_ASSERT(PendingEntryValid, pending_q |-> ent_valid_q[pending_idx_q])
+  `CU_ASSERT(HeadValidWhenAny, |ent_valid_q |-> ent_valid_q[head_q])
+  `CU_COVER(BothEntries, &ent_valid_q)
+  `CU_COVER(Reissue, reissue_fire)
+  `CU_COVER(Flush, ic_flush_o)
+
+endmodule

@@ -1,0 +1,210 @@
+`include "cu_assert.svh"
+
+// Slow path after the steer stage. S1 (cu_align) issues the cache request in the
+// dispatch cycle and aligns the returned half-lines; S2 predecodes the block, checks it
+// against its prediction, allocates its placeholders and hands its instructions to
+// the decoders, all in one cycle. We remember whether the last block straddled its end
+// and fell through, so the next block knows its entry parcel.
+module cu_predecode
+  import cu_pkg::*;
+#(
+    localparam int unsigned ParcelBits = ParcelBytes * 8
+) (
+    input logic clk_i,
+    // The assertion macros sample rst_ni synchronously in their disable condition,
+    // next to the asynchronous reset of the flops, which is intended.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic         blk_valid_i,
+    output logic         blk_ready_o,
+    input  fetch_block_t blk_i,
+
+    input logic       final_valid_i,
+    input ftq_final_t final_i,
+
+    input squash_t squash_i,
+
+    output logic     ic_req_valid_o,
+    input  logic     ic_req_ready_i,
+    output ic_req_t  ic_req_o,
+    input  logic     ic_resp_valid_i,
+    input  ic_resp_t ic_resp_i,
+    output logic     ic_flush_o,
+
+    output logic        alloc_valid_o,
+    input  logic        alloc_ready_i,
+    output uopq_alloc_t alloc_o,
+    input  uopq_ptr_t   alloc_slot_i,
+
+    output logic     [MaxBlockInsns-1:0] insn_valid_o,
+    output pd_insn_t [MaxBlockInsns-1:0] insn_o,
+    input  logic                         insn_ready_i,
+
+    output logic            early_valid_o,
+    output early_redirect_t early_o
+);
+
+  // ---------------------------------------------------------------------------
+  // S1
+  // ---------------------------------------------------------------------------
+  logic                                          s1_valid;
+  logic                                          s1_ready;
+  fetch_block_t                                  s1_blk;
+  logic         [BlockParcels:0][ParcelBits-1:0] s1_parcels;
+  fault_e                                        s1_fault_lo;
+  fault_e                                        s1_fault_hi;
+
+  cu_align u_align (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .blk_valid_i    (blk_valid_i),
+      .blk_ready_o    (blk_ready_o),
+      .blk_i          (blk_i),
+      .final_valid_i  (final_valid_i),
+      .final_i        (final_i),
+      .squash_i       (squash_i),
+      .ic_req_valid_o (ic_req_valid_o),
+      .ic_req_ready_i (ic_req_ready_i),
+      .ic_req_o       (ic_req_o),
+      .ic_resp_valid_i(ic_resp_valid_i),
+      .ic_resp_i      (ic_resp_i),
+      .ic_flush_o     (ic_flush_o),
+      .out_valid_o    (s1_valid),
+      .out_ready_i    (s1_ready),
+      .out_blk_o      (s1_blk),
+      .out_parcels_o  (s1_parcels),
+      .out_fault_lo_o (s1_fault_lo),
+      .out_fault_hi_o (s1_fault_hi)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S2 register
+  // ---------------------------------------------------------------------------
+  logic                                                s2_valid_q;
+  fetch_block_t                                        s2_blk_q;
+  logic         [      BlockParcels:0][ParcelBits-1:0] s2_parcels_q;
+  fault_e                                              s2_fault_lo_q;
+  fault_e                                              s2_fault_hi_q;
+  logic                                                s2_early_done_q;
+  logic                                                prev_straddle_q;
+  logic         [      VaddrWidth-1:0]                 prev_end_q;
+
+  logic                                                s2_fire;
+  logic                                                s2_drop;
+  logic                                                s2_load;
+  logic                                                early_taken;
+  logic                                                entry;
+
+  logic         [BlockUopCntWidth-1:0]                 pd_count;
+  logic         [      VaddrWidth-1:0]                 pd_first_pc;
+  logic         [      VaddrWidth-1:0]                 pd_exit_pc;
+  logic                                                pd_fell_through;
+  logic         [      VaddrWidth-1:0]                 pd_end_pc;
+  logic                                                pd_straddle;
+  logic         [   MaxBlockInsns-1:0]                 pd_insn_valid;
+  logic                                                pd_early_valid;
+
+  assign s2_fire = s2_valid_q && alloc_ready_i && insn_ready_i;
+  assign s2_drop = squash_i.valid && (squash_i.all || ftq_younger(s2_blk_q.ptr, squash_i.keep_ptr));
+  assign s1_ready = !s2_valid_q || s2_fire;
+  assign s2_load = s1_valid && s1_ready;
+
+  // Our own early redirect is the only squash that keeps the S2 block, so it is
+  // raised once and the block stays cut at that point afterwards.
+  assign early_taken = early_valid_o && squash_i.valid && !squash_i.all &&
+      (squash_i.keep_ptr == s2_blk_q.ptr);
+
+  assign entry = prev_straddle_q && (s2_blk_q.start == prev_end_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q      <= 1'b0;
+      s2_early_done_q <= 1'b0;
+      prev_straddle_q <= 1'b0;
+      prev_end_q      <= '0;
+    end else begin
+      if (s2_load) begin
+        s2_valid_q      <= 1'b1;
+        s2_early_done_q <= 1'b0;
+      end else begin
+        if (s2_fire || s2_drop) begin
+          s2_valid_q <= 1'b0;
+        end
+        if (early_taken) begin
+          s2_early_done_q <= 1'b1;
+        end
+      end
+
+      if (squash_i.valid && squash_i.all) begin
+        prev_straddle_q <= 1'b0;
+      end else if (s2_fire && !s2_drop) begin
+        prev_straddle_q <= pd_straddle;
+        prev_end_q      <= pd_end_pc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_load) begin
+      s2_blk_q      <= s1_blk;
+      s2_parcels_q  <= s1_parcels;
+      s2_fault_lo_q <= s1_fault_lo;
+      s2_fault_hi_q <= s1_fault_hi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2 predecode and check
+  // ---------------------------------------------------------------------------
+  cu_pdcheck u_pdcheck (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (s2_valid_q),
+      .blk_i         (s2_blk_q),
+      .parcels_i     (s2_parcels_q),
+      .fault_lo_i    (s2_fault_lo_q),
+      .fault_hi_i    (s2_fault_hi_q),
+      .entry_i       (entry),
+      .alloc_slot_i  (alloc_slot_i),
+      .count_o       (pd_count),
+      .first_pc_o    (pd_first_pc),
+      .exit_pc_o     (pd_exit_pc),
+      .fell_through_o(pd_fell_through),
+      .end_pc_o      (pd_end_pc),
+      .straddle_o    (pd_straddle),
+      .insn_valid_o  (pd_insn_valid),
+      .insn_o        (insn_o),
+      .early_valid_o (pd_early_valid),
+      .early_o       (early_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Allocation, decoder hand-off and early redirect
+  // ---------------------------------------------------------------------------
+  assign alloc_valid_o        = s2_valid_q && insn_ready_i;
+  assign alloc_o.ptr          = s2_blk_q.ptr;
+  assign alloc_o.count        = pd_count;
+  assign alloc_o.first_pc     = pd_first_pc;
+  assign alloc_o.exit_pc      = pd_exit_pc;
+  assign alloc_o.fell_through = pd_fell_through;
+  assign alloc_o.from_fast    = 1'b0;
+
+  assign insn_valid_o         = pd_insn_valid & {MaxBlockInsns{s2_valid_q && alloc_ready_i}};
+  assign early_valid_o        = pd_early_valid && !s2_early_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
+  `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
+  `CU_ASSERT_KNOWN(InsnValidKnown, insn_valid_o)
+  `CU_ASSERT(AllocCountMax, alloc_valid_o |-> alloc_o.count <= BlockUopCntWidth'(MaxBlockUops))
+  `CU_ASSERT(InsnWithAlloc, |insn_valid_o && insn_ready_i |-> alloc_valid_o && alloc_ready_i)
+  `CU_ASSERT(EarlyNamesS2, early_valid_o |-> s2_valid_q && early_o.ptr == s2_blk_q.ptr)
+  `CU_ASSERT(LoadIntoFree, s2_load |-> !s2_valid_q || s2_fire)
+  `CU_COVER(ZeroUopBlock, alloc_valid_o && alloc_ready_i && alloc_o.count == '0)
+  `CU_COVER(EntryParcelOne, s2_valid_q && entry)
+
+endmodule

@@ -1,0 +1,248 @@
+`include "cu_assert.svh"
+
+// Micro-op queue. Blocks reserve placeholders at the tail in FTQ order, the decoders
+// fill them in any order, and up to eight filled entries leave from the head each
+// cycle, stopping at the first unfilled one. At allocation we also check that a block
+// starts where the previous one fell through to, and refuse it when it does not.
+module cu_uopq
+  import cu_pkg::*;
+#(
+    localparam int unsigned EvUopsWidth = $clog2(DeliverWidth + 1)
+) (
+    input logic clk_i,
+    // The assertion macros sample rst_ni synchronously in their disable condition,
+    // next to the asynchronous reset of the flops, which is intended.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic        alloc_valid_i,
+    output logic        alloc_ready_o,
+    input  uopq_alloc_t alloc_i,
+    output uopq_ptr_t   alloc_slot_o,
+
+    input logic        [DecodeWriteWidth-1:0] wr_valid_i,
+    input uopq_write_t [DecodeWriteWidth-1:0] wr_i,
+
+    input squash_t squash_i,
+
+    output logic           cont_valid_o,
+    output cont_redirect_t cont_o,
+
+    output logic [DeliverWidth-1:0] deliver_valid_o,
+    output uop_t [DeliverWidth-1:0] deliver_uop_o,
+    input  logic                    deliver_ready_i,
+
+    output logic [EvUopsWidth-1:0] ev_uops_o,
+    output logic                   ev_idle_o
+);
+
+  localparam int unsigned PtrWidth = UopqIdxWidth + 1;
+
+  function automatic logic [PtrWidth-1:0] ptr_bits(uopq_ptr_t ptr);
+    return {ptr.wrap, ptr.idx};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  uopq_ptr_t                  head_q;
+  uopq_ptr_t                  tail_q;
+  logic      [ UopqDepth-1:0] filled_q;
+  uop_t                       mem_q        [UopqDepth];
+  logic                       stop_q;
+  logic                       prev_ft_q;
+  logic      [VaddrWidth-1:0] prev_exit_q;
+  logic                       last_valid_q;
+  ftq_ptr_t                   last_ptr_q;
+  uopq_ptr_t                  tail_after_q [ FtqDepth];
+
+  logic      [  PtrWidth-1:0] used;
+  logic      [  PtrWidth-1:0] room;
+
+  assign used = ptr_bits(tail_q) - ptr_bits(head_q);
+  assign room = PtrWidth'(UopqDepth) - used;
+
+  // ---------------------------------------------------------------------------
+  // Allocation and continuity check
+  // ---------------------------------------------------------------------------
+  logic mismatch;
+  logic alloc_drop;
+  logic alloc_fire;
+
+  assign mismatch = prev_ft_q && (alloc_i.first_pc != prev_exit_q);
+  assign alloc_ready_o = (room >= PtrWidth'(alloc_i.count)) && !mismatch;
+  assign alloc_slot_o = tail_q;
+  assign cont_valid_o = alloc_valid_i && mismatch;
+  assign cont_o.ptr = alloc_i.ptr;
+
+  assign alloc_drop = squash_i.valid && (squash_i.all || ftq_younger(
+      alloc_i.ptr, squash_i.keep_ptr
+  ));
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && !alloc_drop;
+
+  // placeholders of this allocation
+  logic [UopqDepth-1:0] alloc_mask;
+
+  always_comb begin
+    for (int i = 0; i < UopqDepth; i++) begin
+      logic [UopqIdxWidth-1:0] distance;
+      distance = UopqIdxWidth'(i) - tail_q.idx;
+      alloc_mask[i] = alloc_fire && (PtrWidth'(distance) < PtrWidth'(alloc_i.count));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delivery
+  // ---------------------------------------------------------------------------
+  logic [DeliverWidth-1:0][UopqIdxWidth-1:0] lane_idx;
+  logic [ EvUopsWidth-1:0]                   deliver_count;
+  logic                                      deliver_fault;
+
+  always_comb begin
+    logic open;
+    open = !stop_q;
+    deliver_count = '0;
+    deliver_fault = 1'b0;
+    for (int n = 0; n < DeliverWidth; n++) begin
+      lane_idx[n] = head_q.idx + UopqIdxWidth'(n);
+      deliver_uop_o[n] = mem_q[lane_idx[n]];
+      deliver_valid_o[n] = open && (PtrWidth'(n) < used) && filled_q[lane_idx[n]];
+      open = deliver_valid_o[n] && (mem_q[lane_idx[n]].uclass != UcFault);
+      if (deliver_valid_o[n]) begin
+        deliver_count = deliver_count + 1'b1;
+        deliver_fault = deliver_fault || (mem_q[lane_idx[n]].uclass == UcFault);
+      end
+    end
+  end
+
+  assign ev_uops_o = deliver_ready_i ? deliver_count : '0;
+  assign ev_idle_o = deliver_ready_i && (deliver_valid_o == '0);
+
+  // ---------------------------------------------------------------------------
+  // Pointers and squash
+  // ---------------------------------------------------------------------------
+  uopq_ptr_t head_d;
+  uopq_ptr_t tail_d;
+  logic      restore;
+
+  // A partial squash that drops allocated blocks moves the tail back to the end of
+  // the kept block, which we recorded when it was allocated.
+  assign restore = squash_i.valid && !squash_i.all && last_valid_q && ftq_younger(
+      last_ptr_q, squash_i.keep_ptr
+  );
+
+  always_comb begin
+    head_d = head_q;
+    if (deliver_ready_i) begin
+      head_d = uopq_ptr_t'(ptr_bits(head_q) + PtrWidth'(deliver_count));
+    end
+
+    tail_d = tail_q;
+    if (alloc_fire) begin
+      tail_d = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc_i.count));
+    end
+    if (restore) begin
+      tail_d = tail_after_q[squash_i.keep_ptr.idx];
+    end
+    if (squash_i.valid && squash_i.all) begin
+      tail_d = head_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q       <= '0;
+      tail_q       <= '0;
+      filled_q     <= '0;
+      stop_q       <= 1'b0;
+      prev_ft_q    <= 1'b0;
+      prev_exit_q  <= '0;
+      last_valid_q <= 1'b0;
+      last_ptr_q   <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+
+      for (int i = 0; i < UopqDepth; i++) begin
+        if (alloc_mask[i]) begin
+          filled_q[i] <= 1'b0;
+        end
+      end
+      for (int w = 0; w < DecodeWriteWidth; w++) begin
+        if (wr_valid_i[w]) begin
+          filled_q[wr_i[w].slot.idx] <= 1'b1;
+        end
+      end
+
+      if (squash_i.valid && squash_i.all) begin
+        stop_q <= 1'b0;
+      end else if (deliver_ready_i && deliver_fault) begin
+        stop_q <= 1'b1;
+      end
+
+      // The continuity record of a dropped block is lost, so the check is skipped for
+      // the next block rather than risk a false redirect.
+      if (squash_i.valid && squash_i.all) begin
+        prev_ft_q    <= 1'b0;
+        last_valid_q <= 1'b0;
+      end else if (restore) begin
+        prev_ft_q  <= 1'b0;
+        last_ptr_q <= squash_i.keep_ptr;
+      end else if (alloc_fire) begin
+        prev_ft_q    <= alloc_i.fell_through;
+        prev_exit_q  <= alloc_i.exit_pc;
+        last_valid_q <= 1'b1;
+        last_ptr_q   <= alloc_i.ptr;
+      end
+    end
+  end
+
+  // micro-op payloads and the block table need no reset
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < DecodeWriteWidth; w++) begin
+      if (wr_valid_i[w]) begin
+        mem_q[wr_i[w].slot.idx] <= wr_i[w].uop;
+      end
+    end
+    if (alloc_fire) begin
+      tail_after_q[alloc_i.ptr.idx] <= uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc_i.count));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
+  `CU_ASSERT_KNOWN(ContValidKnown, cont_valid_o)
+  `CU_ASSERT_KNOWN(DeliverValidKnown, deliver_valid_o)
+  `CU_ASSERT(UsedInRange, used <= PtrWidth'(UopqDepth))
+  `CU_ASSERT(AllocCountMax, alloc_valid_i |-> alloc_i.count <= BlockUopCntWidth'(MaxBlockUops))
+  `CU_ASSERT(AllocNoOverflow,
+             alloc_fire |-> used + PtrWidth'(alloc_i.count) <= PtrWidth'(UopqDepth))
+  `CU_ASSERT(AllocSlotFast, alloc_valid_i |-> !alloc_i.from_fast)
+  `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
+  `CU_ASSERT(DeliverWithinQueue, PtrWidth'(deliver_count) <= used)
+  `CU_ASSERT(RestoreWithinQueue, restore |-> (ptr_bits(tail_after_q[squash_i.keep_ptr.idx]
+                                 ) - ptr_bits(head_d)) <= used)
+
+  for (genvar w = 0; w < DecodeWriteWidth; w++) begin : g_write_check
+    `CU_ASSERT(WriteAllocated, wr_valid_i[w] |-> (ptr_bits(wr_i[w].slot) - ptr_bits(head_q)) < used)
+    `CU_ASSERT(WriteUnfilled, wr_valid_i[w] |-> !filled_q[wr_i[w].slot.idx])
+    for (genvar v = w + 1; v < DecodeWriteWidth; v++) begin : g_pair
+      `CU_ASSERT(WriteDistinct,
+                 wr_valid_i[w] && wr_valid_i[v] |-> wr_i[w].slot.idx != wr_i[v].slot.idx)
+    end
+  end
+
+  for (genvar n = 1; n < DeliverWidth; n++) begin : g_order_check
+    `CU_ASSERT(DeliverInOrder,
+               deliver_valid_o[n] |-> !ftq_younger(deliver_uop_o[n-1].ftq, deliver_uop_o[n].ftq))
+    `CU_ASSERT(NothingPastFault, deliver_valid_o[n] |-> deliver_uop_o[n-1].uclass != UcFault)
+  end
+
+  `CU_COVER(QueueFull, used == PtrWidth'(UopqDepth))
+  `CU_COVER(DeliverEight, deliver_ready_i && deliver_valid_o[DeliverWidth-1])
+  `CU_COVER(ContinuityRefused, cont_valid_o)
+
+endmodule

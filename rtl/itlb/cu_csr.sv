@@ -1,0 +1,196 @@
+`include "cu_assert.svh"
+
+// Register unit: satp shadow, privilege, control register and event counters.
+// An access is decoded at its handshake and answered from a register in the
+// next cycle. The counters add their event's increment every cycle.
+module cu_csr
+  import cu_pkg::*;
+#(
+    parameter bit UOP_CACHE_EN = 1'b1,
+    parameter bit PREFETCH_EN = 1'b1,
+    // up to eight micro-ops are delivered a cycle
+    localparam int unsigned EventIncWidth = 4
+) (
+    input logic clk_i,
+    // the disable iff of the assertion macros is counted as a synchronous use of the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // register port
+    input  logic      csr_valid_i,
+    output logic      csr_ready_o,
+    input  csr_req_t  csr_i,
+    output logic      csr_resp_valid_o,
+    output csr_resp_t csr_resp_o,
+
+    // privilege from recovery
+    input logic  priv_valid_i,
+    input priv_e priv_i,
+
+    output satp_t satp_o,
+    output priv_e priv_o,
+    output ctrl_t ctrl_o,
+
+    input logic [NumEvents-1:0][EventIncWidth-1:0] event_inc_i
+);
+
+  localparam int unsigned EventIdxWidth = $clog2(NumEvents);
+  localparam int unsigned CtrlUopCacheBit = 0;
+  localparam int unsigned CtrlPrefetchBit = 1;
+
+  // ---------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------
+  logic                                        access;
+  logic                                        sel_satp;
+  logic                                        sel_ctrl;
+  logic                                        sel_event;
+  logic  [EventIdxWidth-1:0]                   event_idx;
+  logic                                        write_satp;
+  logic                                        write_ctrl;
+  satp_t                                       satp_wdata;
+  logic                                        satp_mode_legal;
+
+  satp_t                                       satp_q;
+  satp_t                                       satp_d;
+  ctrl_t                                       ctrl_q;
+  ctrl_t                                       ctrl_d;
+  priv_e                                       priv_q;
+  logic  [    NumEvents-1:0][CounterWidth-1:0] counter_q;
+
+  // ready follows reset directly so that the first cycle after reset can transfer
+  assign csr_ready_o = rst_ni;
+  assign access = csr_valid_i && csr_ready_o;
+
+  assign sel_satp = (csr_i.addr == CsrSatp);
+  assign sel_ctrl = (csr_i.addr == CsrCtrl);
+  assign sel_event = (csr_i.addr[CsrAddrWidth-1:EventIdxWidth] ==
+                      CsrEventBase[CsrAddrWidth-1:EventIdxWidth]);
+  assign event_idx = csr_i.addr[EventIdxWidth-1:0];
+
+  assign write_satp = access && csr_i.write && sel_satp;
+  assign write_ctrl = access && csr_i.write && sel_ctrl;
+
+  assign satp_wdata = satp_t'(csr_i.wdata);
+  assign satp_mode_legal = satp_wdata.mode inside {SatpBare, SatpSv39, SatpSv48};
+
+  // ---------------------------------------------------------------------------
+  // satp, cuctrl and privilege
+  // ---------------------------------------------------------------------------
+  // an unsupported MODE keeps the old one while ASID and PPN are written
+  always_comb begin
+    satp_d = satp_q;
+    if (write_satp) begin
+      satp_d.asid = satp_wdata.asid;
+      satp_d.ppn  = satp_wdata.ppn;
+      if (satp_mode_legal) begin
+        satp_d.mode = satp_wdata.mode;
+      end
+    end
+  end
+
+  // a bit whose unit is not built stays zero
+  always_comb begin
+    ctrl_d = ctrl_q;
+    if (write_ctrl) begin
+      ctrl_d.uop_cache_en = UOP_CACHE_EN && csr_i.wdata[CtrlUopCacheBit];
+      ctrl_d.prefetch_en  = PREFETCH_EN && csr_i.wdata[CtrlPrefetchBit];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      satp_q              <= '{mode: SatpBare, default: '0};
+      ctrl_q.uop_cache_en <= UOP_CACHE_EN;
+      ctrl_q.prefetch_en  <= PREFETCH_EN;
+      priv_q              <= PrivM;
+    end else begin
+      satp_q <= satp_d;
+      ctrl_q <= ctrl_d;
+      if (priv_valid_i) begin
+        priv_q <= priv_i;
+      end
+    end
+  end
+
+  assign satp_o = satp_q;
+  assign priv_o = priv_q;
+  assign ctrl_o = ctrl_q;
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEvents; e++) begin
+        counter_q[e] <= counter_q[e] + CounterWidth'(event_inc_i[e]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+  logic      resp_valid_q;
+  csr_resp_t resp_d;
+  csr_resp_t resp_q;
+
+  // writes answer with zero data, and a write to a counter is refused
+  always_comb begin
+    resp_d = '{rdata: '0, error: 1'b0};
+    if (sel_satp) begin
+      resp_d.rdata = csr_i.write ? '0 : Xlen'(satp_q);
+    end else if (sel_ctrl) begin
+      if (!csr_i.write) begin
+        resp_d.rdata[CtrlUopCacheBit] = ctrl_q.uop_cache_en;
+        resp_d.rdata[CtrlPrefetchBit] = ctrl_q.prefetch_en;
+      end
+    end else if (sel_event) begin
+      if (csr_i.write) begin
+        resp_d.error = 1'b1;
+      end else begin
+        resp_d.rdata = counter_q[event_idx];
+      end
+    end else begin
+      resp_d.error = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= access;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access) begin
+      resp_q <= resp_d;
+    end
+  end
+
+  assign csr_resp_valid_o = resp_valid_q;
+  assign csr_resp_o = resp_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT(RespFollowsAccess, csr_resp_valid_o == $past(access))
+  `CU_ASSERT(SatpModeLegal, satp_q.mode inside {SatpBare, SatpSv39, SatpSv48})
+  `CU_ASSERT(CtrlAbsentZero,
+             (UOP_CACHE_EN || !ctrl_q.uop_cache_en) && (PREFETCH_EN || !ctrl_q.prefetch_en))
+  `CU_ASSERT(PrivLegal, priv_q inside {PrivU, PrivS, PrivM})
+  `CU_ASSERT_KNOWN(ReqValidKnown, csr_valid_i)
+  `CU_ASSERT(ReqKnown, csr_valid_i |-> !$isunknown(csr_i))
+  `CU_ASSERT(RespKnown, csr_resp_valid_o |-> !$isunknown(csr_resp_o))
+  `CU_ASSERT(PrivInKnown, priv_valid_i |-> !$isunknown(priv_i))
+
+  `CU_COVER(CoverSatpWrite, write_satp)
+  `CU_COVER(CoverIllegalMode, write_satp && !satp_mode_legal)
+  `CU_COVER(CoverCounterWrite, access && csr_i.write && sel_event)
+
+endmodule

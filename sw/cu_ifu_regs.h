@@ -1,0 +1,36 @@
+/* Register addresses and fields of the Culiacan-IFU register port */
+#ifndef CU_IFU_REGS_H
+#define CU_IFU_REGS_H
+
+/* satp shadow */
+#define CU_SATP_ADDR 0x180u
+#define CU_SATP_MODE_SHIFT 60u
+#define CU_SATP_MODE_MASK 0xF000000000000000ull
+#define CU_SATP_ASID_SHIFT 44u
+#define CU_SATP_ASID_MASK 0x0FFFF00000000000ull
+#define CU_SATP_PPN_SHIFT 0u
+#define CU_SATP_PPN_MASK 0x00000FFFFFFFFFFFull
+#define CU_SATP_MODE_BARE 0u
+#define CU_SATP_MODE_SV39 8u
+#define CU_SATP_MODE_SV48 9u
+
+/* cuctrl */
+#define CU_CTRL_ADDR 0x7C0u
+#define CU_CTRL_UOP_CACHE_EN_SHIFT 0u
+#define CU_CTRL_UOP_CACHE_EN_MASK 0x1ull
+#define CU_CTRL_PREFETCH_EN_SHIFT 1u
+#define CU_CTRL_PREFETCH_EN_MASK 0x2ull
+
+/* event counters, read only, 64 bits each */
+#define CU_EVENT_BASE_ADDR 0xFC0u
+#define CU_EVENT_COUNT 8u
+#define CU_BLOCKS_ADDR 0xFC0u
+#define CU_OVERRIDES_ADDR 0xFC1u
+#define CU_REDIRECTS_ADDR 0xFC2u
+#define CU_ICMISS_ADDR 0xFC3u
+#define CU_UOPS_ADDR 0xFC4u
+#define CU_ITLBMISS_ADDR 0xFC5u
+#define CU_EARLY_ADDR 0xFC6u
+#define CU_IDLE_ADDR 0xFC7u
+
+#endif /* CU_IFU_REGS_H */

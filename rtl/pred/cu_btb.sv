@@ -42,11 +42,13 @@ module cu_btb
 
   localparam int unsigned EntryWidth = $bits(btb_entry_t);
 
-  logic       [BtbWays-1:0][BtbSets-1:0] valid_q;
-  logic       [BtbWays-1:0]              rd_valid_q;
-  logic                                  fresh_q;
+  logic       [    BtbWays-1:0][BtbSets-1:0] valid_q;
+  logic       [    BtbWays-1:0]              rd_valid_q;
+  logic                                      fresh_q;
+  logic       [BtbSetWidth-1:0]              rd_set_q;
+  logic       [    BtbWays-1:0]              dup_clear;
 
-  btb_entry_t [BtbWays-1:0]              rdata;
+  btb_entry_t [    BtbWays-1:0]              rdata;
 
   // way RAMs
   for (genvar way = 0; way < BtbWays; way++) begin : g_way
@@ -79,12 +81,19 @@ module cu_btb
     if (!rst_ni) begin
       valid_q    <= '0;
       rd_valid_q <= '0;
+      rd_set_q   <= '0;
       fresh_q    <= 1'b0;
     end else begin
+      for (int way = 0; way < BtbWays; way++) begin
+        if (dup_clear[way]) begin
+          valid_q[way][rd_set_q] <= 1'b0;
+        end
+      end
       if (wr_valid_i) begin
         valid_q[wr_way_i][wr_set_i] <= wr_entry_valid_i;
       end
       if (rd_fire_i) begin
+        rd_set_q <= rd_set_i;
         for (int way = 0; way < BtbWays; way++) begin
           rd_valid_q[way] <= valid_q[way][rd_set_i];
         end
@@ -100,6 +109,7 @@ module cu_btb
   end
 
   // tag compare, lowest way wins a duplicate
+  logic [    BtbWays-1:0] cmp_match;
   logic                   cmp_hit;
   logic [BtbWayWidth-1:0] cmp_way;
 
@@ -107,9 +117,22 @@ module cu_btb
     cmp_hit = 1'b0;
     cmp_way = '0;
     for (int way = BtbWays - 1; way >= 0; way--) begin
-      if (rd_valid_q[way] && (rdata[way].tag == cmp_tag_i)) begin
+      cmp_match[way] = rd_valid_q[way] && (rdata[way].tag == cmp_tag_i);
+      if (cmp_match[way]) begin
         cmp_hit = 1'b1;
         cmp_way = BtbWayWidth'(way);
+      end
+    end
+  end
+
+  // Training of blocks predicted before an allocation was written can allocate
+  // the same start again. We drop the extra ways as soon as a lookup sees them,
+  // so they do not push other blocks out of the set.
+  always_comb begin
+    dup_clear = '0;
+    if (fresh_q) begin
+      for (int way = 0; way < BtbWays; way++) begin
+        dup_clear[way] = cmp_match[way] && (BtbWayWidth'(way) != cmp_way);
       end
     end
   end

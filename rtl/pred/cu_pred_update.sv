@@ -146,11 +146,34 @@ module cu_pred_update
   logic                        free_found;
   logic      [BtbWayWidth-1:0] free_way;
 
+  // ways of this set that waiting records are about to fill
+  logic      [    BtbWays-1:0] claimed;
+
   always_comb begin
+    logic [UpdIdxWidth-1:0] idx;
+    claimed = '0;
+    for (int age = 0; age < UpdEntries; age++) begin
+      idx = head_q + UpdIdxWidth'(age);
+      if ((UpdCountWidth'(age) < count_q) && btb_buf_q[idx].we && btb_buf_q[idx].valid &&
+          (btb_buf_q[idx].set == t1_set)) begin
+        claimed[btb_buf_q[idx].way] = 1'b1;
+      end
+    end
+  end
+
+  // victim: a free way nobody claimed, else round robin past the claimed ones
+  always_comb begin
+    logic [BtbWayWidth-1:0] way_rr;
     free_found = 1'b0;
-    free_way   = '0;
+    free_way   = victim_q;
     for (int w = BtbWays - 1; w >= 0; w--) begin
-      if (!vld_i[w]) begin
+      way_rr = victim_q + BtbWayWidth'(w);
+      if (!claimed[way_rr]) begin
+        free_way = way_rr;
+      end
+    end
+    for (int w = BtbWays - 1; w >= 0; w--) begin
+      if (!vld_i[w] && !claimed[w]) begin
         free_found = 1'b1;
         free_way   = BtbWayWidth'(w);
       end
@@ -169,7 +192,7 @@ module cu_pred_update
     end else begin
       base_valid = 1'b0;
       base       = BtbDataEmpty;
-      way        = free_found ? free_way : victim_q;
+      way        = free_way;
     end
     if (!base_valid) begin
       base = BtbDataEmpty;
@@ -311,7 +334,7 @@ module cu_pred_update
         tail_q           <= tail_q + 1'b1;
         filled_q[tail_q] <= 1'b1;
         if (btb_change && !fwd_hit && !entry.meta.btb_hit && !free_found) begin
-          victim_q <= victim_q + 1'b1;
+          victim_q <= free_way + 1'b1;
         end
       end
       if (pop) begin

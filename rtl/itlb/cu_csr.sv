@@ -73,7 +73,8 @@ module cu_csr
   assign write_ctrl = access && csr_i.write && sel_ctrl;
 
   assign satp_wdata = satp_t'(csr_i.wdata);
-  assign satp_mode_legal = satp_wdata.mode inside {SatpBare, SatpSv39, SatpSv48};
+  assign satp_mode_legal = (satp_wdata.mode == SatpBare) || (satp_wdata.mode == SatpSv39) ||
+                           (satp_wdata.mode == SatpSv48);
 
   // ---------------------------------------------------------------------------
   // satp, cuctrl and privilege
@@ -101,7 +102,9 @@ module cu_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      satp_q              <= '{mode: SatpBare, default: '0};
+      satp_q.mode         <= SatpBare;
+      satp_q.asid         <= '0;
+      satp_q.ppn          <= '0;
       ctrl_q.uop_cache_en <= UOP_CACHE_EN;
       ctrl_q.prefetch_en  <= PREFETCH_EN;
       priv_q              <= PrivM;
@@ -140,7 +143,8 @@ module cu_csr
 
   // writes answer with zero data, and a write to a counter is refused
   always_comb begin
-    resp_d = '{rdata: '0, error: 1'b0};
+    resp_d.rdata = '0;
+    resp_d.error = 1'b0;
     if (sel_satp) begin
       resp_d.rdata = csr_i.write ? '0 : Xlen'(satp_q);
     end else if (sel_ctrl) begin
@@ -179,6 +183,7 @@ module cu_csr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `CU_ASSERT_STABLE_HS(CsrReqStable, csr_valid_i, csr_ready_o, csr_i)
   `CU_ASSERT(RespFollowsAccess, csr_resp_valid_o == $past(access))
   `CU_ASSERT(SatpModeLegal, satp_q.mode inside {SatpBare, SatpSv39, SatpSv48})
   `CU_ASSERT(CtrlAbsentZero,

@@ -165,7 +165,7 @@ module cu_itlb
   logic [NumPages-1:0] page_miss;
   fault_e [NumPages-1:0] page_fault;
 
-  assign bare = (priv_i == PrivM) || !(satp_i.mode inside {SatpSv39, SatpSv48});
+  assign bare = (priv_i == PrivM) || !((satp_i.mode == SatpSv39) || (satp_i.mode == SatpSv48));
   assign sv39 = (satp_i.mode == SatpSv39);
 
   always_comb begin
@@ -497,7 +497,8 @@ module cu_itlb
   `CU_ASSERT(PtwRespOnlyOutstanding, ptw_resp_valid_i |-> walk_outstanding)
   `CU_ASSERT(SfenceKillsWalk, (sfence_valid_i && !walk_idle && !walk_resp) |=> walk_killed_q)
   `CU_ASSERT(NoInstallAfterSfence, install |-> !walk_killed_q && !sfence_valid_i)
-  `CU_ASSERT(MissMeansNoAnswer, (|page_miss) == !answer_ready)
+  `CU_ASSERT(MissMeansNoAnswer, req_valid_q |-> ((|page_miss) == !answer_ready))
+  `CU_ASSERT(VictimWhenFull, (&entry_valid_q) |-> !(&entry_used_q))
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
   `CU_ASSERT_ONEHOT0(Page0HitOnehot, page_hit[0])
   `CU_ASSERT_ONEHOT0(Page1HitOnehot, page_hit[1])

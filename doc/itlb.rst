@@ -1,0 +1,217 @@
+ITLB and register unit
+======================
+
+The instruction TLB (``cu_itlb``) translates the start page of every
+predicted block and, when the block runs into the next page, that page too.
+It has 48 fully associative entries in flops, searched in one cycle. Misses
+go to the external page walker one page at a time, and the result is
+installed before the held request is answered. The register unit
+(``cu_csr``) holds the shadows of ``satp`` and of the privilege that the ITLB
+translates with, the ``cuctrl`` control register and the eight event
+counters.
+
+Entry format
+------------
+
+====================  =====  =========================================================
+Field                 Bits   Content
+====================  =====  =========================================================
+``entry_valid_q``     1      entry holds a translation
+``entry_vpn_q``       36     virtual page number (VA bits 47:12) of the walked address
+``entry_level_q``     2      page size: 0 is 4 KiB, 1 is 2 MiB, 2 is 1 GiB
+``entry_huge_q``      1      made from a 512 GiB Sv48 leaf
+``entry_asid_q``      16     ASID of the walk
+``entry_global_q``    1      G bit of the leaf
+``entry_ppn_q``       36     physical page number of the leaf
+``entry_exec_q``      1      X bit of the leaf
+``entry_user_q``      1      U bit of the leaf
+``entry_accessed_q``  1      A bit of the leaf
+``entry_used_q``      1      recently used, for replacement
+====================  =====  =========================================================
+
+An entry matches a page when its valid bit is set, the VPN fields at and
+above its level are equal (bits 35:0 for 4 KiB, 35:9 for 2 MiB, 35:18 for
+1 GiB) and the entry is global or its ASID equals ``satp.ASID``. The mode is
+not part of the key, because the privileged architecture asks software to
+fence after any change of the tables an ASID uses. The physical page is the
+entry's PPN with the fields below the page level taken from the virtual page.
+R, W and D are not kept, since only execute permission is checked here.
+
+Only the valid and used bits are reset. The rest of the entry is written at
+install and never read while the entry is invalid.
+
+A new entry goes into the lowest free entry or, when all are valid, into the
+lowest entry whose used bit is clear. Used bits are set for the entries that
+answer a request and for the entry just installed. When every valid entry
+would be marked used, the bits are cleared except for those being set in that
+cycle.
+
+At install we also drop every entry that a lookup could hit together with
+the new one: the VPN fields from the coarser of the two levels upwards are
+equal, and either entry is global or the ASIDs are equal. This can only
+happen when the page tables were changed without a fence, but it keeps the
+hit vector one-hot, which the and-or mux of the PPN relies on.
+
+Lookup and walk
+---------------
+
+The predictor presents ``req_valid_i`` and ``req_i`` in the cycle the block
+moves into P2. We register the request together with the next page number
+(start VPN plus one) and the canonical checks of both pages, and search the
+registered request at P2. Searching at P2 needs no invalidation of a result
+registered before an install, sfence.vma or ``satp`` write, and the
+compare, one-hot mux and checks use only part of the cycle. No timing run
+with the ASAP7 libraries has been made yet.
+
+On a hit of every needed page, ``resp_valid_o`` is high in the cycle after
+the request, as in this example.
+
+=====  ===============================  =========================================
+Cycle  Input                            Output
+=====  ===============================  =========================================
+0      ``req_valid_i``, start 0x4000F0
+1      next request may be presented    ``resp_valid_o``, ``ppn0`` of page 0x400
+=====  ===============================  =========================================
+
+The answer is latched the first time it is complete and is held, unchanged,
+until the next ``req_valid_i`` or ``flush_i``. A request and the answer to the
+previous one can share a cycle. ``flush_i`` drops the held request, and
+``req_valid_i`` wins if both come in one cycle.
+
+On a miss, ``ev_miss_o`` pulses once for the request, and a walk is sent for
+the start page if it misses, otherwise for the next page. The walk request is
+registered, so ``ptw_req_valid_o`` rises in the cycle after the miss and stays
+with a stable payload until ``ptw_req_ready_i``. It carries the page's VPN and
+``satp.MODE`` and ``satp.ASID`` at the time of the miss. Only one walk is in
+flight. The walker may answer in the handshake cycle or any later cycle.
+
+A leaf response is installed at the end of the response cycle, and the held
+request finds it in its next search. A crossing block that misses both pages
+therefore takes two walks, the second one starting after the first is
+installed. A walker fault is not installed. It is recorded for the page of
+the held request and answered in the next cycle, provided the walk was made
+for that request and ``satp`` has not changed since. A walk whose request was
+flushed still completes and installs, so a request that misses while another
+walk is in flight waits for it and then searches again.
+
+A 512 GiB Sv48 leaf (``level`` 3) is installed as the 1 GiB page that holds
+the walked address. Its PPN takes VA bits 38:30 in bits 26:18, and
+``entry_huge_q`` is set. Another 1 GiB piece of the same leaf misses and is
+walked and installed on its own.
+
+Checks
+------
+
+Each page is checked in the order below. The first rule that applies gives
+the result.
+
+=====================================================  ===============================
+Condition                                              Result
+=====================================================  ===============================
+M privilege or ``satp.MODE`` Bare, VA bit 47 set or    ``FaultAccess``
+``noncanonical``
+M privilege or ``satp.MODE`` Bare, otherwise           PPN is VA bits 47:12
+``noncanonical``, or Sv39 with VA bits 47:38 not all   ``FaultPage``, no walk
+equal
+walker fault recorded for the page                     that fault
+hit, leaf without X or without A                       ``FaultPage``
+hit, U set at S privilege or U clear at U privilege    ``FaultPage``
+hit, otherwise                                         PPN of the entry
+miss                                                   walk
+=====================================================  ===============================
+
+S mode never executes from U pages, whatever ``sstatus.SUM`` says. The next
+page inherits ``noncanonical`` from the start, and it is also non-canonical
+when the start page is the last one below VA bit 47 (VPN 0x7_FFFF_FFFF),
+because the 64-bit address there carries into bit 47 instead of sign
+extending. A block that starts in the last page of the address space wraps to
+page zero, as the 64-bit address does.
+
+The PPN is zero for a faulting page. When the start page faults, the block
+ends at its first instruction, so the next page is not translated. A crossing
+block then answers with ``fault1`` equal to ``fault0`` and ``ppn1`` zero, so
+that the slow path does not fetch from it. For example, a block at
+0x300FF0 that crosses into an unmapped page 0x301 answers with ``fault0``
+``FaultNone``, the PPN of page 0x300, and ``fault1`` ``FaultPage``.
+
+``satp_i`` and ``priv_i`` are read in every search, so a change applies to
+the next search of the held request and to every later request.
+
+sfence.vma
+----------
+
+Recovery presents ``sfence_valid_i`` for one cycle, and the entries go at the
+end of that cycle.
+
+==============  ============  =================================================
+``vaddr``       ``asid``      Entries removed
+==============  ============  =================================================
+not given       not given     all
+not given       given         non-global entries of that ASID
+given           not given     entries that translate ``vaddr``, of any ASID,
+                              global or not
+given           given         non-global entries of that ASID that translate
+                              ``vaddr``
+==============  ============  =================================================
+
+An entry translates ``vaddr`` when the VPN fields at and above its level
+match. For an entry made from a 512 GiB leaf only VA bits 47:39 are compared.
+For example, the leaf for 0x0080_0000_0000 to 0x00FF_FFFF_FFFF may be held as
+two entries, one for 0x0080_4000_0000 and one for 0x0080_8000_0000. A fence by
+0x00FF_0000_0000 lies in neither 1 GiB piece but must remove both, because
+both come from the leaf it names.
+
+A walk that is waiting for its handshake or its response when an sfence.vma
+arrives is marked and its result is neither installed nor recorded as a fault.
+An sfence.vma in the response cycle itself discards the result too. The held
+request then misses again and walks again.
+
+Register unit
+-------------
+
+An access is accepted at the handshake and answered in the next cycle.
+``csr_ready_o`` follows ``rst_ni``, so it is low during reset and high from
+the first cycle after. The read data is that of the handshake cycle. Writes
+answer with ``rdata`` zero.
+
+=========  ===============  ======  ================================================
+Address    Name             Access  Content
+=========  ===============  ======  ================================================
+``0x180``  ``satp``         RW      MODE (63:60), ASID (59:44), PPN (43:0). A MODE
+                                    other than Bare (0), Sv39 (8) or Sv48 (9) leaves
+                                    MODE unchanged while ASID and PPN are written.
+                                    Reset 0.
+``0x7C0``  ``cuctrl``       RW      bit 0 micro-op cache enable, bit 1 prefetch
+                                    enable, reset to ``UOP_CACHE_EN`` and
+                                    ``PREFETCH_EN``. A bit reads 0 and ignores
+                                    writes when its build option is 0.
+``0xFC0``  ``cublocks``     RO      blocks predicted
+``0xFC1``  ``cuoverrides``  RO      P3 overrides
+``0xFC2``  ``curedirects``  RO      redirects taken
+``0xFC3``  ``cuicmiss``     RO      instruction cache demand misses
+``0xFC4``  ``cuuops``       RO      micro-ops delivered
+``0xFC5``  ``cuitlbmiss``   RO      ITLB lookups that missed
+``0xFC6``  ``cuearly``      RO      predecode early redirects
+``0xFC7``  ``cuidle``       RO      cycles with the back end ready and nothing
+                                    delivered
+=========  ===============  ======  ================================================
+
+A write to a counter and any access to an unlisted address answer with
+``error`` set and change nothing. Each counter is 64 bits, reset to zero, and
+adds its 4-bit ``event_inc_i`` entry every cycle. The privilege register
+resets to M and is written by ``priv_valid_i``. The ``cuctrl`` bits only
+exist as register state for now, because neither the micro-op cache nor the
+prefetcher is built. ``sw/cu_ifu_regs.h`` gives the addresses, masks and
+shifts for software.
+
+Assertions
+----------
+
+``cu_itlb`` checks that one walk is outstanding at most, that a walker
+response comes only while a walk is outstanding, that an sfence.vma during a
+walk marks it and that nothing is installed after one, that the walk request
+holds until accepted, that the hit vector of each page is one-hot or zero,
+and that an answer holds until the request is replaced or flushed.
+``cu_csr`` checks that every access is answered in the next cycle, that
+``satp.MODE`` only holds a supported mode and that a ``cuctrl`` bit of an
+absent unit stays zero.

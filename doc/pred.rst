@@ -37,7 +37,9 @@ no training write holds the arrays. P2 leaves when the ITLB has answered and
 the FTQ has room. P3 takes one cycle unless the block pushes onto a full
 return stack, in which case it waits. A restart from recovery loads P0 in its
 own cycle and empties P1 to P3, so the new block is in P1 one cycle later and
-is enqueued the cycle after.
+is enqueued the cycle after. The block dropped from P3 gets no final record
+and no trace, because it is younger than the entry the restart names and the
+FTQ squashes it in the same cycle.
 
 The ITLB is asked once per block, when it leaves P1. P2 holds the block until
 the response and keeps the translation in flops if the FTQ is full. If P2 is

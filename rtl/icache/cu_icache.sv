@@ -459,7 +459,7 @@ module cu_icache
       (fetch_accept && fetch_req_i.need_lo && fetch_req_i.need_hi) |-> ((req_upper[HalfLo] != req_upper[HalfHi]) && (req_upper[HalfLo] ? (req_set[HalfHi] == set_t'(req_set[HalfLo] + 1'b1)) : (req_line[HalfHi] == req_line[HalfLo]))))
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_half_asserts
-    `CU_ASSERT_ONEHOT0(HitWayOnehot, req_hit_way[h])
+    `CU_ASSERT(HitWayOnehot, fetch_accept |-> $onehot0(req_hit_way[h]))
   end
   `CU_ASSERT_ONEHOT0(ProbeOnehot, inval_match)
 

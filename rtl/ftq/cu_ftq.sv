@@ -48,7 +48,7 @@ module cu_ftq
     output logic    [VaddrWidth-1:0] ras_commit_addr_o
 );
 
-  localparam int unsigned CountWidth = $clog2(FtqDepth + 1);
+  localparam int unsigned AgeWidth = FtqIdxWidth + 1;
   localparam int unsigned InsnBytes = 2 * ParcelBytes;
   // byte offset of the instruction after a branch, up to one full-size past the block
   localparam int unsigned ReturnOffsetWidth = BlockOffsetWidth + 2;
@@ -59,22 +59,33 @@ module cu_ftq
   ftq_ptr_t steer_ptr_q, steer_ptr_d;
   ftq_ptr_t tail_ptr_q, tail_ptr_d;
 
-  ftq_entry_t                  entries_q    [FtqDepth];
-  logic       [  FtqDepth-1:0] final_seen_q;
-  logic       [  FtqDepth-1:0] final_seen_d;
+  ftq_entry_t                entries_q    [FtqDepth];
+  logic       [FtqDepth-1:0] final_seen_q;
+  logic       [FtqDepth-1:0] final_seen_d;
 
-  logic       [CountWidth-1:0] occupancy;
-  logic                        full;
-  logic                        enq_fire;
-  logic                        final_fire;
-  logic                        steer_fire;
-  logic                        train_fire;
-  logic       [  FtqDepth-1:0] enq_we;
-  logic       [  FtqDepth-1:0] final_we;
-  logic       [  FtqDepth-1:0] resolve_we;
+  logic       [AgeWidth-1:0] occupancy;
+  logic       [AgeWidth-1:0] commit_age;
+  logic       [AgeWidth-1:0] steer_age;
+  logic                      full;
+  logic                      enq_fire;
+  logic                      final_fire;
+  logic                      steer_fire;
+  logic                      train_fire;
+  logic       [FtqDepth-1:0] enq_we;
+  logic       [FtqDepth-1:0] final_we;
+  logic       [FtqDepth-1:0] resolve_we;
 
-  function automatic logic ptr_live(ftq_ptr_t ptr, ftq_ptr_t oldest, ftq_ptr_t tail);
-    return !ftq_younger(oldest, ptr) && ftq_younger(tail, ptr);
+  // Entries from train up to the tail can span all 48 slots, where ftq_younger
+  // cannot tell a full queue from an empty one, so ages are measured from the
+  // train pointer instead.
+  function automatic logic [AgeWidth-1:0] ptr_age(ftq_ptr_t ptr, ftq_ptr_t base);
+    logic [AgeWidth:0] diff;
+    diff = {1'b0, (ptr.wrap != base.wrap) ? AgeWidth'(FtqDepth) : AgeWidth'(0)}
+        + (AgeWidth + 1)'(ptr.idx) - (AgeWidth + 1)'(base.idx);
+    if (diff[AgeWidth]) begin
+      diff = diff + (AgeWidth + 1)'(2 * FtqDepth);
+    end
+    return diff[AgeWidth-1:0];
   endfunction
 
   // The record's pointer and override flag only steer the write, so the
@@ -95,10 +106,10 @@ module cu_ftq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Occupancy and handshakes
-  assign occupancy = (tail_ptr_q.wrap == train_ptr_q.wrap) ?
-      CountWidth'(tail_ptr_q.idx - train_ptr_q.idx) :
-      CountWidth'(FtqDepth) - CountWidth'(train_ptr_q.idx) + CountWidth'(tail_ptr_q.idx);
-  assign full = (occupancy == CountWidth'(FtqDepth));
+  assign occupancy = ptr_age(tail_ptr_q, train_ptr_q);
+  assign commit_age = ptr_age(commit_ptr_q, train_ptr_q);
+  assign steer_age = ptr_age(steer_ptr_q, train_ptr_q);
+  assign full = (occupancy == AgeWidth'(FtqDepth));
 
   assign enq_ready_o = !full;
   assign enq_ptr_o = tail_ptr_q;
@@ -106,7 +117,7 @@ module cu_ftq
 
   // A final record for a block squashed since its enqueue is dropped here, so a
   // late record can never land in an entry the tail has handed out again.
-  assign final_fire = final_valid_i && ptr_live(final_i.ptr, train_ptr_q, tail_ptr_q);
+  assign final_fire = final_valid_i && (ptr_age(final_i.ptr, train_ptr_q) < occupancy);
 
   // Write enables
   always_comb begin
@@ -243,7 +254,7 @@ module cu_ftq
     // a squash drops this cycle's enqueue too, it belongs to the old path
     if (squash_i.valid) begin
       tail_ptr_d = keep_next;
-      if (ftq_younger(steer_ptr_d, keep_next)) begin
+      if (ptr_age(steer_ptr_d, train_ptr_q) > ptr_age(keep_next, train_ptr_q)) begin
         steer_ptr_d = keep_next;
       end
     end
@@ -270,20 +281,18 @@ module cu_ftq
   assign unused_squash = squash_i.all;
 
   // Assertions
-  `CU_ASSERT(OccupancyBound, occupancy <= CountWidth'(FtqDepth))
+  `CU_ASSERT(OccupancyBound, occupancy <= AgeWidth'(FtqDepth))
   `CU_ASSERT(NoEnqWhenFull, enq_fire |-> !full)
-  `CU_ASSERT(PtrOrderTrainCommit, !ftq_younger(train_ptr_q, commit_ptr_q))
-  `CU_ASSERT(PtrOrderCommitSteer, !ftq_younger(commit_ptr_q, steer_ptr_q))
-  `CU_ASSERT(PtrOrderSteerTail, !ftq_younger(steer_ptr_q, tail_ptr_q))
+  `CU_ASSERT(PtrOrder, (commit_age <= steer_age) && (steer_age <= occupancy))
   `CU_ASSERT(FinalNotThisCycle, final_valid_i |-> (final_i.ptr != tail_ptr_q))
-  `CU_ASSERT(ResolveLive, resolve_valid_i |-> ptr_live(resolve_ptr_i, train_ptr_q, tail_ptr_q))
-  `CU_ASSERT(RedirectReadLive, squash_i.valid |-> ptr_live(rd_ptr_i, train_ptr_q, tail_ptr_q))
-  `CU_ASSERT(SquashKeepsCommitted, squash_i.valid |-> !ftq_younger(commit_ptr_q, ftq_inc(
-                                                                   squash_i.keep_ptr)))
-  `CU_ASSERT(SquashWithinQueue, squash_i.valid |-> !ftq_younger(ftq_inc(squash_i.keep_ptr),
-                                                                tail_ptr_q))
-  `CU_ASSERT(CommitInOrder, commit_valid_i |-> !ftq_younger(commit_ptr_q, ftq_inc(commit_i.ptr)))
-  `CU_ASSERT(CommitSteered, commit_valid_i |-> !ftq_younger(ftq_inc(commit_i.ptr), steer_ptr_q))
+  `CU_ASSERT(ResolveLive, resolve_valid_i |-> (ptr_age(resolve_ptr_i, train_ptr_q) < occupancy))
+  `CU_ASSERT(RedirectReadLive, squash_i.valid |-> (ptr_age(rd_ptr_i, train_ptr_q) < occupancy))
+  `CU_ASSERT(SquashWithinQueue,
+             squash_i.valid |-> ((ptr_age(ftq_inc(squash_i.keep_ptr), train_ptr_q
+             ) >= commit_age) && (ptr_age(ftq_inc(squash_i.keep_ptr), train_ptr_q) <= occupancy)))
+  `CU_ASSERT(CommitInOrder, commit_valid_i |-> ((ptr_age(ftq_inc(commit_i.ptr), train_ptr_q
+                            ) >= commit_age) && (ptr_age(ftq_inc(commit_i.ptr), train_ptr_q
+                            ) <= steer_age)))
 
   // A provisional block may be replaced by its final range while it waits,
   // so only its identity is held; a final block is held whole.

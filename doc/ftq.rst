@@ -1,0 +1,184 @@
+Fetch target queue and recovery
+===============================
+
+The fetch target queue (``cu_ftq``) holds every predicted block from the
+moment P2 enqueues it until its commit has been handed to training. It has
+48 entries in flops, because the steer stage, the redirect read port and the
+training walk each read a different entry in the same cycle. The back end
+names blocks by FTQ pointer in every redirect and commit, so an entry also
+collects what the pipeline learns about its block after prediction.
+Redirects from all sources are arbitrated by ``cu_recovery``, which reads the
+named entry, squashes younger work and restarts the predictor in the same
+cycle.
+
+Entry contents
+--------------
+
+=============================  ===========  ======================================
+Field                          Written by   Content
+=============================  ===========  ======================================
+``start``                      enqueue      first byte of the block
+``len``, ``slots``             enqueue,     range in parcels and the two branch
+                               final        slots
+``taken``, ``taken_slot``,     enqueue,     predicted exit and next block start
+``target``                     final
+``trans``                      enqueue      physical page numbers and fault status
+                                            of the start page and, when the block
+                                            crosses, of the next page
+``hist``                       enqueue      history checkpoint before the block
+``meta``                       final        micro-BTB and BTB hit, BTB way,
+                                            bimodal counters and directions
+``ras``                        final        return-stack checkpoint before the
+                                            block
+``resolve``                    enqueue      resolved outcome from the last redirect
+                               (cleared),   naming the block
+                               redirect
+=============================  ===========  ======================================
+
+The P2 record carries the micro-BTB's guess of the range. The P3 final
+record arrives for every block in a later cycle (normally the next one) and
+overwrites the range fields whether or not P3 overrode the guess. A per-entry
+bit records that the final record has been written. A final record that names
+an entry which is no longer live is dropped, so a record that outlives a
+squash cannot land in a slot the tail has handed out again.
+
+Pointers
+--------
+
+==================  ==============================================================
+Pointer             Meaning
+==================  ==============================================================
+``train_ptr_q``     oldest live entry, the next one to be handed to training
+``commit_ptr_q``    first entry that is not committed yet
+``steer_ptr_q``     next entry for the steer stage
+``tail_ptr_q``      entry that the next enqueue receives (``enq_ptr_o``)
+==================  ==============================================================
+
+The pointers always lie in this order from oldest to youngest. The live
+entries run from ``train_ptr_q`` up to, but not including, the tail. Every
+pointer is a 6-bit index and a wrap bit. With all 48 entries live the tail and
+the train pointer share an index and differ in the wrap bit, which
+``ftq_younger`` reads as "not younger". For that reason the queue measures
+every pointer by its age from the train pointer (0 to 95) and compares ages.
+``enq_ready_o`` is low while 48 entries are live.
+
+Steer stage
+-----------
+
+The steer stage sends one block a cycle in order to the slow path
+(``sp_valid_o``, ``sp_block_o``). When the steer pointer has caught up with
+the tail and P2 is enqueuing a block in this cycle, that block goes out in
+the same cycle straight from ``enq_i`` with ``provisional`` set, so the
+instruction cache read starts at P2. The slow path then takes the final range
+from the P3 record. Otherwise the entry at the steer pointer goes out, with
+a final record written in the same cycle to that entry bypassed into it.
+
+An entry steered from the queue whose final record has not arrived yet is
+also sent with ``provisional`` set. This only happens when the return stack
+stalls P3, and it keeps the rule that a block without ``provisional`` always
+carries its final range.
+
+``sp_valid_o`` depends on ``enq_valid_i`` but never on ``sp_ready_i``. While a
+block waits, its pointer and start are held. A final block is held whole,
+while a provisional one may change its range to the final one.
+
+Squash
+------
+
+A squash keeps entries up to ``keep_ptr`` and drops the younger ones. The
+tail moves to ``keep_ptr + 1`` and the steer pointer moves there too if it was
+younger. A block enqueued in the squash cycle belongs to the old path and is
+dropped with the rest. ``all`` only matters to the slow path and the micro-op
+queue, so the FTQ keeps the same entries with or without it. Committed
+entries are never squashed.
+
+Commit and training
+-------------------
+
+``commit_i.ptr`` names the youngest committed block and may repeat, so the
+commit pointer becomes the entry after it. The training walk hands the entry
+at the train pointer to ``cu_pred`` (``train_valid_o``, ``train_o``) while
+the train pointer is older than the commit pointer. The entry is freed when
+``train_ready_i`` takes it, which is one entry a cycle at most.
+
+In the cycle of that handshake the return stack's commit port gets the
+block's exit. If the entry holds a resolve record, the record decides: a
+taken ``BrCall`` or ``BrIndCall`` pushes ``start + 2 * offset`` plus 2 or 4
+(``rvc``), and a ``BrRet`` pops. Without one, the predicted taken slot
+decides in the same way. ``ras_commit_valid_o`` is raised only for a push or
+a pop.
+
+Recovery
+--------
+
+Three sources can redirect, in age order, which is also their priority. Only
+the oldest valid one takes effect, and the others are dropped for the cycle.
+Everything happens in the redirect cycle: ``cu_recovery`` drives
+``ftq_rd_ptr_o`` with the named pointer, reads the entry combinationally,
+forms ``restart_o`` for P0 and drives ``squash_o``, which every unit applies
+at the end of the cycle.
+
+==================  ===========  =====  ===============================  ==============
+Source              keep_ptr     all    Restart PC                       Resolve write
+==================  ===========  =====  ===============================  ==============
+back end            named        1      ``target[47:0]``                 yes
+continuity check    named - 1    0      start of the named entry         no
+predecode           named        0      ``early_i.target``               yes, with
+                                                                         ``false_slot``
+==================  ===========  =====  ===============================  ==============
+
+For the back end and predecode, the restart carries the named entry's history
+and return-stack checkpoints plus the outcome of the block up to the
+resolving instruction at parcel offset ``k``:
+
+* one 0 bit for each valid ``BrCond`` slot with offset below ``k``, leaving
+  out slots that the early record marks false, then the resolved direction
+  when the resolving instruction is a ``BrCond`` (``hist_upd.bits[0]`` is
+  shifted in first)
+* a path update at ``start + 2k`` when the transfer is taken and its type is
+  not ``BrNone``
+* a push of ``start + 2k`` plus 2 or 4 for ``BrCall`` and ``BrIndCall``, a pop
+  for ``BrRet``, and ``RasNop`` otherwise
+
+The continuity check restarts at the named block's start with its checkpoints
+unchanged (no history bits and ``RasNop``). ``noncanonical`` is set when the
+back end's target bits 63 to 47 are not all equal. A back-end redirect also
+raises ``fencei_o`` for ``CauseFenceI``, ``sfence_valid_o`` with the operands
+for ``CauseSfenceVma``, and ``priv_valid_o`` when the record carries a new
+privilege. ``ev_redirect_o`` counts every redirect taken and ``ev_early_o``
+the predecode ones.
+
+The history update has room for two bits. This is enough because a block
+ends after its second branch, so at most one conditional slot lies before a
+resolving conditional branch. An assertion checks it.
+
+Example
+~~~~~~~
+
+Entry 17 holds a block at ``0x4000_0100`` with a conditional branch at parcel
+2 predicted not taken and a ``jalr ra`` (``BrIndCall``, 4 bytes) at parcel 6
+predicted taken to ``0x4000_2000``. The back end finds that the call went to
+``0x4000_3000`` and presents a redirect with ``ptr`` 17, ``offset`` 6,
+``CauseMispredict``, ``BrIndCall``, ``taken`` and ``target`` ``0x4000_3000``.
+In that cycle:
+
+* ``squash_o`` keeps entries up to 17 with ``all`` set, so the tail becomes 18
+  and the steer pointer returns to 18 if it had passed it.
+* ``restart_o.pc`` is ``0x4000_3000``. The history gains one 0 bit for the
+  branch at parcel 2, the path is updated at ``0x4000_010C``, and the return
+  stack pushes ``0x4000_0110``, all on top of entry 17's checkpoints.
+* The resolve record (offset 6, ``BrIndCall``, taken, ``0x4000_3000``) is
+  written into entry 17.
+
+When entry 17 is later trained, its resolve record makes the return stack's
+commit port push ``0x4000_0110``.
+
+Assertions
+----------
+
+The queue checks its occupancy, the order of its pointers, that no block is
+enqueued while full, that resolve and redirect read pointers name live
+entries, that no final record names the block being enqueued, that a squash keeps every committed entry, that commits move forward
+and only past steered blocks, and that the steer and training outputs hold
+while they wait. Recovery checks that one source wins per cycle and that the
+resolving offset lies inside the block.

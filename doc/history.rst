@@ -147,6 +147,7 @@ Register            Bits   Meaning
 ``alloc_q``         8      store allocations so far (index in bits 4:0)
 ``free_q``          8      oldest allocation whose push is not committed
 ``prefreed_q``      6      entries freed ahead of their commit (see below)
+``victim_*``        67     the youngest of those entries, and its valid bit
 ``base_q``          5      base of the speculative stack
 ``depth_q``         6      speculative depth, 0 to 32
 ``top_addr_q``      48     address on top of the speculative stack
@@ -205,10 +206,13 @@ unchanged, so every later pop returns the addresses X saw.
 
 The restart cannot wait for a free entry. When it pushes into a full store,
 the oldest live entry is freed ahead of its commit and counted in
-``prefreed_q``, and the matching committed call then frees nothing. A pop that
-reaches the position of that dropped entry before its call commits reads the
-committed stack and mispredicts. A restart that later moves ``alloc_q`` behind
-``free_q`` returns the dropped entries it squashed.
+``prefreed_q``, and the matching committed call then frees nothing. The dropped
+entry is copied into a victim register, which a pop reads after the live
+entries and before the committed stack, until its call commits or a restart
+squashes it. A restart that moves ``alloc_q`` behind ``free_q`` returns the
+dropped entries it squashed. Only the youngest dropped entry is kept, so when
+two restarts push into a full store before the first dropped call commits, a
+pop that reaches the older one reads the committed stack and mispredicts.
 
 Example: forty leaf calls
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -69,6 +69,14 @@ module cu_ras
   ras_pos_t                                      commit_base_q;
   logic     [ RasDepthWidth-1:0]                 commit_depth_q;
 
+  // Youngest entry freed ahead of its commit, still readable until then
+  logic                                          victim_valid_q;
+  logic                                          victim_valid_d;
+  ras_ptr_t                                      victim_count_q;
+  ras_pos_t                                      victim_pos_q;
+  ras_pos_t                                      victim_base_q;
+  logic     [    VaddrWidth-1:0]                 victim_addr_q;
+
   ras_ptr_t                                      in_use;
   assign in_use = alloc_q - free_q;
 
@@ -85,17 +93,32 @@ module cu_ras
 
   assign restart_newest = restart_ckpt_i.top_ptr;
   assign restart_newest_live = (ras_ptr_t'(restart_newest - free_q) < in_use);
-  assign restart_base = restart_newest_live ? node_base_q[restart_newest[SpecIdxWidth-1:0]]
-                                            : commit_base_q;
+  always_comb begin
+    if (restart_newest_live) begin
+      restart_base = node_base_q[restart_newest[SpecIdxWidth-1:0]];
+    end else if (victim_valid_q && (victim_count_q == restart_newest)) begin
+      restart_base = victim_base_q;
+    end else begin
+      restart_base = commit_base_q;
+    end
+  end
   assign restart_alloc = restart_newest + 1'b1;
-  assign restart_lag = free_q - restart_alloc;
+  assign restart_lag   = free_q - restart_alloc;
 
   // A rewind behind the free count only happens over entries freed early by a
   // restart push into a full store, so it returns those.
+  logic rewind_behind;
+  logic victim_live;
+
+  assign rewind_behind = restart_valid_i && (restart_lag != '0)
+      && (restart_lag <= ras_ptr_t'(prefreed_q));
+  assign victim_live = victim_valid_q
+      && !(rewind_behind && (ras_ptr_t'(victim_count_q - restart_alloc) < restart_lag));
+
   always_comb begin
     free_restored     = free_q;
     prefreed_restored = prefreed_q;
-    if (restart_valid_i && (restart_lag != '0) && (restart_lag <= ras_ptr_t'(prefreed_q))) begin
+    if (rewind_behind) begin
       free_restored     = restart_alloc;
       prefreed_restored = prefreed_q - PrefreeWidth'(restart_lag);
     end
@@ -153,7 +176,15 @@ module cu_ras
     end
   end
 
-  assign pop_addr = pop_found ? node_addr_q[pop_idx] : commit_addr_q[pop_pos];
+  always_comb begin
+    if (pop_found) begin
+      pop_addr = node_addr_q[pop_idx];
+    end else if (victim_live && (victim_pos_q == pop_pos)) begin
+      pop_addr = victim_addr_q;
+    end else begin
+      pop_addr = commit_addr_q[pop_pos];
+    end
+  end
 
   // Apply the operation
   logic                         push;
@@ -169,6 +200,7 @@ module cu_ras
 
   // A restart push into a full store frees the oldest entry ahead of its
   // commit, because the restart cannot wait. Its commit then frees nothing.
+  // The youngest entry dropped this way stays readable as the victim.
   assign push_prefree = push && (ras_ptr_t'(src_alloc - free_restored) == SpecFull);
   assign free_op = free_restored + ras_ptr_t'(push_prefree);
   assign prefreed_op = prefreed_restored + PrefreeWidth'(push_prefree);
@@ -231,9 +263,12 @@ module cu_ras
     end
   end
 
+  assign victim_valid_d = push_prefree || (victim_live && (prefreed_d != '0));
+
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      victim_valid_q <= 1'b0;
       alloc_q        <= '0;
       free_q         <= '0;
       prefreed_q     <= '0;
@@ -243,6 +278,7 @@ module cu_ras
       commit_base_q  <= '0;
       commit_depth_q <= '0;
     end else begin
+      victim_valid_q <= victim_valid_d;
       alloc_q        <= alloc_d;
       free_q         <= free_d;
       prefreed_q     <= prefreed_d;
@@ -260,6 +296,12 @@ module cu_ras
       node_addr_q[src_alloc[SpecIdxWidth-1:0]] <= src_push_addr;
       node_pos_q[src_alloc[SpecIdxWidth-1:0]]  <= push_base + PosWidth'(push_depth);
       node_base_q[src_alloc[SpecIdxWidth-1:0]] <= push_base;
+    end
+    if (push_prefree) begin
+      victim_count_q <= free_restored;
+      victim_pos_q   <= node_pos_q[free_restored[SpecIdxWidth-1:0]];
+      victim_base_q  <= node_base_q[free_restored[SpecIdxWidth-1:0]];
+      victim_addr_q  <= node_addr_q[free_restored[SpecIdxWidth-1:0]];
     end
     if (commit_push) begin
       commit_addr_q[commit_base_d+PosWidth'(commit_depth_d)] <= commit_push_addr_i;
@@ -290,6 +332,7 @@ module cu_ras
   `CU_ASSERT(
       RestartPtrInRange,
       restart_valid_i |-> (ras_ptr_t'(alloc_q - restart_alloc) <= ras_ptr_t'(in_use + ras_ptr_t'(prefreed_q))))
+  `CU_ASSERT(VictimNeedsPrefree, victim_valid_q |-> (prefreed_q != '0))
   `CU_ASSERT(CommitPushHasEntry, commit_push |-> ((in_use != '0) || (prefreed_q != '0)))
   `CU_ASSERT(RestartWins, (restart_valid_i && (restart_op_i == RasNop)) |=> ((depth_q == $past
                           (restart_ckpt_i.depth)) && (top_addr_q == $past(restart_ckpt_i.top_addr)
@@ -298,5 +341,7 @@ module cu_ras
   `CU_COVER(CoverPopFromCommitted, (src_op == RasPop) && (src_depth > 1) && !pop_found)
   `CU_COVER(CoverRestartPrefree, restart_valid_i && push_prefree)
   `CU_COVER(CoverFull, full_o)
+  `CU_COVER(CoverPopFromVictim,
+            (src_op == RasPop) && !pop_found && victim_live && (victim_pos_q == pop_pos))
 
 endmodule

@@ -1,0 +1,414 @@
+// Unit testbench of the return stack
+module cu_tb_ras;
+  import cu_pkg::*;
+
+  localparam int unsigned Seed = 32'd11;
+  localparam int unsigned RandomCycles = 40000;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  typedef logic [VaddrWidth-1:0] addr_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  logic p3_valid_i;
+  ras_op_e p3_op_i;
+  addr_t p3_push_addr_i;
+  addr_t top_addr_o;
+  ras_ckpt_t ckpt_o;
+  logic full_o;
+  logic restart_valid_i;
+  ras_ckpt_t restart_ckpt_i;
+  ras_op_e restart_op_i;
+  addr_t restart_push_addr_i;
+  logic commit_valid_i;
+  ras_op_e commit_op_i;
+  addr_t commit_push_addr_i;
+
+  cu_ras dut (.*);
+
+  // Model blocks and stack
+  class cu_ras_block;
+    ras_op_e op;
+    addr_t addr;
+    ras_ckpt_t ckpt;
+    addr_t snapshot[$];
+  endclass
+
+  class cu_ras_model;
+    addr_t stack[$];
+    cu_ras_block path[$];
+    logic [RasPtrWidth-1:0] top_ptr;
+    bit top_ptr_known;
+
+    function void reset();
+      stack.delete();
+      path.delete();
+      top_ptr_known = 0;
+    endfunction
+
+    function void apply(ras_op_e op, addr_t addr);
+      if (op == RasPush) begin
+        if (stack.size() == RasEntries) void'(stack.pop_front());
+        stack.push_back(addr);
+      end else if (op == RasPop && stack.size() > 0) begin
+        void'(stack.pop_back());
+      end
+    endfunction
+
+    function addr_t top();
+      return stack.size() == 0 ? '0 : stack[$];
+    endfunction
+
+    // live store entries are the uncommitted pushes on the path
+    function int live(int upto = -1);
+      int n = 0;
+      if (upto < 0) upto = path.size();
+      for (int i = 0; i < upto; i++) if (path[i].op == RasPush) n++;
+      return n;
+    endfunction
+
+    function void p3(ras_op_e op, addr_t addr, ras_ckpt_t ckpt);
+      cu_ras_block b = new();
+      b.op = op;
+      b.addr = addr;
+      b.ckpt = ckpt;
+      b.snapshot = stack;
+      path.push_back(b);
+      apply(op, addr);
+      if (op == RasPush) top_ptr++;
+    endfunction
+
+    function void restart(int index, ras_op_e op, addr_t addr);
+      cu_ras_block b = path[index];
+      stack  = b.snapshot;
+      b.op   = op;
+      b.addr = addr;
+      while (path.size() > index + 1) void'(path.pop_back());
+      apply(op, addr);
+      top_ptr = b.ckpt.top_ptr + RasPtrWidth'(op == RasPush);
+    endfunction
+  endclass
+
+  cu_ras_model model = new();
+  int unsigned cycle = 0;
+  int unsigned checks = 0;
+  int unsigned seen_full = 0;
+  int unsigned seen_deep = 0;
+  int unsigned seen_restarts = 0;
+
+  // Watchdog
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // Bench-side rules of the port
+  NoPushWhenFull :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(full_o && p3_valid_i && p3_op_i == RasPush && !restart_valid_i))
+  else $fatal(1, "bench pushed at P3 into a full store");
+  DepthInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_o.depth <= RasEntries)
+  else $fatal(1, "depth above %0d", RasEntries);
+
+  task automatic idle();
+    p3_valid_i = 1'b0;
+    p3_op_i = RasNop;
+    p3_push_addr_i = '0;
+    restart_valid_i = 1'b0;
+    restart_ckpt_i = '0;
+    restart_op_i = RasNop;
+    restart_push_addr_i = '0;
+    commit_valid_i = 1'b0;
+    commit_op_i = RasNop;
+    commit_push_addr_i = '0;
+  endtask
+
+  // Outputs against the model, sampled before the inputs of the cycle change
+  task automatic check(string where);
+    checks++;
+    if (ckpt_o.depth != RasDepthWidth'(model.stack.size()))
+      $fatal(
+          1,
+          "%s: depth %0d, expected %0d (cycle %0d)",
+          where,
+          ckpt_o.depth,
+          model.stack.size(),
+          cycle
+      );
+    if (top_addr_o !== model.top() || ckpt_o.top_addr !== model.top())
+      $fatal(
+          1,
+          "%s: top %h ckpt top %h, expected %h at depth %0d (cycle %0d)",
+          where,
+          top_addr_o,
+          ckpt_o.top_addr,
+          model.top(),
+          model.stack.size(),
+          cycle
+      );
+    if (full_o !== (model.live() == RasSpecEntries))
+      $fatal(
+          1, "%s: full %b with %0d live entries (cycle %0d)", where, full_o, model.live(), cycle
+      );
+    if (model.top_ptr_known && ckpt_o.top_ptr != model.top_ptr)
+      $fatal(
+          1, "%s: top_ptr %h, expected %h (cycle %0d)", where, ckpt_o.top_ptr, model.top_ptr, cycle
+      );
+    if (!model.top_ptr_known) begin
+      model.top_ptr = ckpt_o.top_ptr;
+      model.top_ptr_known = 1;
+    end
+  endtask
+
+  // One cycle: inputs are driven at the falling edge and take effect at the rising edge
+  task automatic step();
+    @(posedge clk_i);
+    @(negedge clk_i);
+  endtask
+
+  task automatic do_reset(int unsigned cycles = 3);
+    @(negedge clk_i);
+    #1 rst_ni = 1'b0;
+    idle();
+    model.reset();
+    repeat (cycles) @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // Single-operation helpers: each checks, drives one cycle and updates the model
+  task automatic p3(ras_op_e op, addr_t addr = '0, string where = "p3");
+    check(where);
+    idle();
+    p3_valid_i = 1'b1;
+    p3_op_i = op;
+    p3_push_addr_i = addr;
+    model.p3(op, addr, ckpt_o);
+    step();
+    idle();
+  endtask
+
+  task automatic commit_oldest(string where = "commit");
+    cu_ras_block b;
+    check(where);
+    idle();
+    b = model.path.pop_front();
+    if (b.op != RasNop) begin
+      commit_valid_i = 1'b1;
+      commit_op_i = b.op;
+      commit_push_addr_i = b.addr;
+    end
+    step();
+    idle();
+  endtask
+
+  task automatic restart(int index, ras_op_e op, addr_t addr = '0, string where = "restart");
+    check(where);
+    idle();
+    restart_valid_i = 1'b1;
+    restart_ckpt_i = model.path[index].ckpt;
+    restart_op_i = op;
+    restart_push_addr_i = addr;
+    model.restart(index, op, addr);
+    step();
+    idle();
+  endtask
+
+  function automatic addr_t rand_addr();
+    return {$urandom(), $urandom()} & {{(VaddrWidth - 1) {1'b1}}, 1'b0};
+  endfunction
+
+  // Directed cases
+  task automatic case_first_cycle();
+    do_reset();
+    @(negedge clk_i);
+    p3(RasPush, 48'h1000_0004, "push in the first cycle after reset");
+    check("after the first push");
+    p3(RasPop);
+    check("pop to depth 0");
+    p3(RasPop);
+    check("pop at depth 0");
+    while (model.path.size() > 0) commit_oldest();
+  endtask
+
+  task automatic case_depth_rules();
+    do_reset();
+    @(negedge clk_i);
+    for (int i = 0; i < 40; i++) begin
+      p3(RasPush, 48'h2000_0000 + 48'(i * 4), "saturating push");
+      commit_oldest();
+    end
+    check("depth saturates at 32");
+    for (int i = 0; i < 34; i++) begin
+      p3(RasPop, '0, "pop down to zero");
+      commit_oldest();
+    end
+    check("depth stays at 0");
+  endtask
+
+  // Design review case: g calls a leaf 40 times, then g returns
+  task automatic case_calls40();
+    addr_t ret_g = 48'h0000_8000_1234;
+    do_reset();
+    @(negedge clk_i);
+    p3(RasPush, 48'h0000_8000_0010);
+    p3(RasPush, 48'h0000_8000_0020);
+    p3(RasPush, ret_g, "call into g");
+    while (model.path.size() > 0) commit_oldest();
+    for (int i = 0; i < 40; i++) begin
+      p3(RasPush, 48'h0000_9000_0004 + 48'(i * 8), "leaf call");
+      p3(RasNop);
+      if (top_addr_o != 48'h0000_9000_0004 + 48'(i * 8))
+        $fatal(1, "leaf %0d return predicted %h", i, top_addr_o);
+      p3(RasPop, '0, "leaf return");
+      // commits trail by a varying number of blocks
+      while (model.path.size() > (i % 5)) commit_oldest();
+    end
+    while (model.path.size() > 0) commit_oldest();
+    if (top_addr_o != ret_g) $fatal(1, "g's return predicted %h, expected %h", top_addr_o, ret_g);
+    p3(RasPop, '0, "g's return");
+    check("after g's return");
+  endtask
+
+  // A wrong path fills the store and saturates the depth, then a restart to an older block
+  task automatic case_deep_wrong_path();
+    int x;
+    do_reset();
+    @(negedge clk_i);
+    for (int i = 0; i < 3; i++) p3(RasPush, 48'h3000_0000 + 48'(i * 4));
+    while (model.path.size() > 0) commit_oldest();
+    for (int i = 0; i < 3; i++) p3(RasPush, 48'h3100_0000 + 48'(i * 4));
+    x = model.path.size();
+    p3(RasNop, '0, "block X");
+    while (!full_o) p3(RasPush, 48'h3200_0000 + 48'(model.path.size() * 4), "wrong path push");
+    check("store full");
+    if (ckpt_o.depth != RasEntries) $fatal(1, "wrong path depth %0d", ckpt_o.depth);
+    repeat (3) p3(RasNop, '0, "blocks behind the held push");
+    repeat (4) p3(RasPop, '0, "wrong path pop");
+    check("wrong path popped");
+    restart(x, RasNop, '0, "restart to X");
+    check("after the restart to X");
+    if (ckpt_o.depth != 6) $fatal(1, "depth %0d after the restart, expected 6", ckpt_o.depth);
+    for (int i = 0; i < 7; i++) p3(RasPop, '0, "pop after the restart");
+    check("popped below the committed entries");
+    while (model.path.size() > 0) commit_oldest();
+  endtask
+
+  // Restarts that push and pop, then a restart pushing into a full store
+  task automatic case_restart_ops();
+    do_reset();
+    @(negedge clk_i);
+    for (int i = 0; i < 8; i++) p3(RasPush, 48'h4000_0000 + 48'(i * 4));
+    restart(5, RasPush, 48'h4100_0000, "restart with push");
+    check("after the restart with push");
+    p3(RasNop);
+    p3(RasPush, 48'h4200_0000);
+    restart(2, RasPop, '0, "restart with pop");
+    check("after the restart with pop");
+    p3(RasPush, 48'h4300_0000);
+    restart(3, RasPop, '0, "restart with pop of the newest push");
+    restart(1, RasNop, '0, "restart without an operation");
+    for (int i = 0; i < 4; i++) p3(RasPop);
+    restart(0, RasPush, 48'h4400_0000, "restart of the oldest block");
+    while (model.path.size() > 0) commit_oldest();
+    check("drained");
+  endtask
+
+  // Random traffic with commits, restarts and a reset in the middle
+  task automatic random_traffic();
+    int unsigned reset_at = RandomCycles / 2 + ($urandom() % 1000);
+    int unsigned commit_lag = 4;
+    int unsigned restart_pct = 8;
+    int unsigned push_pct = 40;
+    do_reset();
+    @(negedge clk_i);
+    for (int unsigned n = 0; n < RandomCycles; n++) begin
+      int r;
+      bit do_restart, do_commit, do_p3;
+      int index;
+      ras_op_e op;
+      addr_t addr;
+
+      if (n == reset_at) begin
+        do_reset(1 + $urandom() % 4);
+        // the next cycle drives traffic at once
+      end
+      if (n % 500 == 0) begin
+        commit_lag = $urandom() % 80;
+        restart_pct = 1 + $urandom() % 8;
+        push_pct = 30 + $urandom() % 40;
+      end
+
+      check("random");
+      idle();
+      seen_full += full_o;
+      seen_deep += ckpt_o.depth == RasEntries;
+
+      do_commit = model.path.size() > commit_lag && ($urandom() % 100) < 60;
+      do_restart = model.path.size() > 0 && ($urandom() % 100) < restart_pct;
+      index = 0;
+      if (do_restart) begin
+        index = $urandom() % model.path.size();
+        if (do_commit && index == 0) do_commit = 0;
+      end
+      do_p3 = ($urandom() % 100) < 75;
+
+      if (do_commit) begin
+        cu_ras_block b = model.path.pop_front();
+        if (do_restart) index--;
+        if (b.op != RasNop) begin
+          commit_valid_i = 1'b1;
+          commit_op_i = b.op;
+          commit_push_addr_i = b.addr;
+        end
+      end
+
+      addr = rand_addr();
+      r = $urandom() % 100;
+      op = r < push_pct ? RasPush : (r < push_pct + 30 ? RasPop : RasNop);
+
+      if (do_restart) begin
+        // a push that would prefree an entry is not modelled exactly, so it becomes a pop
+        if (op == RasPush && model.live(index) >= RasSpecEntries) op = RasPop;
+        restart_valid_i = 1'b1;
+        restart_ckpt_i = model.path[index].ckpt;
+        restart_op_i = op;
+        restart_push_addr_i = addr;
+        // a P3 block in the restart cycle is dropped
+        if (do_p3) begin
+          p3_valid_i = 1'b1;
+          p3_op_i = RasPush;
+          p3_push_addr_i = rand_addr();
+        end
+        model.restart(index, op, addr);
+        seen_restarts++;
+      end else if (do_p3) begin
+        if (op == RasPush && full_o) op = RasNop;
+        p3_valid_i = 1'b1;
+        p3_op_i = op;
+        p3_push_addr_i = addr;
+        model.p3(op, addr, ckpt_o);
+      end
+      step();
+    end
+    idle();
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    idle();
+    case_first_cycle();
+    case_depth_rules();
+    case_calls40();
+    case_deep_wrong_path();
+    case_restart_ops();
+    random_traffic();
+    $display("checks %0d, random cycles full %0d, at depth 32 %0d, restarts %0d", checks,
+             seen_full, seen_deep, seen_restarts);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

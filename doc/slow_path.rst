@@ -1,0 +1,246 @@
+Slow path and micro-op queue
+============================
+
+The slow path turns fetch blocks into instructions for the decoders. It has two
+stages after the steer stage. S1 (``cu_align``) issues the instruction cache
+request and aligns the returned bytes, and S2 (``cu_pdcheck`` inside
+``cu_predecode``) finds the instructions, checks the block against its
+prediction and allocates its placeholders in the micro-op queue
+(``cu_uopq``). Blocks move through both stages in FTQ order, one per cycle.
+
+Timing
+------
+
+=====  ========  ===========================================================
+Cycle  Stage     Work
+=====  ========  ===========================================================
+2      dispatch  block handshake, cache request issued combinationally
+3      S1        cache response, rotation, final record of a provisional
+                 block
+4      S2        instruction starts, micro-op count, prediction check,
+                 early redirect, allocation, hand-off to the decoders
+5      decode    decoders write micro-ops into their placeholders
+6      deliver   first micro-op leaves the queue
+=====  ========  ===========================================================
+
+A block is accepted when S1 has a free entry, no re-request is waiting, the
+cache is ready and no squash is in progress. A block whose start page faults
+needs no request and is accepted without the cache. S1 has two entries, so
+``blk_ready_o`` depends only on registered occupancy and not on whether S2
+fires. At one block per cycle S1 holds one block, and the second entry
+absorbs a stall of S2 while the next response arrives. The cache answers one
+request at a time, and its response is written into the entry that issued it.
+
+S2 fires when the queue has room for the block (``alloc_ready_i``) and the
+decoders are ready (``insn_ready_i``). Allocation and the hand-off of every
+instruction happen in that one cycle.
+
+Cache request
+-------------
+
+The request names the half-line that holds the block start and, when the
+block reaches the next half-line, that one too. With ``p`` the parcel index
+of the start inside its half-line, ``need_hi`` is set when ``p + len >= 16``.
+The equality case is included because a 32-bit instruction in the last
+parcel straddles into the next half-line. The second half-line takes
+``trans.ppn1`` when it lies across a page boundary (start bits 11:5 all
+ones). A half in a faulting page is not requested.
+
+For a provisional block the length is the micro-BTB's guess. S1 watches
+``final_valid_i`` for the block's pointer, replaces the length, slots, taken
+slot and target, and keeps the block until that record has arrived. If the
+final length needs the second half-line and it was not requested, the block
+requests both halves again and ignores the first response. The re-request
+goes ahead of any new block.
+
+When a squash drops the S1 block whose request is outstanding,
+``ic_flush_o`` is raised in that cycle, unless the response arrives in the
+same cycle. No response is expected for a flushed request.
+
+Alignment
+---------
+
+S1 rotates the two half-lines so that the block start is parcel 0 and keeps
+17 parcels, the block plus the second half of a straddling last
+instruction. Halves that were not read or came back with ``err_lo`` or
+``err_hi`` are zeroed. With each block S2 receives one fault status per
+half: the page fault of that half's page, otherwise an access fault when its
+error bit was set.
+
+Instruction starts
+------------------
+
+An instruction belongs to the block that holds its first parcel. The entry
+parcel is 1 when the previous block handed to S2 fell through, its last
+instruction straddled its end, and this block starts at that end. Otherwise
+it is 0. S2 keeps the end address and the straddle flag of the last block it
+allocated for this comparison, and clears the flag on a squash with ``all``.
+
+From the entry parcel, parcel ``k + 1`` starts an instruction when parcel
+``k`` starts a 16-bit one, and parcel ``k + 2`` does when parcel ``k``
+starts a 32-bit one. Every start below ``len`` is owned by the block. A
+32-bit instruction that starts in the last parcel straddles the block end, so
+the block's exit is then two bytes past its end.
+
+The examples below use 32-byte blocks. A block ``[0x101E, 0x103E)`` whose
+last parcel holds a 32-bit ``addi`` owns it, and its exit is ``0x1040``. The
+next block ``[0x103E, ...)`` starts with entry parcel 1, so its first
+instruction is at ``0x1040``. The same rule covers a straddle across a line
+and across a page, since the second parcel is read from the next half-line.
+
+A block may own no instruction at all, for example ``[0x1020, 0x1022)``
+after a straddle at ``0x101E``. It allocates zero micro-ops, passes through
+S2 and still takes part in the continuity check.
+
+Faults
+------
+
+An instruction faults when one of its parcels lies in a faulting half. The
+first faulting instruction ends the block and is handed to the decoders as
+one fault instruction (``fault`` set). When only its second half faults,
+``fault_second`` is set and the trap value is ``pc + 2``. The instructions
+after it are dropped. The block ends there and is marked as not falling
+through.
+
+==================================  =========================================
+Case                                Result
+==================================  =========================================
+32-bit at ``0x2FFE``, page 0x3000   instructions up to ``0x2FFC``, then a
+faulting                            fault at ``0x2FFE`` with ``fault_second``
+block ``[0x3FE0, 0x4000)``, page    the whole block. The next half-line is
+0x4000 faulting, 16-bit at          not requested. The next block faults at
+``0x3FFE``                          ``0x4000`` with ``fault_second`` clear.
+block ``[0x1FF0, 0x2010)``, page    instructions up to the jump, then an
+0x2000 faulting, ``c.j`` back at    early redirect. The fault lies past the
+``0x1FFC``                          first point and is not delivered.
+==================================  =========================================
+
+Prediction check
+----------------
+
+Every owned start is decoded in parallel for its size, control-transfer type
+and direct target. Types follow the BTB's rules: ``jal`` with ``rd`` equal to
+``x1`` or ``x5`` is ``BrCall``, ``c.j`` and other ``jal`` are ``BrJump``, and
+``jalr``, ``c.jr`` and ``c.jalr`` give ``BrRet``, ``BrInd`` or
+``BrIndCall``. A slot matches an instruction when it starts there and has the
+same type and size.
+
+The block is cut at the first instruction with a point of any of these kinds.
+Within one instruction a fault wins, then a missed jump, then a wrong target,
+then a false slot.
+
+=============  ==================================  =====================================
+Kind           Condition                           Early redirect
+=============  ==================================  =====================================
+missed jump    ``jal`` or ``c.j`` that is not the  to its target, its type, taken
+               block's matching taken slot
+wrong target   matching taken slot on a direct     to the real target, its type, taken
+               branch or jump whose target is not
+               the block's target
+false slot     a slot on a start that holds no     to the next instruction, ``BrNone``,
+               control transfer of its type, or a  not taken, ``false_slot`` bits set
+               slot on the second half of an
+               instruction
+fault          see Faults                          none
+=============  ==================================  =====================================
+
+The redirect carries the resolving instruction's parcel offset, the new
+length (offset plus size, at most 16), its type, size and target.
+``false_slot`` marks every false slot that lies at or before the end of the
+resolving instruction. A slot on parcel 0 of a block with entry parcel 1 lies
+in the previous block's instruction. It raises a false-slot redirect with
+offset 0 and length 1 to ``start + 2``, and the block owns nothing.
+
+Examples:
+
+* A block ``[0x1FF0, 0x2010)`` with no slots holds ``c.j -12`` at
+  ``0x1FFC``. The block is cut after the jump (length 7) and redirected to
+  ``0x1FF0`` as ``BrJump``.
+* A block ``[0x5000, 0x5020)`` has a taken ``BrCond`` slot at offset 2 where
+  ``0x5004`` holds ``c.nop``. The block ends after the ``c.nop`` (length 3)
+  and restarts at ``0x5006`` with ``false_slot`` = ``01``.
+* A block ``[0x6000, 0x6008)`` predicts the ``beq`` at ``0x6004`` taken to
+  ``0x6100``, but its offset gives ``0x6044``. The redirect goes to
+  ``0x6044``, ``BrCond``, taken, offset 2, length 4.
+
+S2 raises ``early_valid_o`` from the cycle the block enters until recovery
+takes it. Recovery answers with a squash that keeps this block, and that is
+the only squash that keeps the S2 block, so we stop raising it then. The
+block stays cut at the same point because the check sees the same bytes. The
+S1 block is dropped by the same squash.
+
+Instruction hand-off
+--------------------
+
+Instructions that survive the cut are packed into ``insn_o`` from lane 0 in
+address order. Each carries its first placeholder (``slot``), which is
+``alloc_slot_i`` plus the micro-ops of the instructions before it. An AMO
+other than ``lr`` and ``sc`` (``funct3`` W or D and a defined ``funct5``)
+takes two placeholders, and every other instruction takes one. The count is
+at most 17 (15 compressed instructions and an AMO in the last parcel).
+
+``pred_taken`` is set on the instruction in the block's taken slot. For the
+instruction that raised the redirect it follows the redirect, so a missed
+jump is marked taken and a false slot is marked not taken. ``block_end`` is
+set on the last instruction the block owns after the cut.
+
+========================  ====================================================
+Allocation field          Value
+========================  ====================================================
+``count``                 micro-ops of the surviving instructions
+``first_pc``              ``start + 2 * entry``
+``exit_pc``               address after the last surviving instruction
+``fell_through``          no cut and not predicted taken, or cut by a false
+                          slot
+``from_fast``             0
+========================  ====================================================
+
+Micro-op queue
+--------------
+
+The queue holds 64 entries in flops between a head and a tail pointer, each
+with a wrap bit. Allocation reserves ``count`` entries at the tail and clears
+their filled bits. A decoder write stores the micro-op and sets the entry's
+filled bit, so entries can be filled in any order.
+
+Delivery reads up to eight entries from the head. Lane ``n`` is valid when
+entry ``head + n`` is allocated and filled, lane ``n - 1`` is valid, and lane
+``n - 1`` is not a fault micro-op. With ``deliver_ready_i`` high every valid
+lane leaves. After a ``UcFault`` micro-op leaves, nothing is delivered until a
+squash with ``all``. Lanes also leave in a squash cycle, because the back end
+discards what it takes then.
+
+A squash with ``all`` empties the queue. A squash without it moves the tail
+back to the end of the kept block, which is recorded per FTQ index at
+allocation. Only the predecode early redirect and the continuity check squash
+without ``all`` today, and neither drops an allocated block, but the fast
+path will.
+
+Continuity check
+----------------
+
+When the previously allocated block fell through, the next block's
+``first_pc`` must equal that block's ``exit_pc``. A mismatch holds
+``alloc_ready_o`` low and raises ``cont_valid_o`` with the refused block's
+pointer. Recovery then drops that block and everything younger. A squash that
+drops the last allocated block clears the record, so the block after it is
+not checked.
+
+======================  =====================================================
+Event                   Value
+======================  =====================================================
+``ev_uops_o``           micro-ops delivered this cycle
+``ev_idle_o``           back end ready and no lane valid
+======================  =====================================================
+
+Assumptions at the boundaries
+-----------------------------
+
+* The translation of page 1 (``trans.ppn1`` and ``fault1``) must be valid
+  whenever the block's bytes, or the straddling parcel after them, reach the
+  next page. S2 reads it without looking at ``crosses``.
+* The decoders' ``insn_ready_i`` and the queue's ``alloc_ready_o`` must not
+  depend on the matching valid, because S2 gates each valid with the other
+  side's ready.
+* The decoders must crack exactly the AMOs listed above into two micro-ops,
+  or placeholders are left unfilled.

@@ -314,13 +314,12 @@ tables above. In particular:
 * ``MISC-MEM`` with ``funct3`` other than 0 and 1;
 * ``AMO`` with ``funct3`` other than 2 and 3, with ``insn[31:27]`` not one of
   the eleven listed operations, and ``lr`` with ``rs2`` not ``x0``;
-* floating-point format ``insn[26:25]`` (bits 26:25 of the ``rs3`` forms)
-  of 10 or 11, a rounding mode of 5 or 6 in any instruction that has a
-  rounding-mode field, a ``funct3`` outside the listed ones for ``fsgnj``,
-  ``fmin``, ``fmax``, the compares, ``fclass`` and ``fmv``, an ``rs2`` field
-  other than zero for ``fsqrt``, ``fclass`` and ``fmv``, other than 1 for
-  ``fcvt.s.d`` and 0 for ``fcvt.d.s``, and above 3 for the integer
-  conversions;
+* a floating-point format (``insn[26:25]``) of 10 or 11, a rounding mode
+  of 5 or 6 in any instruction that has a rounding-mode field, a ``funct3``
+  outside the listed ones for ``fsgnj``, ``fmin``, ``fmax``, the compares,
+  ``fclass`` and ``fmv``, an ``rs2`` field other than zero for ``fsqrt``,
+  ``fclass`` and ``fmv``, other than 1 for ``fcvt.s.d`` and 0 for
+  ``fcvt.d.s``, and above 3 for the integer conversions;
 * ``SYSTEM`` with ``funct3`` 4, and with ``funct3`` 0 anything other than
   the exact encodings of ``ecall`` (0x00000073), ``ebreak`` (0x00100073),
   ``sret`` (0x10200073), ``mret`` (0x30200073) and ``wfi`` (0x10500073), or

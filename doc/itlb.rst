@@ -59,9 +59,10 @@ The predictor presents ``req_valid_i`` and ``req_i`` in the cycle the block
 moves into P2. We register the request together with the next page number
 (start VPN plus one) and the canonical checks of both pages, and search the
 registered request at P2. Searching at P2 needs no invalidation of a result
-registered before an install, sfence.vma or ``satp`` write, and the
-compare, one-hot mux and checks use only part of the cycle. No timing run
-with the ASAP7 libraries has been made yet.
+registered before an install, sfence.vma or ``satp`` write. A Yosys
+mapping to generic two-input gates gives a longest path of 61 gates, from the
+entry valid bits through the search and the answer to the used bits. No
+timing run with the ASAP7 libraries has been made yet.
 
 On a hit of every needed page, ``resp_valid_o`` is high in the cycle after
 the request, as in this example.
@@ -79,7 +80,8 @@ previous one can share a cycle. ``flush_i`` drops the held request, and
 ``req_valid_i`` wins if both come in one cycle.
 
 On a miss, ``ev_miss_o`` pulses once for the request, and a walk is sent for
-the start page if it misses, otherwise for the next page. The walk request is
+the start page if it misses, otherwise for the next page. No walk is started
+in a cycle with ``flush_i``. The walk request is
 registered, so ``ptw_req_valid_o`` rises in the cycle after the miss and stays
 with a stable payload until ``ptw_req_ready_i``. It carries the page's VPN and
 ``satp.MODE`` and ``satp.ASID`` at the time of the miss. Only one walk is in

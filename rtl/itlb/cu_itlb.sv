@@ -278,7 +278,7 @@ module cu_itlb
   ptw_req_t walk_q;
 
   assign walk_idle = !walk_req_q && !walk_wait_q;
-  assign walk_issue = walk_idle && req_valid_q && !done_q && (|page_miss);
+  assign walk_issue = walk_idle && req_valid_q && !done_q && (|page_miss) && !flush_i;
   assign walk_page_sel = !page_miss[0];
   assign walk_outstanding = walk_wait_q || (walk_req_q && ptw_req_ready_i);
   assign walk_resp = ptw_resp_valid_i && walk_outstanding;

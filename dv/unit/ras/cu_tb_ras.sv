@@ -33,6 +33,7 @@ module cu_tb_ras;
     ras_op_e op;
     addr_t addr;
     ras_ckpt_t ckpt;
+    bit prefreed;
     addr_t snapshot[$];
   endclass
 
@@ -65,8 +66,13 @@ module cu_tb_ras;
     function int live(int upto = -1);
       int n = 0;
       if (upto < 0) upto = path.size();
-      for (int i = 0; i < upto; i++) if (path[i].op == RasPush) n++;
+      for (int i = 0; i < upto; i++) if (path[i].op == RasPush && !path[i].prefreed) n++;
       return n;
+    endfunction
+
+    function bit any_prefreed(int upto);
+      for (int i = 0; i < upto; i++) if (path[i].prefreed) return 1;
+      return 0;
     endfunction
 
     function void p3(ras_op_e op, addr_t addr, ras_ckpt_t ckpt);
@@ -86,6 +92,15 @@ module cu_tb_ras;
       b.op   = op;
       b.addr = addr;
       while (path.size() > index + 1) void'(path.pop_back());
+      // A push into a full store drops the oldest live entry ahead of its commit.
+      if (op == RasPush && live(index) == RasSpecEntries) begin
+        for (int i = 0; i < index; i++) begin
+          if (path[i].op == RasPush && !path[i].prefreed) begin
+            path[i].prefreed = 1;
+            break;
+          end
+        end
+      end
       apply(op, addr);
       top_ptr = b.ckpt.top_ptr + RasPtrWidth'(op == RasPush);
     endfunction
@@ -97,6 +112,7 @@ module cu_tb_ras;
   int unsigned seen_full = 0;
   int unsigned seen_deep = 0;
   int unsigned seen_restarts = 0;
+  int unsigned seen_prefree = 0;
 
   // Watchdog
   always @(posedge clk_i) begin
@@ -316,6 +332,29 @@ module cu_tb_ras;
     check("drained");
   endtask
 
+  // A restart pushes into a full store while the oldest live entry is still on the stack
+  task automatic case_restart_into_full();
+    int x;
+    do_reset();
+    @(negedge clk_i);
+    p3(RasPush, 48'h5000_0000, "bottom push");
+    for (int i = 1; i < RasSpecEntries; i++) begin
+      p3(RasPush, 48'h5100_0000 + 48'(i * 4));
+      p3(RasPop);
+    end
+    check("store full at depth 1");
+    x = model.path.size();
+    p3(RasNop, '0, "block X");
+    restart(x, RasPush, 48'h5200_0000, "restart push into a full store");
+    check("after the restart push");
+    p3(RasPop, '0, "pop of the restart push");
+    check("dropped entry on top");
+    p3(RasPop, '0, "pop of the dropped entry");
+    check("empty again");
+    while (model.path.size() > 0) commit_oldest();
+    check("drained");
+  endtask
+
   // Random traffic with commits, restarts and a reset in the middle
   task automatic random_traffic();
     int unsigned reset_at = RandomCycles / 2 + ($urandom() % 1000);
@@ -370,8 +409,10 @@ module cu_tb_ras;
       op = r < push_pct ? RasPush : (r < push_pct + 30 ? RasPop : RasNop);
 
       if (do_restart) begin
-        // a push that would prefree an entry is not modelled exactly, so it becomes a pop
-        if (op == RasPush && model.live(index) >= RasSpecEntries) op = RasPop;
+        // Only one entry dropped by a restart push is kept, so a second such push becomes a pop.
+        if (op == RasPush && model.live(index) >= RasSpecEntries && model.any_prefreed(index))
+          op = RasPop;
+        seen_prefree += op == RasPush && model.live(index) >= RasSpecEntries;
         restart_valid_i = 1'b1;
         restart_ckpt_i = model.path[index].ckpt;
         restart_op_i = op;
@@ -404,9 +445,11 @@ module cu_tb_ras;
     case_calls40();
     case_deep_wrong_path();
     case_restart_ops();
+    case_restart_into_full();
     random_traffic();
-    $display("checks %0d, random cycles full %0d, at depth 32 %0d, restarts %0d", checks,
-             seen_full, seen_deep, seen_restarts);
+    $display(
+        "checks %0d, random cycles full %0d, at depth 32 %0d, restarts %0d, restart pushes into a full store %0d",
+        checks, seen_full, seen_deep, seen_restarts, seen_prefree);
     $display("TEST PASSED");
     $finish;
   end

@@ -52,7 +52,7 @@ module cu_itlb
   localparam int unsigned VpnTopBit = VpnWidth - 1;
   localparam int unsigned Sv39TopBit = 3 * VpnLevelWidth - 1;
 
-  // bits compared for a page of the given level: every level field from it upwards
+  // compare level fields from the page level up
   function automatic logic vpn_match(logic [VpnWidth-1:0] a, logic [VpnWidth-1:0] b,
                                      logic [LevelWidth-1:0] level);
     logic same;
@@ -66,7 +66,7 @@ module cu_itlb
     return same;
   endfunction
 
-  // physical page: level fields below the page level come from the virtual page
+  // fill fields below the page level from the VPN
   function automatic logic [PpnWidth-1:0] ppn_merge(
       logic [PpnWidth-1:0] ppn, logic [VpnWidth-1:0] vpn, logic [LevelWidth-1:0] level);
     logic [PpnWidth-1:0] merged;
@@ -132,7 +132,7 @@ module cu_itlb
   logic                                     missed_d;
   trans_t                                   held_q;
 
-  // next page and its canonical checks are formed as the request arrives
+  // next page and canonical checks
   always_comb begin
     page_vpn_d[0] = req_i.start[VaddrWidth-1:PageOffsetWidth];
     page_vpn_d[1] = page_vpn_d[0] + 1'b1;

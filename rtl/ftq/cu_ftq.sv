@@ -75,9 +75,9 @@ module cu_ftq
   logic       [FtqDepth-1:0] final_we;
   logic       [FtqDepth-1:0] resolve_we;
 
-  // Entries from train up to the tail can span all 48 slots, where ftq_younger
-  // cannot tell a full queue from an empty one, so ages are measured from the
-  // train pointer instead.
+  // The tail of a full queue is exactly 48 entries ahead of the train pointer,
+  // which ftq_younger does not count as younger. Pointers are therefore ordered
+  // by their age from the train pointer.
   function automatic logic [AgeWidth-1:0] ptr_age(ftq_ptr_t ptr, ftq_ptr_t base);
     logic [AgeWidth:0] diff;
     diff = {1'b0, (ptr.wrap != base.wrap) ? AgeWidth'(FtqDepth) : AgeWidth'(0)}
@@ -115,8 +115,8 @@ module cu_ftq
   assign enq_ptr_o = tail_ptr_q;
   assign enq_fire = enq_valid_i && enq_ready_o;
 
-  // A final record for a block squashed since its enqueue is dropped here, so a
-  // late record can never land in an entry the tail has handed out again.
+  // A final record for a block squashed since its enqueue is dropped rather than
+  // written into a dead entry.
   assign final_fire = final_valid_i && (ptr_age(final_i.ptr, train_ptr_q) < occupancy);
 
   // Write enables

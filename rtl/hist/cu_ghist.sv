@@ -3,8 +3,8 @@
 // Speculative global history with its folded and path forms. The last 512
 // history bits sit in a circular buffer indexed by the bit count, and the
 // checkpoint carries only the count, the newest bits, the path and the folds.
-// A restore therefore only reloads the checkpoint: the wrong path writes past
-// the restored count, never into the 256 bits behind it that the folds read.
+// A restore only reloads the checkpoint, because the wrong path writes past the
+// restored count and never into the 256 bits behind it that the folds read.
 module cu_ghist
   import cu_pkg::*;
 (
@@ -38,8 +38,7 @@ module cu_ghist
   localparam int unsigned UpdBits = 2;
   localparam int unsigned MaxUpdCount = 2;
 
-  // One bit of TAGE folding: rotate left by one, add the new bit at 0 and
-  // cancel the bit leaving the window at its length modulo the fold width.
+  // one step of the usual TAGE folding
   function automatic logic [FoldMaxWidth-1:0] fold_shift(
       input logic [FoldMaxWidth-1:0] fold, input int unsigned width,
       input logic [FoldPosWidth-1:0] out_pos, input logic new_bit, input logic old_bit);

@@ -3,10 +3,10 @@
 // Return stack: a 32-entry committed stack written at commit and a 32-entry
 // speculative store written at P3 and restart. Every push takes the next store
 // entry in allocation order and records its address and its position in the
-// committed stack's circular order. A pop finds the element below the top as the
-// youngest live entry at that position, or the committed stack's entry there
-// when no uncommitted push wrote it. The checkpoint names the youngest
-// allocation, so a restart frees exactly the entries of the squashed blocks.
+// committed stack's circular order. A pop reads the youngest live entry at the
+// position below the top, or the committed stack there when no uncommitted push
+// wrote it. The checkpoint names the youngest allocation, so a restart frees
+// exactly the entries of the squashed blocks.
 module cu_ras
   import cu_pkg::*;
 (
@@ -46,9 +46,9 @@ module cu_ras
   typedef logic [PosWidth-1:0] ras_pos_t;
 
   // Speculative store
-  logic     [RasSpecEntries-1:0][VaddrWidth-1:0] node_addr_q;
-  ras_pos_t [RasSpecEntries-1:0]                 node_pos_q;
-  ras_pos_t [RasSpecEntries-1:0]                 node_base_q;
+  logic     [RasSpecEntries-1:0][VaddrWidth-1:0] entry_addr_q;
+  ras_pos_t [RasSpecEntries-1:0]                 entry_pos_q;
+  ras_pos_t [RasSpecEntries-1:0]                 entry_base_q;
 
   // Allocation counts and speculative top
   ras_ptr_t                                      alloc_q;
@@ -95,7 +95,7 @@ module cu_ras
   assign restart_newest_live = (ras_ptr_t'(restart_newest - free_q) < in_use);
   always_comb begin
     if (restart_newest_live) begin
-      restart_base = node_base_q[restart_newest[SpecIdxWidth-1:0]];
+      restart_base = entry_base_q[restart_newest[SpecIdxWidth-1:0]];
     end else if (victim_valid_q && (victim_count_q == restart_newest)) begin
       restart_base = victim_base_q;
     end else begin
@@ -169,7 +169,7 @@ module cu_ras
     pop_idx   = '0;
     for (int unsigned j = 0; j < RasSpecEntries; j++) begin
       slot = free_restored[SpecIdxWidth-1:0] + SpecIdxWidth'(j);
-      if ((UseWidth'(j) < live_count) && (node_pos_q[slot] == pop_pos)) begin
+      if ((UseWidth'(j) < live_count) && (entry_pos_q[slot] == pop_pos)) begin
         pop_found = 1'b1;
         pop_idx   = slot;
       end
@@ -178,7 +178,7 @@ module cu_ras
 
   always_comb begin
     if (pop_found) begin
-      pop_addr = node_addr_q[pop_idx];
+      pop_addr = entry_addr_q[pop_idx];
     end else if (victim_live && (victim_pos_q == pop_pos)) begin
       pop_addr = victim_addr_q;
     end else begin
@@ -293,15 +293,15 @@ module cu_ras
   // Stored addresses are data and are only read once written
   always_ff @(posedge clk_i) begin
     if (push) begin
-      node_addr_q[src_alloc[SpecIdxWidth-1:0]] <= src_push_addr;
-      node_pos_q[src_alloc[SpecIdxWidth-1:0]]  <= push_base + PosWidth'(push_depth);
-      node_base_q[src_alloc[SpecIdxWidth-1:0]] <= push_base;
+      entry_addr_q[src_alloc[SpecIdxWidth-1:0]] <= src_push_addr;
+      entry_pos_q[src_alloc[SpecIdxWidth-1:0]]  <= push_base + PosWidth'(push_depth);
+      entry_base_q[src_alloc[SpecIdxWidth-1:0]] <= push_base;
     end
     if (push_prefree) begin
       victim_count_q <= free_restored;
-      victim_pos_q   <= node_pos_q[free_restored[SpecIdxWidth-1:0]];
-      victim_base_q  <= node_base_q[free_restored[SpecIdxWidth-1:0]];
-      victim_addr_q  <= node_addr_q[free_restored[SpecIdxWidth-1:0]];
+      victim_pos_q   <= entry_pos_q[free_restored[SpecIdxWidth-1:0]];
+      victim_base_q  <= entry_base_q[free_restored[SpecIdxWidth-1:0]];
+      victim_addr_q  <= entry_addr_q[free_restored[SpecIdxWidth-1:0]];
     end
     if (commit_push) begin
       commit_addr_q[commit_base_d+PosWidth'(commit_depth_d)] <= commit_push_addr_i;

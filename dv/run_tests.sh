@@ -1,0 +1,155 @@
+#!/usr/bin/env bash
+# Build the testbench and the test programs, run every test of the list in
+# parallel and summarize. Exits non-zero on a failure not in the known issues.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+build_root="${BUILD:-build}/tb"
+test_list=dv/tests/testlist.txt
+known_list=dv/tests/known_issues.txt
+jobs=$(nproc)
+only="${TESTS:-}"
+
+mkdir -p "$build_root"
+for tool in verilator riscv64-unknown-elf-gcc riscv64-unknown-elf-objcopy qemu-riscv64; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "run_tests: $tool not found"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+# test lines: name build plusargs...
+mapfile -t lines < <(grep -v '^\s*#' "$test_list" | grep -v '^\s*$')
+if [ -n "$only" ]; then
+  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | grep -E "^($only)\b")
+fi
+declare -A known=()
+if [ -f "$known_list" ]; then
+  while read -r name reason; do
+    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && known[$name]="$reason"
+  done <"$known_list"
+fi
+
+rtl_sources() {
+  if [ -f rtl/cu_ifu.f ]; then
+    echo "-f rtl/cu_ifu.f"
+  else
+    find rtl -name '*_pkg.sv' | sort | grep '^rtl/pkg/'
+    find rtl -name '*_pkg.sv' | sort | grep -v '^rtl/pkg/'
+    find rtl -name '*.sv' ! -name '*_pkg.sv' | sort
+  fi
+}
+
+verilate() {
+  local top=$1 dir=$2 log=$3
+  shift 3
+  # a fresh folder, so a stale dependency check never keeps an old model
+  rm -rf "$dir"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
+    --timescale 1ns/100ps -x-assign unique -x-initial unique \
+    -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -Irtl/include -Idv/tb -Idv/model --top-module "$top" -Mdir "$dir" -o sim \
+    -j 2 $(rtl_sources) "$@" >"$log" 2>&1
+}
+
+# the model compiles mostly in one thread, so the builds run side by side
+declare -A build_pid=()
+builds=$(printf '%s\n' "${lines[@]}" | awk '$1 !~ /^unit_/ {print $2}' | sort -u)
+for build in $builds; do
+  params="rtl/builds/${build}.f"
+  [ -f "$params" ] || params=/dev/null/missing
+  echo "== build $build"
+  verilate cu_tb_top "$build_root/obj_$build" "$build_root/build_$build.log" \
+    -f "$params" dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv dv/tb/cu_tb_props.sv dv/tb/cu_tb_top.sv &
+  build_pid[$build]=$!
+done
+
+units=$(printf '%s\n' "${lines[@]}" | awk '$1 ~ /^unit_/ {print $1}' | sed 's/^unit_//' | sort -u)
+for unit in $units; do
+  echo "== build unit $unit"
+  if [ -d "dv/unit/$unit" ]; then
+    verilate "cu_tb_$unit" "$build_root/obj_unit_$unit" "$build_root/build_unit_$unit.log" \
+      dv/unit/"$unit"/*.sv &
+    build_pid[unit_$unit]=$!
+  else
+    echo "run_tests: no folder dv/unit/$unit"
+  fi
+done
+
+# programs named by +prog=
+progs=$(printf '%s\n' "${lines[@]}" | grep -o '+prog=[A-Za-z0-9_]*' | sed 's/+prog=//' | sort -u)
+for prog in $progs; do
+  if ! dv/scripts/build_prog.sh "dv/tests/cases/$prog.S" "$build_root/progs" \
+      >"$build_root/progs_$prog.log" 2>&1; then
+    echo "run_tests: program $prog failed, see $build_root/progs_$prog.log"
+  fi
+done
+
+for build in "${!build_pid[@]}"; do
+  if ! wait "${build_pid[$build]}"; then
+    echo "run_tests: build $build failed, see $build_root/build_$build.log"
+  fi
+done
+
+mkdir -p "$build_root/tests"
+for line in "${lines[@]}"; do
+  rm -f "$build_root/tests/${line%% *}.log"
+done
+run_one() {
+  local line=$1
+  local name build args prog binary
+  read -r name build args <<<"$line"
+  prog=$(grep -o '+prog=[A-Za-z0-9_]*' <<<"$args" | sed 's/+prog=//')
+  if [[ $name == unit_* ]]; then
+    binary="$build_root/obj_$name/sim"
+  else
+    binary="$build_root/obj_$build/sim"
+  fi
+  local log="$build_root/tests/$name.log"
+  local extra=""
+  [ -n "$prog" ] && extra="+image=$build_root/progs/$prog.hex +log=$build_root/progs/$prog.trace"
+  grep -q '+seed=' <<<"$args" || extra="$extra +seed=1"
+  if [ ! -x "$binary" ]; then
+    echo "no simulation binary" >"$log"
+    return
+  fi
+  # shellcheck disable=SC2086
+  timeout 600 "$binary" $args $extra +verilator+rand+reset+2 +verilator+seed+7 >"$log" 2>&1
+  echo "exit $?" >>"$log"
+}
+export -f run_one
+export build_root
+
+printf '%s\n' "${lines[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+passed=0
+failed=0
+known_failed=0
+for line in "${lines[@]}"; do
+  read -r name build _ <<<"$line"
+  log="$build_root/tests/$name.log"
+  if [ -f "$log" ] && grep -q '^TEST PASSED' "$log" && grep -q '^exit 0$' "$log"; then
+    result=PASS
+    passed=$((passed + 1))
+  elif [ -n "${known[$name]:-}" ]; then
+    result="FAIL (known issue: ${known[$name]})"
+    known_failed=$((known_failed + 1))
+  else
+    result=FAIL
+    failed=$((failed + 1))
+  fi
+  printf '%-32s %s\n' "$name" "$result"
+  if [[ $result == FAIL* ]] && [ -f "$log" ]; then
+    grep -m 3 -E 'ERROR|Error|ASSERT|exit [1-9]' "$log" | sed 's/^/    /'
+  fi
+done
+
+echo
+for line in "${lines[@]}"; do
+  grep -h -E '^(decode path|redirect latency):' "$build_root/tests/${line%% *}.log" 2>/dev/null
+done
+echo
+[ "$known_failed" -gt 0 ] && echo "$known_failed failed as known issues"
+echo "$passed passed, $((failed + known_failed)) failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,273 @@
+// Builds the agents, runs the cycle loop, resets, and reports
+class cu_env;
+
+  virtual cu_tb_if vif;
+  cu_tb_cfg cfg;
+  cu_rng rng;
+  cu_mem_image image;
+  cu_commit_log log;
+  cu_ref_model model;
+  cu_l2_model l2;
+  cu_ptw_model ptw;
+  cu_trace_checker trace;
+  cu_csr_agent csr;
+  cu_backend backend;
+
+  longint now;
+  int errors;
+  int resets_left;
+  longint next_reset;
+  int resets_done;
+
+  function new(virtual cu_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $display("ERROR %0t env: %s", $time, msg);
+  endfunction
+
+  function void build(bit uop_cache_built, bit prefetch_built);
+    string path;
+    cfg = new();
+    cfg.setup();
+    rng   = new(cfg.seed * 17 + 1);
+    image = new();
+    log   = new();
+    if (!$value$plusargs("image=%s", path) || !image.load(path))
+      $fatal(1, "no program image (+image=)");
+    if (!$value$plusargs("log=%s", path) || !log.load(path)) $fatal(1, "no commit log (+log=)");
+    model = new(image);
+    l2 = new(vif, cfg, image);
+    ptw = new(vif, cfg, image);
+    trace = new(vif);
+    csr = new(vif, cfg, ptw, uop_cache_built, prefetch_built);
+    backend = new(vif, cfg, model, log, l2, ptw, trace, csr);
+
+    l2.phys_offset = cfg.paging_mode != 0 ? cfg.phys_offset : 0;
+    l2.identity_line = log.at(0) >> 6;
+    l2.identity_valid = l2.phys_offset != 0;
+    setup_faults();
+    resets_left = cfg.resets_mid;
+    next_reset  = rng.range(200, 2000);
+    cfg.show();
+    $display("program: %0d bytes at %h, %0d instructions in the log", image.bytes.num(),
+             image.low_addr, log.size());
+  endfunction
+
+  function void setup_faults();
+    longint unsigned addr;
+    string name;
+    for (int i = 0; i < 4; i++) begin
+      name = i == 0 ? "lazy_page=%h" : $sformatf("lazy_page%0d=%%h", i);
+      if ($value$plusargs(name, addr))
+        ptw.make_lazy(addr, cfg.lazy_access != 0 ? FaultAccess : FaultPage);
+      name = i == 0 ? "err_line=%h" : $sformatf("err_line%0d=%%h", i);
+      if ($value$plusargs(name, addr)) l2.add_error_line(addr);
+    end
+    // never the first line: it runs in M mode before paging starts
+    for (int i = 0; i < cfg.lazy_pages; i++) begin
+      addr = image.low_addr + longint'(rng.range(0, int'(image.high_addr - image.low_addr)));
+      if ((addr >> 12) != (log.at(0) >> 12))
+        ptw.make_lazy(addr, rng.chance(20) ? FaultAccess : FaultPage);
+    end
+    for (int i = 0; i < cfg.l2_err_lines; i++) begin
+      addr = image.low_addr + longint'(rng.range(0, int'(image.high_addr - image.low_addr)));
+      l2.add_error_line(addr);
+    end
+  endfunction
+
+  function void set_time(longint cycle);
+    now = cycle;
+    l2.now = cycle;
+    ptw.now = cycle;
+    backend.now = cycle;
+  endfunction
+
+  function void reset_agents();
+    l2.reset();
+    ptw.reset();
+    trace.reset();
+    csr.reset();
+    backend.reset();
+  endfunction
+
+  function void drive_idle();
+    vif.deliver_ready = 0;
+    vif.be_redirect_valid = 0;
+    vif.be_redirect = '0;
+    vif.commit_valid = 0;
+    vif.commit = '0;
+    vif.arready = 0;
+    vif.rvalid = 0;
+    vif.r = '0;
+    vif.inval_valid = 0;
+    vif.inval_addr = '0;
+    vif.ptw_req_ready = 0;
+    vif.ptw_resp_valid = 0;
+    vif.ptw_resp = '0;
+    vif.csr_valid = 0;
+    vif.csr = '0;
+  endfunction
+
+  function void check_reset_outputs();
+    if (vif.deliver_valid != 0) fail("deliver_valid_o high in reset");
+    if (vif.arvalid) fail("m_axi_arvalid_o high in reset");
+    if (vif.rready) fail("m_axi_rready_o high in reset");
+    if (vif.inval_ready) fail("inval_ready_o high in reset");
+    if (vif.ptw_req_valid) fail("ptw_req_valid_o high in reset");
+    if (vif.csr_ready) fail("csr_ready_o high in reset");
+    if (vif.csr_resp_valid) fail("csr_resp_valid_o high in reset");
+    if (vif.trace_valid) fail("trace_valid_o high in reset");
+  endfunction
+
+  // reset held for a few cycles, released at a falling edge
+  task hold_reset(int cycles);
+    vif.rst_n = 0;
+    reset_agents();
+    drive_idle();
+    repeat (cycles) begin
+      @(negedge vif.clk);
+      #1;
+      check_reset_outputs();
+    end
+    @(negedge vif.clk);
+    vif.rst_n = 1;
+    if (cfg.reset_first_access != 0) begin
+      csr.read(CsrCtrl);
+      l2.inval_busy = 1;
+      l2.inval_line = (image.low_addr + l2.phys_offset) >> 6;
+      l2.inval_byte = 0;
+    end
+  endtask
+
+  function void drive();
+    l2.drive();
+    ptw.drive();
+    if (cfg.csr_pct > 0 && rng.chance(cfg.csr_pct) && csr.queue.size() < 2)
+      csr.random_access(cfg.paging_mode == 0);
+    csr.drive();
+    backend.drive();
+    if (cfg.reset_first_access != 0 && backend.insns == 0) vif.deliver_ready = 1;
+  endfunction
+
+  function void sample ();
+    trace.sample();
+    l2.sample();
+    ptw.sample();
+    backend.sample();
+    csr.sample(backend.uops_total, backend.idle_total);
+  endfunction
+
+  function int total_errors();
+    return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors;
+  endfunction
+
+  task run();
+    longint cycle;
+    longint drain;
+    cycle = 0;
+    set_time(0);
+    vif.reset_pc = VaddrWidth'(log.at(0));
+    hold_reset(cfg.reset_cycles > 0 ? cfg.reset_cycles : rng.range(2, 10));
+    drain = -1;
+    while (1) begin
+      @(negedge vif.clk);
+      cycle++;
+      set_time(cycle);
+      if (resets_left > 0 && cycle >= next_reset) begin
+        // asserted between edges, as an asynchronous reset may be
+        #2;
+        resets_left--;
+        resets_done++;
+        $display("reset at cycle %0d in mid-traffic", cycle);
+        hold_reset(rng.range(1, 8));
+        next_reset = cycle + rng.range(300, 3000);
+        continue;
+      end
+      drive();
+      #1;
+      sample ();
+      if (total_errors() > 0) break;
+      if (cycle >= cfg.max_cycles) begin
+        fail($sformatf("time-out after %0d cycles at log position %0d", cycle, backend.pos));
+        break;
+      end
+      if (backend.done && !backend.redirect_pending && csr.idle() && drain < 0) begin
+        drain = cycle + 40;
+        // counters checked once the run is over
+        csr.read(CsrEventBase + 12'(EvUops));
+        csr.read(CsrEventBase + 12'(EvDeliverIdle));
+        csr.read(CsrEventBase + 12'(EvRedirects));
+      end
+      if (drain >= 0 && cycle >= drain && csr.idle() && backend.blocks.size() == 0) break;
+      if (drain >= 0 && cycle >= drain + 2000) begin
+        fail("blocks left uncommitted at the end");
+        break;
+      end
+    end
+    report(cycle);
+  endtask
+
+  function void report(longint cycles);
+    $display("run: %0d cycles, %0d instructions, %0d micro-ops taken, %0d discarded", cycles,
+             backend.insns, backend.uops_total, backend.discarded);
+    $display("run: %0d redirects (%0d mispredicts, %0d injected, %0d faults), %0d commits",
+             backend.redirects, backend.mispredicts, backend.injected, backend.faults,
+             backend.commits);
+    $display("run: %0d L2 requests, %0d invalidations (%0d aimed at a pending fill), %0d walks",
+             l2.requests_seen, l2.inval_count, l2.inval_racing, ptw.walks);
+    $display(
+        "run: %0d blocks traced, %0d restarts checked, %0d chain checks, %0d chain breaks, %0d return-stack overflows",
+        trace.traced, trace.restarts_checked, trace.chain_checked, trace.chain_breaks,
+        trace.ras_overflows);
+    $display("run: %0d register accesses, %0d counter checks, %0d resets in mid-traffic",
+             csr.accesses, csr.counter_checks, resets_done);
+    if (backend.faults < cfg.expect_faults)
+      fail($sformatf(
+           "%0d fault micro-ops on the correct path, expected at least %0d",
+           backend.faults,
+           cfg.expect_faults
+           ));
+    if (cfg.perf_decode != 0) report_decode();
+    if (cfg.perf_redirect != 0) report_redirect();
+    if (total_errors() == 0 && backend.done) begin
+      $display("TEST PASSED");
+    end else begin
+      if (!backend.done) $display("ERROR: program not finished");
+      $display("TEST FAILED (%0d errors)", total_errors());
+    end
+  endfunction
+
+  function void report_decode();
+    real ipc;
+    if (backend.warm_cycle < 0 || !backend.done) begin
+      fail("decode path: no measurement window");
+      return;
+    end
+    ipc = real'(log.size() - backend.warm_pos) / real'(backend.done_cycle - backend.warm_cycle);
+    $display("decode path: %0.2f instructions per cycle (target 4.5)", ipc);
+    if (ipc < 4.5) fail("decode path below its target");
+  endfunction
+
+  function void report_redirect();
+    int  worst;
+    real mean;
+    if (backend.hit_latencies.size() == 0) begin
+      fail("redirect latency: no redirect to a resident line");
+      return;
+    end
+    worst = 0;
+    mean  = 0;
+    foreach (backend.hit_latencies[i]) begin
+      if (backend.hit_latencies[i] > worst) worst = backend.hit_latencies[i];
+      mean += real'(backend.hit_latencies[i]);
+    end
+    mean /= real'(backend.hit_latencies.size());
+    $display("redirect latency: worst %0d mean %0.2f cycles over %0d redirects (limit 9)", worst,
+             mean, backend.hit_latencies.size());
+    if (worst > 9) fail("redirect latency above its limit");
+  endfunction
+
+endclass

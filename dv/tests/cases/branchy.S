@@ -1,0 +1,30 @@
+# Branches on a pseudo-random sequence, so many resolve against the prediction
+  .include "exit.inc"
+  .text
+  .globl _start
+_start:
+  nop
+  li s1, 0xace1
+  li s2, 0xb400
+  li s0, 300
+loop:
+  srli t0, s1, 1
+  andi t1, s1, 1
+  neg t1, t1
+  and t1, t1, s2
+  xor s1, t0, t1
+  andi t3, s1, 1
+  beqz t3, 1f
+  addi a0, a0, 1
+1:
+  andi t3, s1, 2
+  bnez t3, 2f
+  addi a1, a1, 1
+2:
+  andi t3, s1, 4
+  beqz t3, 3f
+  c.addi a2, 1
+3:
+  addi s0, s0, -1
+  bnez s0, loop
+  exit_ok

@@ -67,6 +67,7 @@ class cu_backend;
   longint idle_total;
   int insns;
   int discarded;
+  int wrong_path_checked;
   int redirects;
   int mispredicts;
   int injected;
@@ -316,6 +317,23 @@ class cu_backend;
     schedule(u.ftq, u.offset, CauseException, BrNone, u.rvc, 0, longint'(u.pc[47:0]));
   endfunction
 
+  // Wrong-path micro-ops still decode the bytes at their pc. With paging the
+  // bytes behind a wrong-path address are not the image's, so the check is off.
+  function void check_decode_only(uop_t u);
+    uop_t exp[2];
+    int count, size;
+    string text;
+    if (cfg.paging_mode != 0 || u.uclass == UcFault) return;
+    count = model.decode_at(longint'(u.pc[47:0]), exp, size);
+    if (u.crack_idx && count != 2) begin
+      fail({"second half of an instruction that is not cracked: ", uop_text(u)});
+      return;
+    end
+    text = diff(u, exp[u.crack_idx]);
+    if (text != "") fail({"wrong-path ", uop_text(u), " got/expected:", text});
+    wrong_path_checked++;
+  endfunction
+
   function void check_order(uop_t u);
     if (!have_prev) return;
     if (u.ftq == prev.ftq) begin
@@ -364,6 +382,7 @@ class cu_backend;
     if (u.uclass == UcFault) fault_seen = 1;
     if (discarding || done) begin
       discarded++;
+      check_decode_only(u);
       return;
     end
 

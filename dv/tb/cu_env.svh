@@ -213,6 +213,7 @@ class cu_env;
   function void report(longint cycles);
     $display("run: %0d cycles, %0d instructions, %0d micro-ops taken, %0d discarded", cycles,
              backend.insns, backend.uops_total, backend.discarded);
+    $display("run: %0d wrong-path micro-ops decoded and checked", backend.wrong_path_checked);
     $display("run: %0d redirects (%0d mispredicts, %0d injected, %0d faults), %0d commits",
              backend.redirects, backend.mispredicts, backend.injected, backend.faults,
              backend.commits);

@@ -186,6 +186,7 @@ module cu_tb_ras;
   endtask
 
   task automatic do_reset(int unsigned cycles = 3);
+    idle();
     @(negedge clk_i);
     #1 rst_ni = 1'b0;
     idle();

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw and run the one-line RTL mutants listed in dv/mutants/table.tsv."""
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -55,9 +56,15 @@ def candidates(unit_dir):
         rel = os.path.join("rtl", unit_dir, name)
         with open(os.path.join(ROOT, rel)) as handle:
             lines = handle.read().split("\n")
+        depth = 0
         for number, text in enumerate(lines, 1):
             code = text.split("//")[0]
-            if not code.strip() or "CU_ASSERT" in code or "CU_COVER" in code:
+            # assertions and covers, with their continuation lines, are not design
+            if depth > 0 or re.match(r"\s*`CU_", code):
+                depth += code.count("(") - code.count(")")
+                depth = max(depth, 0)
+                continue
+            if not code.strip() or re.match(r"\s*for\s*\(", code):
                 continue
             if re.match(r"\s*(input|output|logic|localparam|parameter|import|module|typedef)\b", code):
                 continue
@@ -114,48 +121,51 @@ def draw(args):
     print(f"mutants: drew {len(new_rows)} rows")
 
 
+def run_row(row, work, keep):
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    env = dict(os.environ, BUILD=os.path.join(copy, "build"), TESTS=row["test"])
+    result = subprocess.run(["dv/run_tests.sh"], cwd=copy, env=env, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    if not keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    if re.search(r"build \S+ failed|no simulation binary", log):
+        return "no build"
+    if not re.search(r"^" + re.escape(row["test"]) + r"\s", log, re.M):
+        return "not run"
+    return "killed" if result.returncode != 0 else "survived"
+
+
 def run(args):
-    rows = [r for r in read_table() if args.all or r["ci"] == "yes"]
+    rows = [r for r in read_table() if args.all or r["ci"] in ("yes", "waived")]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
     if not rows:
         sys.exit("mutants: no rows to run")
     work = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
-    killed, survived, broken = [], [], []
-    for row in rows:
-        copy = os.path.join(work, row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        path = os.path.join(copy, row["file"])
-        with open(path) as handle:
-            lines = handle.read().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            broken.append(row["id"])
-            print(f"{row['id']} line gone")
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        with open(path, "w") as handle:
-            handle.write("\n".join(lines))
-        env = dict(os.environ, BUILD=os.path.join(copy, "build"))
-        result = subprocess.run(["dv/run_tests.sh", "--mutant", row["test"]], cwd=copy, env=env,
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        if "BUILD FAILED" in log:
-            broken.append(row["id"])
-            print(f"{row['id']} does not build")
-        elif result.returncode != 0:
-            killed.append(row["id"])
-            print(f"{row['id']} killed by {row['test']}")
-        else:
-            survived.append(row["id"])
-            print(f"{row['id']} survived {row['test']}")
-        if not args.keep:
-            shutil.rmtree(copy, ignore_errors=True)
-    print(f"mutants: {len(killed)} killed, {len(survived)} survived, {len(broken)} not built")
-    print(f"{len(killed)} passed, {len(survived)} failed")
-    sys.exit(1 if survived or broken else 0)
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, work, args.keep), rows))
+    waived = {r["id"] for r in rows if r["ci"] == "waived"}
+    counts = {}
+    for row, outcome in zip(rows, outcomes):
+        counts[outcome] = counts.get(outcome, 0) + 1
+        print(f"{row['id']:4} {row['unit']:7} {outcome:9} {row['test']}")
+    survivors = [r["id"] for r, o in zip(rows, outcomes) if o != "killed" and r["id"] not in waived]
+    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    print(f"{counts.get('killed', 0)} passed, {len(rows) - counts.get('killed', 0)} failed")
+    sys.exit(1 if survivors else 0)
 
 
 def main():

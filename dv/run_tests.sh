@@ -115,7 +115,8 @@ run_one() {
     return
   fi
   # shellcheck disable=SC2086
-  timeout 600 "$binary" $args $extra +verilator+rand+reset+2 +verilator+seed+7 >"$log" 2>&1
+  grep -q "+verilator+seed+" <<<"$args" || extra="$extra +verilator+seed+7"
+  timeout 600 "$binary" $args $extra +verilator+rand+reset+2 >"$log" 2>&1
   echo "exit $?" >>"$log"
 }
 export -f run_one

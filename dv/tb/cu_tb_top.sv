@@ -77,7 +77,13 @@ module cu_tb_top
 
   initial begin
     cu_env env;
-    tb_if.rst_n = 1'b0;
+    // reset falls at 1 ns, unless the test holds it low from time zero
+    if ($test$plusargs("reset_no_edge")) begin
+      tb_if.rst_n = 1'b0;
+    end else begin
+      tb_if.rst_n = 1'b1;
+      #1 tb_if.rst_n = 1'b0;
+    end
     tb_if.reset_pc = '0;
     env = new(tb_if);
     env.build(UOP_CACHE_EN, PREFETCH_EN);

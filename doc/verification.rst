@@ -1,0 +1,312 @@
+Verification
+============
+
+We verify the fetch unit at its top level with a class-based SystemVerilog
+testbench in Verilator. Each test runs one of our RV64GC programs. The
+program is assembled with ``gcc-riscv64-unknown-elf`` and run under QEMU user
+mode, which stands in for Spike and gives the committed PC sequence. The
+testbench plays L2, page walker and back end around ``cu_ifu``, redirects the
+unit whenever it leaves that sequence, and checks every delivered micro-op
+against a reference decoder.
+
+Testbench
+---------
+
+``cu_tb_top`` holds the unit, the interface ``cu_tb_if``, the property module
+``cu_tb_props`` and one ``cu_env``. The classes live in ``cu_tb_pkg``, one per
+file.
+
+=====================  ==============================================================
+Class                  Job
+=====================  ==============================================================
+``cu_env``             builds the agents, holds reset, runs the cycle loop, reports
+``cu_backend``         delivery, scoreboard, redirects, commits, fault handling
+``cu_l2_model``        AXI4 read slave over the program image, line invalidations
+``cu_ptw_model``       page walker with one leaf size, lazily mapped pages
+``cu_csr_agent``       register port traffic and a model of the shadows
+``cu_trace_checker``   history and return-stack checks on the trace port
+``cu_ref_model``       reference decoder: the micro-ops of the bytes at an address
+``cu_mem_image``       program bytes read from the ``objcopy -O verilog`` file
+``cu_commit_log``      committed PCs from the QEMU run
+``cu_tb_cfg``          test knobs, drawn once by ``randomize()``, then plusargs
+``cu_rng``             one xorshift stream per agent, seeded from ``+seed``
+=====================  ==============================================================
+
+All agents run in one thread. At every falling edge each agent drives its
+inputs, and 1 ns later each samples the handshakes that the next rising edge
+completes. So there is no race with the unit's flops, and a seed replays
+exactly. Per-cycle decisions use ``cu_rng`` rather than ``randomize()``,
+because a call of ``randomize()`` costs far more than a cycle of the model.
+
+Programs and the commit log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/build_prog.sh`` links a case of ``dv/tests/cases`` at
+``0x8000_0000`` (``-march=rv64gc -mabi=lp64d -nostdlib -static``), writes the
+``.text`` image with ``objcopy -O verilog`` and runs the program with
+``qemu-riscv64 -one-insn-per-tb -d exec,nochain``. With one instruction per
+translation block every executed PC is logged, for example::
+
+  Trace 0: 0x7faef0000200 [00000000/0000000080000002/0202c078/00000201]
+
+The second field becomes one line of the trace (``0000000080000002``). The
+script fails when the number of converted lines differs from the number of
+``Trace`` lines. Every program starts with an instruction that is not a
+control transfer and ends with the ``exit`` system call (``a7`` = 93), whose
+``ecall`` is the last entry of the log.
+
+Back end and scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The back end keeps its position in the log. A micro-op whose ``pc`` is the
+next logged PC is on the correct path. We decode the image at that address
+with ``cu_ref_model`` and compare every field of :doc:`uop_format` that does
+not depend on the prediction (``pc`` with its sign extension, ``rvc``,
+``insn``, ``uclass``, ``fn``, ``funct3``, ``funct7``, ``word``, the four
+register references, ``imm``, ``crack_idx``, ``crack_last``, ``fault`` and
+``fault_second``). The first half of a cracked AMO must carry ``pred_taken``
+and ``block_end`` low. ``offset`` is checked against the block start from the
+trace port.
+
+After the last micro-op of a correct instruction the back end knows the real
+next PC from the log and resolves the instruction.
+
+* A control transfer whose ``pred_taken`` differs from the logged direction,
+  or any other instruction with ``pred_taken`` set, is redirected at once.
+* Otherwise the next micro-op decides. If its ``pc`` is not the next logged
+  PC, the instruction is redirected with the logged outcome and target.
+* ``fence.i`` is redirected with ``CauseFenceI`` to the next instruction.
+  With ``+inject_permille`` an ordinary instruction is turned into a
+  ``fence.i``, an ``sfence.vma`` with random operands, or a ``satp`` write
+  through the register port followed by a ``CauseCsrWrite`` redirect.
+
+A redirect is presented after a random delay (``+redirect_delay_max``) and
+names the ``ftq`` and ``offset`` of the resolving instruction. From the moment
+the back end decides to redirect until the end of the redirect cycle, it takes
+and discards whatever is delivered. The first micro-op after the redirect
+cycle must have ``pc`` equal to the target.
+
+A block is finished when a correct-path micro-op of a younger block arrives or
+a redirect naming it has been presented. Finished blocks are committed in
+order after a random delay (``+commit_delay_max``), cumulatively, and never
+the block that a pending redirect names.
+
+A fault micro-op on the correct path must match a lazily mapped page of the
+walker or an error line of the L2. The back end maps the page or clears the
+line, checks ``fault`` and ``fault_second``, and redirects with
+``CauseException`` to the faulting PC. A response that was already on its way
+when the page was mapped may fault once more, so a repeat is accepted up to
+four times in a row. Nothing may be delivered after a fault micro-op until the
+next redirect.
+
+A watchdog fails the test when nothing is delivered for 5,000 cycles
+(``+watchdog``), and the run fails at ``+max_cycles`` (200,000).
+
+Invariant checks
+~~~~~~~~~~~~~~~~
+
+Order, with nothing lost or duplicated
+  Between redirects every correct-path instruction of the log must be
+  delivered once, in log order. Consecutive correct-path micro-ops must stay
+  in one FTQ entry with rising offsets, or move to the next entry after a
+  micro-op with ``block_end``. After a redirect the next entry must follow
+  the named one.
+
+Redirect squash and PC
+  Nothing from the named block may arrive after the redirect cycle, and the
+  first micro-op must carry the target.
+
+Predictor state after a redirect
+  The trace checker keeps the last record of every FTQ entry. After a
+  back-end redirect naming entry ``p`` at offset ``k``, the first record
+  traced must equal ``p``'s state plus the resolved outcome, as
+  :doc:`interface` defines it. ``ras_top`` is compared after a push and when
+  the stack is unchanged. Every other record is compared with its FTQ
+  predecessor's record plus that block's effect. A predecode early redirect
+  is not visible at the ports and cuts the predecessor short, so such a
+  mismatch is counted as a chain break and only fails when the history moved
+  by more bits than the predecessor has conditional slots or the stack depth
+  by more than one.
+
+Wrong-path decode
+  Micro-ops delivered on the wrong path are decoded from the image too and
+  compared field by field (Bare mode only, because with paging the bytes
+  behind a wrong-path address are not the image's). ``decode_wrong_path``
+  uses this to decode thousands of random words.
+
+``cu_tb_props`` holds the concurrent assertions on the ports:
+
+==========================  ==================================================
+Property                    Rule
+==========================  ==================================================
+``DeliverContiguous``       valid lanes are contiguous from lane 0
+``DeliverHold``             lanes not taken stay valid unless a redirect comes
+``DeliverLaneStable``       a lane not taken keeps its micro-op
+``ArStable``                AR payload stable while ``arvalid`` waits
+``PtwReqStable``            walk request stable while it waits
+``CsrResponds``             one response in the cycle after each access
+``CsrNoStrayResponse``      no response without an access
+``TraceIndexInRange``       trace pointer index below 48
+``*Known``                  valids, readies and valid lanes are never X
+==========================  ==================================================
+
+The L2 model checks each AR against the interface rules: ``len`` 1, ``size``
+5, INCR, ``prot`` 3'b100, a line address, at most 16 outstanding, and no id
+or line address twice among them.
+
+Randomized traffic
+~~~~~~~~~~~~~~~~~~
+
+``cu_tb_cfg`` draws the knobs below once per test under constraints. A
+plusarg of the same name overrides any of them.
+
+========================  ==================================================
+Knob                      Effect
+========================  ==================================================
+``l2_lat_min/max``        latency of a line, plus a long tail on 3 %
+``l2_fixed``              every line takes exactly 20 cycles, in order
+``l2_ooo``                responses of different ids in any order
+``l2_interleave``         beats of different ids interleaved
+``l2_ar_ready_pct``       ``arready`` probability
+``l2_r_gap_pct``          cycles without a beat while beats are due
+``l2_err_lines``          random lines that answer SLVERR on one beat
+``inval_pct``             invalidation rate
+``inval_race_pct``        share aimed at the oldest pending request
+``ptw_lat_max``           walk latency
+``lazy_pages``            random pages that fault until the back end sees it
+``stall_pct``             cycles with ``deliver_ready_i`` low
+``redirect_delay_max``    cycles from a decision to the redirect
+``commit_delay_max``      cycles from a finished block to its commit
+``inject_permille``       injected ``fence.i``, ``sfence.vma``, ``satp`` writes
+``csr_pct``               random register accesses
+========================  ==================================================
+
+An invalidation aims at a pending request only once per fill of that line,
+and otherwise at a resident line that is not pending. Without that rule a
+high rate invalidates every refill and the fetch never progresses, which the
+specification allows.
+
+Paging runs with ``+paging_mode`` (8 Sv39, 9 Sv48), ``+leaf_level`` (0 to 3
+for 4 KiB to 512 GiB) and ``+phys_offset``. The unit leaves reset in M mode,
+so the first instruction runs untranslated. The back end then writes
+``satp`` and redirects to the second instruction with ``priv`` S (U with
+``+user_mode=1``). For that first instruction the L2 also serves its line at
+its own address.
+
+Register port
+~~~~~~~~~~~~~
+
+The agent models ``satp`` (a MODE other than Bare, Sv39 or Sv48 is ignored),
+``cuctrl`` (bits of units not in the build read 0) and the error answer for
+an unlisted address. ``cuuops`` and ``cuidle`` must lie between the back end's
+own counts three cycles before the access and at the response.
+``curedirects`` must be at least the number of back-end redirects. The other
+counters are read but not checked. Every run reads the three checked counters
+once the program has finished.
+
+Resets
+~~~~~~
+
+Every test starts in reset, and while ``rst_ni`` is low every valid and
+ready output must be low. ``+resets_mid=N`` asserts reset between clock
+edges N times in mid-traffic. All agents restart, and the program runs again
+from ``reset_pc_i``. With ``+reset_first_access=1`` the first cycle after
+each reset already carries a register read of ``cuctrl``, an invalidation and
+``deliver_ready_i``. The Verilator model is built with ``-x-initial unique``
+and run with ``+verilator+rand+reset+2``, so storage without reset starts
+random.
+
+Tests
+-----
+
+``dv/tests/testlist.txt`` lists one test a line: name, build, plusargs. The
+build selects ``rtl/builds/<build>.f``. ``+prog`` names a program of
+``dv/tests/cases``.
+
+============================  ==============================================================
+Test                          What it checks
+============================  ==============================================================
+``alu_straight``              straight integer code, compressed and 32-bit, in a loop
+``loops``                     nested loops, taken and not-taken branches of every kind
+``calls``                     ``jal``, ``jalr``, ``c.jr``, ``c.jalr``, tail call, call chain
+``indirect``                  jump table and indirect calls
+``indirect_no_table``         the same in the ``no_indirect`` build
+``boundaries``                32-bit instructions straddling a window, a line and a page
+``amo_17_uops``               15 compressed instructions then an AMO in one block, lr/sc
+``mixed``                     M, F, D, CSR, fence, loads and stores, compressed FP
+``ras_calls40``               40 calls from one function, then its return
+``ras_overflow``              recursion 40 deep, past the 32 entries, with stalls
+``random_*``                  random traffic and injections on several programs and builds
+``l2_fixed20``                fixed 20-cycle L2
+``l2_ooo_interleave``         out-of-order, interleaved beats with gaps and long latency
+``l2_error_lines``            access fault from an L2 error line, then refetch
+``inval_race_fill``           invalidations aimed at pending fills
+``fencei_traffic``            ``fence.i`` in the program and injected, under invalidations
+``paging_sv39_4k`` and on     Sv39 and Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves
+``paging_user``               U mode with user pages
+``paging_lazy``               random pages that fault first
+``satp_write``                injected ``satp`` writes under Sv39
+``fault_straddle_second_half`` a 32-bit instruction at ``0x8000_1ffe`` whose second half
+                              page-faults (``fault_second`` set)
+``fault_page_end``            code ending at a page boundary, the next page faults
+``fault_unreached_page``      a faulting page that only the wrong path reaches
+``fault_walker_access``       access fault from the walker on the straddling instruction
+``reset_alone``               300 cycles of reset, then the program
+``reset_mid_traffic``         three resets while the program runs
+``reset_first_access``        an access on each port in the first cycle after reset
+``csr_regs``                  random register reads and writes
+``decode_wrong_path``         random words on the wrong path, decoded and compared
+``perf_decode``               decode figure, see below
+``perf_redirect``             redirect latency figure, see below
+============================  ==============================================================
+
+A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
+
+Measurements
+------------
+
+``perf_decode`` runs ``perf_straight``, a loop of 512 32-bit ALU instructions,
+with the back end always ready and no injections. After 2,100 instructions
+the lines are resident and the loop branch is learned. From there to the end
+the testbench divides the correct-path instructions by the cycles and prints
+``decode path: X.XX instructions per cycle (target 4.5)``.
+
+``perf_redirect`` runs ``branchy``, whose branches follow a pseudo-random
+sequence, with the back end always ready. After 500 instructions, each
+back-end redirect whose target line was filled and not invalidated or cleared
+by ``fence.i`` since counts. The latency is the cycle of the first delivered
+micro-op minus the redirect cycle. It prints ``redirect latency: worst W mean
+M cycles over N redirects (limit 9)``.
+
+A figure below its target fails the test. The last full run measured
+5.96 instructions per cycle and a worst redirect latency of 8 cycles, mean
+6.07, over 381 redirects.
+
+Running
+-------
+
+``make test`` runs ``dv/run_tests.sh``. It builds one Verilator model per
+build named in the list, side by side, builds the programs, and runs the
+tests with ``nproc`` jobs, each with its fixed seed. It prints a line per
+test, the two figures and ``N passed, N failed``. A failing test listed in
+``dv/tests/known_issues.txt`` (name and reason) is printed as a known issue
+and does not fail the run. A missing tool, a failed build or a missing
+program fails the tests that need it.
+
+``TESTS="calls|perf_decode" dv/run_tests.sh`` runs a subset. Logs are in
+``build/tb/tests/<name>.log``. A test named ``unit_<unit>`` builds the bench
+``cu_tb_<unit>`` from ``dv/unit/<unit>`` with all RTL sources.
+
+The models are compiled with ``-O0`` because the C++ build dominates the
+run time, and the tests are short.
+
+Not covered yet
+---------------
+
+* ``early_false_slot`` needs a stale BTB entry, which takes self-modifying
+  code or two address spaces. Neither is modelled, so the predecode false-slot
+  redirect is exercised only by whatever aliasing the random runs produce.
+* The micro-op cache, the prefetcher and the indirect table are not built,
+  so the fast path, the path switch and their corner cases are not tested.
+* ``cublocks``, ``cuoverrides``, ``cuicmiss``, ``cuitlbmiss`` and ``cuearly``
+  are not checked against a model.

@@ -1,0 +1,590 @@
+// Unit testbench of the fetch target queue
+module cu_tb_ftq;
+  import cu_pkg::*;
+
+  localparam int unsigned Seed = 32'd37;
+  localparam int unsigned RandomCycles = 30000;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  typedef logic [VaddrWidth-1:0] addr_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  logic enq_valid_i;
+  ftq_enq_t enq_i;
+  logic enq_ready_o;
+  ftq_ptr_t enq_ptr_o;
+  logic final_valid_i;
+  ftq_final_t final_i;
+  logic sp_valid_o;
+  logic sp_ready_i;
+  fetch_block_t sp_block_o;
+  ftq_ptr_t rd_ptr_i;
+  ftq_entry_t rd_entry_o;
+  squash_t squash_i;
+  logic resolve_valid_i;
+  ftq_ptr_t resolve_ptr_i;
+  resolve_t resolve_i;
+  logic commit_valid_i;
+  commit_t commit_i;
+  logic train_valid_o;
+  train_t train_o;
+  logic train_ready_i;
+  logic ras_commit_valid_o;
+  ras_op_e ras_commit_op_o;
+  addr_t ras_commit_addr_o;
+
+  cu_ftq dut (.*);
+
+  // Model: pointers count blocks since reset, entries are indexed by pointer index
+  int unsigned train_n, commit_n, steer_n, tail_n;
+  ftq_entry_t entry[FtqDepth];
+  bit final_done[FtqDepth];
+  // block enqueued whose final record is still to come, -1 when none
+  int pending_final = -1;
+  int unsigned pending_wait;
+  int unsigned quiet_after_squash;
+  // keep pointer as an offset from the newest committed entry, -1 for a random one
+  int forced_keep = -1;
+
+  // Knobs
+  int unsigned enq_pct = 70, sp_ready_pct = 70, train_ready_pct = 70;
+  int unsigned commit_pct = 30, squash_permille = 15, resolve_pct = 10, late_final_pct = 5;
+
+  int unsigned cycle = 0;
+  int unsigned seen_full = 0, seen_provisional = 0, seen_bypass = 0, seen_ras = 0;
+  int unsigned seen_squash = 0, seen_trained = 0;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  SteerHolds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sp_valid_o && !sp_ready_i && !squash_i.valid) |=>
+      (sp_valid_o && sp_block_o.ptr == $past(
+      sp_block_o.ptr
+  ) && sp_block_o.start == $past(
+      sp_block_o.start
+  )))
+  else $fatal(1, "steered block not held");
+  TrainHolds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (train_valid_o && !train_ready_i) |=> (train_valid_o && $stable(
+      train_o
+  )))
+  else $fatal(1, "training record not held");
+
+  function automatic ftq_ptr_t to_ptr(int unsigned n);
+    ftq_ptr_t p;
+    p.idx  = FtqIdxWidth'(n % FtqDepth);
+    p.wrap = (n / FtqDepth) % 2;
+    return p;
+  endfunction
+
+  function automatic int unsigned slot(int unsigned n);
+    return n % FtqDepth;
+  endfunction
+
+  function automatic logic [63:0] rand64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic ftq_enq_t rand_enq();
+    ftq_enq_t e;
+    for (int i = 0; i < $bits(ftq_enq_t); i += 32) e = (e << 32) | $bits(ftq_enq_t)'($urandom());
+    e.start[0] = 1'b0;
+    e.len = BlockLenWidth'(1 + $urandom() % BlockParcels);
+    if (e.taken) e.slots[e.taken_slot].valid = 1'b1;
+    return e;
+  endfunction
+
+  function automatic ftq_final_t rand_final(int unsigned n);
+    ftq_final_t f;
+    for (int i = 0; i < $bits(ftq_final_t); i += 32)
+    f = (f << 32) | $bits(ftq_final_t)'($urandom());
+    f.ptr = to_ptr(n);
+    f.len = BlockLenWidth'(1 + $urandom() % BlockParcels);
+    // calls and returns in the taken slot are common enough to train the return stack often
+    if ($urandom() % 2) begin
+      f.taken = 1'b1;
+      f.slots[f.taken_slot].valid = 1'b1;
+      f.slots[f.taken_slot].br_type = br_type_e'(BrCall + $urandom() % 4);
+    end
+    // a predicted-taken exit always sits in a valid slot
+    if (f.taken) f.slots[f.taken_slot].valid = 1'b1;
+    return f;
+  endfunction
+
+  function automatic resolve_t rand_resolve();
+    resolve_t r;
+    for (int i = 0; i < $bits(resolve_t); i += 32) r = (r << 32) | $bits(resolve_t)'($urandom());
+    r.valid   = 1'b1;
+    r.br_type = br_type_e'($urandom() % 7);
+    return r;
+  endfunction
+
+  // Return-stack commit expected for a trained entry
+  function automatic void ras_expect(ftq_entry_t e, output ras_op_e op, output addr_t addr);
+    br_type_e t;
+    logic [BlockOffsetWidth-1:0] off;
+    logic rvc, taken;
+    if (e.resolve.valid) begin
+      t = e.resolve.br_type;
+      off = e.resolve.offset;
+      rvc = e.resolve.rvc;
+      taken = e.resolve.taken;
+    end else begin
+      t = e.slots[e.taken_slot].br_type;
+      off = e.slots[e.taken_slot].offset;
+      rvc = e.slots[e.taken_slot].rvc;
+      taken = e.taken;
+    end
+    op   = RasNop;
+    addr = '0;
+    if (taken && (t == BrCall || t == BrIndCall)) begin
+      op   = RasPush;
+      addr = e.start + addr_t'(2 * off) + (rvc ? 2 : 4);
+    end else if (t == BrRet && (e.resolve.valid || taken)) begin
+      op = RasPop;
+    end
+  endfunction
+
+  function automatic void final_into(int unsigned n, ftq_final_t f);
+    int unsigned s = slot(n);
+    entry[s].len = f.len;
+    entry[s].slots = f.slots;
+    entry[s].taken = f.taken;
+    entry[s].taken_slot = f.taken_slot;
+    entry[s].target = f.target;
+    entry[s].meta = f.meta;
+    entry[s].ras = f.ras;
+    final_done[s] = 1;
+  endfunction
+
+  // Entry compare, leaving out what is not written yet
+  function automatic bit entry_equal(ftq_entry_t got, ftq_entry_t want, bit with_final);
+    if (!with_final) begin
+      got.meta  = '0;
+      want.meta = '0;
+      got.ras   = '0;
+      want.ras  = '0;
+    end
+    if (!want.resolve.valid) begin
+      got.resolve  = got.resolve & resolve_t'({1'b1, {($bits(resolve_t) - 1) {1'b0}}});
+      want.resolve = '0;
+    end
+    return got === want;
+  endfunction
+
+  task automatic idle();
+    enq_valid_i = 1'b0;
+    enq_i = '0;
+    final_valid_i = 1'b0;
+    final_i = '0;
+    sp_ready_i = 1'b0;
+    rd_ptr_i = '0;
+    squash_i = '0;
+    resolve_valid_i = 1'b0;
+    resolve_ptr_i = '0;
+    resolve_i = '0;
+    commit_valid_i = 1'b0;
+    commit_i = '0;
+    train_ready_i = 1'b0;
+  endtask
+
+  task automatic do_reset(int unsigned cycles = 3);
+    idle();
+    @(negedge clk_i);
+    #1 rst_ni = 1'b0;
+    train_n = 0;
+    commit_n = 0;
+    steer_n = 0;
+    tail_n = 0;
+    pending_final = -1;
+    quiet_after_squash = 0;
+    repeat (cycles) @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // One cycle of random stimulus from the knobs, checked and applied to the model
+  task automatic cycle_once();
+    bit enq, fin, sp_take, train_take, sq, res, com;
+    int unsigned fin_n, keep_n, res_n, com_n, rd_n;
+    ftq_final_t f;
+    fetch_block_t want_sp;
+    bit want_sp_valid;
+    ras_op_e want_op;
+    addr_t want_addr;
+
+    idle();
+
+    // the final record of the last block, now or a few cycles late
+    fin = 0;
+    if (pending_final >= 0) begin
+      if (pending_wait == 0 || ($urandom() % 100) >= late_final_pct) begin
+        fin   = 1;
+        fin_n = pending_final;
+      end else begin
+        pending_wait--;
+      end
+    end else if (($urandom() % 1000) < 20 && tail_n > 0) begin
+      // a record that outlived its block (no enqueue follows it in this cycle)
+      fin   = 1;
+      fin_n = tail_n + 1 + $urandom() % 3;
+    end
+    if (fin) begin
+      final_valid_i = 1'b1;
+      final_i = rand_final(fin_n);
+    end
+
+    // enqueue only with room, with the previous final in or arriving, and not right after a squash
+    enq = enq_ready_o && (pending_final < 0 || fin) && quiet_after_squash == 0 &&
+        !(fin && fin_n >= tail_n) && ($urandom() % 100) < enq_pct;
+    if (enq_ready_o !== ((tail_n - train_n) < FtqDepth))
+      $fatal(1, "enq_ready %b with %0d live (cycle %0d)", enq_ready_o, tail_n - train_n, cycle);
+    if (enq_ptr_o !== to_ptr(tail_n))
+      $fatal(1, "enq_ptr %h, expected %h (cycle %0d)", enq_ptr_o, to_ptr(tail_n), cycle);
+    seen_full += !enq_ready_o;
+    if (enq) begin
+      enq_valid_i = 1'b1;
+      enq_i = rand_enq();
+    end
+
+    sp_ready_i = ($urandom() % 100) < sp_ready_pct;
+    train_ready_i = ($urandom() % 100) < train_ready_pct;
+
+    // squash keeps any entry from the one before the oldest uncommitted to the newest
+    sq = ($urandom() % 1000) < squash_permille;
+    if (sq) begin
+      int unsigned named_n;
+      keep_n = (commit_n - 1) + $urandom() % (tail_n - commit_n + 1);
+      if (forced_keep >= 0) keep_n = commit_n - 1 + forced_keep;
+      // the continuity check names the block after the kept one
+      named_n = keep_n >= commit_n ? keep_n : keep_n + 1;
+      if (commit_n == 0 && keep_n == 32'hFFFF_FFFF) sq = 0;
+      if (named_n < train_n || named_n >= tail_n) sq = 0;
+      if (sq) begin
+        squash_i.valid = 1'b1;
+        squash_i.all = $urandom() % 2;
+        squash_i.keep_ptr = to_ptr(keep_n);
+        rd_n = named_n;
+      end
+    end
+
+    // resolve into a live uncommitted entry, not younger than a squash of this cycle
+    res = ($urandom() % 100) < resolve_pct && tail_n > commit_n;
+    if (res) begin
+      res_n = commit_n + $urandom() % (tail_n - commit_n);
+      if (sq && res_n > keep_n) res = 0;
+      if (fin && res_n == fin_n) res = 0;
+    end
+    if (res) begin
+      resolve_valid_i = 1'b1;
+      resolve_ptr_i = to_ptr(res_n);
+      resolve_i = rand_resolve();
+    end
+
+    // commit up to a steered entry with its final record, or repeat the last one
+    com = ($urandom() % 100) < commit_pct && commit_n > 0 || ($urandom() % 100) < commit_pct;
+    if (com) begin
+      int unsigned limit = commit_n;
+      while (limit < steer_n && final_done[slot(limit)] && !(fin && fin_n == limit)) limit++;
+      if (sq && limit > keep_n + 1) limit = keep_n + 1;
+      if (limit < commit_n) limit = commit_n;
+      if (limit == 0) com = 0;
+      else begin
+        com_n = (commit_n > 0 ? commit_n - 1 : 0);
+        com_n = com_n + $urandom() % (limit - com_n);
+        if (res && com_n >= res_n) com = 0;
+      end
+    end
+    if (com) begin
+      commit_valid_i = 1'b1;
+      commit_i.ptr   = to_ptr(com_n);
+    end
+
+    // read port on a live entry without a write this cycle, the named entry in a squash cycle
+    if (!sq) begin
+      rd_n = train_n;
+      if (tail_n > train_n) rd_n = train_n + $urandom() % (tail_n - train_n);
+    end
+    rd_ptr_i = to_ptr(rd_n);
+
+    #1;
+    if ($test$plusargs("trace"))
+      $display(
+          "%0t fin %b %0d enq %b tail %0d train %0d commit %0d steer %0d sq %b",
+          $time,
+          fin,
+          fin_n,
+          enq,
+          tail_n,
+          train_n,
+          commit_n,
+          steer_n,
+          sq
+      );
+
+    // steer stage
+    want_sp_valid = 0;
+    want_sp = '0;
+    if (steer_n < tail_n) begin
+      int unsigned s = slot(steer_n);
+      ftq_entry_t e = entry[s];
+      bit done = final_done[s];
+      want_sp_valid = 1;
+      if (fin && fin_n == steer_n) begin
+        e.len = final_i.len;
+        e.slots = final_i.slots;
+        e.taken = final_i.taken;
+        e.taken_slot = final_i.taken_slot;
+        e.target = final_i.target;
+        done = 1;
+        seen_bypass++;
+      end
+      want_sp.ptr = to_ptr(steer_n);
+      want_sp.provisional = !done;
+      want_sp.start = e.start;
+      want_sp.len = e.len;
+      want_sp.slots = e.slots;
+      want_sp.taken = e.taken;
+      want_sp.taken_slot = e.taken_slot;
+      want_sp.target = e.target;
+      want_sp.trans = e.trans;
+    end else if (enq) begin
+      want_sp_valid = 1;
+      want_sp.ptr = to_ptr(tail_n);
+      want_sp.provisional = 1'b1;
+      want_sp.start = enq_i.start;
+      want_sp.len = enq_i.len;
+      want_sp.slots = enq_i.slots;
+      want_sp.taken = enq_i.taken;
+      want_sp.taken_slot = enq_i.taken_slot;
+      want_sp.target = enq_i.target;
+      want_sp.trans = enq_i.trans;
+      seen_provisional++;
+    end
+    if (sp_valid_o !== want_sp_valid)
+      $fatal(
+          1,
+          "sp_valid %b, expected %b (steer %0d tail %0d, cycle %0d)",
+          sp_valid_o,
+          want_sp_valid,
+          steer_n,
+          tail_n,
+          cycle
+      );
+    if (want_sp_valid && sp_block_o !== want_sp)
+      $fatal(1, "steered block\n  got  %p\n  want %p\n(cycle %0d)", sp_block_o, want_sp, cycle);
+    sp_take = want_sp_valid && sp_ready_i;
+
+    // redirect read port
+    if (tail_n > train_n && !(fin && fin_n == rd_n) && !(res && res_n == rd_n) && !entry_equal(
+            rd_entry_o, entry[slot(rd_n)], final_done[slot(rd_n)]
+        ))
+      $fatal(
+          1,
+          "entry %0d read\n  got  %p\n  want %p\n(cycle %0d)",
+          rd_n,
+          rd_entry_o,
+          entry[slot(
+              rd_n
+          )],
+          cycle
+      );
+
+    // training walk and the return-stack commit port
+    if (train_valid_o !== (train_n < commit_n))
+      $fatal(
+          1,
+          "train_valid %b with train %0d commit %0d (cycle %0d)",
+          train_valid_o,
+          train_n,
+          commit_n,
+          cycle
+      );
+    train_take = train_n < commit_n && train_ready_i;
+    if (train_n < commit_n) begin
+      if (train_o.ptr !== to_ptr(train_n) || !entry_equal(train_o.entry, entry[slot(train_n)], 1))
+        $fatal(
+            1,
+            "training record %0d\n  got  %p\n  want %p\n(cycle %0d)",
+            train_n,
+            train_o,
+            entry[slot(
+                train_n
+            )],
+            cycle
+        );
+      ras_expect(entry[slot(train_n)], want_op, want_addr);
+    end
+    if (ras_commit_valid_o !== (train_take && want_op != RasNop))
+      $fatal(
+          1,
+          {
+            "ras_commit_valid %b, expected op %s for entry %0d: resolve %b %s taken %b,",
+            " predicted taken %b slot %0d %s valid %b (cycle %0d)"
+          },
+          ras_commit_valid_o,
+          want_op.name(),
+          train_n,
+          entry[slot(
+              train_n
+          )].resolve.valid,
+          entry[slot(
+              train_n
+          )].resolve.br_type.name(),
+          entry[slot(
+              train_n
+          )].resolve.taken,
+          entry[slot(
+              train_n
+          )].taken,
+          entry[slot(
+              train_n
+          )].taken_slot,
+          entry[slot(
+              train_n
+          )].slots[entry[slot(
+              train_n
+          )].taken_slot].br_type.name(),
+          entry[slot(
+              train_n
+          )].slots[entry[slot(
+              train_n
+          )].taken_slot].valid,
+          cycle
+      );
+    if (ras_commit_valid_o && (ras_commit_op_o != want_op ||
+                               (want_op == RasPush && ras_commit_addr_o != want_addr)))
+      $fatal(
+          1,
+          "ras commit %s %h, expected %s %h (cycle %0d)",
+          ras_commit_op_o.name(),
+          ras_commit_addr_o,
+          want_op.name(),
+          want_addr,
+          cycle
+      );
+    seen_ras += ras_commit_valid_o;
+
+    @(posedge clk_i);
+
+    // apply the cycle in the order the specification gives it
+    if (fin) begin
+      if (fin_n >= train_n && fin_n < tail_n) final_into(fin_n, final_i);
+      pending_final = -1;
+    end
+    if (enq) begin
+      int unsigned s = slot(tail_n);
+      entry[s] = '0;
+      entry[s].start = enq_i.start;
+      entry[s].len = enq_i.len;
+      entry[s].slots = enq_i.slots;
+      entry[s].taken = enq_i.taken;
+      entry[s].taken_slot = enq_i.taken_slot;
+      entry[s].target = enq_i.target;
+      entry[s].trans = enq_i.trans;
+      entry[s].hist = enq_i.hist;
+      final_done[s] = 0;
+      pending_final = tail_n;
+      pending_wait = 3;
+      tail_n++;
+    end
+    if (res) entry[slot(res_n)].resolve = resolve_i;
+    if (sp_take) steer_n++;
+    if (com && com_n + 1 > commit_n) commit_n = com_n + 1;
+    if (train_take) begin
+      train_n++;
+      seen_trained++;
+    end
+    if (quiet_after_squash > 0) quiet_after_squash--;
+    if (sq) begin
+      seen_squash++;
+      tail_n = keep_n + 1;
+      if (steer_n > tail_n) steer_n = tail_n;
+      if (pending_final >= int'(tail_n)) begin
+        // the final record of a dropped block may still come, once, in the next cycle
+        pending_final = -1;
+      end
+      quiet_after_squash = 1;
+    end
+    @(negedge clk_i);
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) cycle_once();
+  endtask
+
+  task automatic set_knobs(int unsigned enq, int unsigned sp, int unsigned tr, int unsigned com,
+                           int unsigned sq);
+    enq_pct = enq;
+    sp_ready_pct = sp;
+    train_ready_pct = tr;
+    commit_pct = com;
+    squash_permille = sq;
+  endtask
+
+  // Squash at every position of a queue holding n entries
+  task automatic case_squash_positions(int unsigned n);
+    for (int k = 0; k <= int'(n); k++) begin
+      set_knobs(100, 50, 100, 0, 0);
+      while (tail_n - commit_n < n) cycle_once();
+      set_knobs(0, 50, 100, 0, 0);
+      run(2);
+      squash_permille = 1000;
+      forced_keep = k;
+      cycle_once();
+      forced_keep = -1;
+      squash_permille = 0;
+      // commit and drain so the next round starts on a later index and wraps
+      set_knobs(0, 100, 100, 100, 0);
+      run(60);
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    idle();
+    do_reset();
+
+    // enqueue in the first cycle after reset, provisional dispatch from enq_i
+    set_knobs(100, 100, 100, 30, 0);
+    run(20);
+
+    // enqueue to full with the steer stage stalled, then drain
+    set_knobs(100, 0, 100, 0, 0);
+    run(80);
+    if (seen_full == 0) $fatal(1, "queue never filled");
+    set_knobs(0, 100, 50, 100, 0);
+    run(200);
+    if (train_n != tail_n) $fatal(1, "queue did not drain: train %0d tail %0d", train_n, tail_n);
+
+    // squash at every position, including across the wrap
+    case_squash_positions(FtqDepth - 2);
+
+    // commits that trail and repeat, training with back-pressure
+    set_knobs(80, 60, 30, 50, 0);
+    run(2000);
+
+    // random traffic, with a reset in the middle
+    for (int unsigned phase = 0; phase < RandomCycles / 500; phase++) begin
+      set_knobs(10 + $urandom() % 91, 10 + $urandom() % 91, 10 + $urandom() % 91,
+                5 + $urandom() % 60, $urandom() % 40);
+      resolve_pct = $urandom() % 30;
+      late_final_pct = $urandom() % 30;
+      if (phase == RandomCycles / 1000) do_reset(1 + $urandom() % 3);
+      run(500);
+    end
+
+    $display("full %0d, provisional %0d, bypass %0d, squashes %0d, trained %0d, ras commits %0d",
+             seen_full, seen_provisional, seen_bypass, seen_squash, seen_trained, seen_ras);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

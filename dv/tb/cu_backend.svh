@@ -27,6 +27,7 @@ class cu_backend;
   cu_ptw_model ptw;
   cu_trace_checker trace;
   cu_csr_agent csr;
+  cu_coverage cov;
 
   // position in the commit log
   int pos;
@@ -83,7 +84,8 @@ class cu_backend;
   int hit_latencies[$];
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_ref_model model, cu_commit_log log,
-               cu_l2_model l2, cu_ptw_model ptw, cu_trace_checker trace, cu_csr_agent csr);
+               cu_l2_model l2, cu_ptw_model ptw, cu_trace_checker trace, cu_csr_agent csr,
+               cu_coverage cov);
     this.vif = vif;
     this.cfg = cfg;
     this.model = model;
@@ -92,6 +94,7 @@ class cu_backend;
     this.ptw = ptw;
     this.trace = trace;
     this.csr = csr;
+    this.cov = cov;
     rng = new(cfg.seed * 7 + 3);
     reset();
   endfunction
@@ -276,6 +279,7 @@ class cu_backend;
     int size;
     longint unsigned pc;
     faults++;
+    cov.sample_fault(u);
     void'(model.decode_at(longint'(u.pc[47:0]), image_uops, size));
     exp = '0;
     exp.pc = u.pc;
@@ -432,6 +436,7 @@ class cu_backend;
     prev = u;
     prev_redirected = 0;
     track_block(u.ftq);
+    cov.sample_uop(u);
 
     if (u.uclass == UcFault) begin
       take_fault(u);
@@ -479,6 +484,7 @@ class cu_backend;
   endfunction
 
   function void sample ();
+    cov.sample_deliver($countones(vif.deliver_valid), vif.deliver_ready);
     if (vif.deliver_ready && vif.deliver_valid == 0) idle_total++;
     if (vif.deliver_ready && vif.deliver_valid != 0) begin
       last_delivery = now;
@@ -511,6 +517,7 @@ class cu_backend;
       prev.ftq = pending.ptr;
       prev_redirected = 1;
       trace.on_redirect(pending);
+      cov.sample_redirect(pending);
     end
 
     if (done && !redirect_pending && blocks.size() > 0 && !blocks[$].finished) begin

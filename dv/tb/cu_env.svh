@@ -12,6 +12,7 @@ class cu_env;
   cu_trace_checker trace;
   cu_csr_agent csr;
   cu_backend backend;
+  cu_coverage cov;
 
   longint now;
   int errors;
@@ -41,9 +42,10 @@ class cu_env;
     model = new(image);
     l2 = new(vif, cfg, image);
     ptw = new(vif, cfg, image);
-    trace = new(vif);
+    cov = new();
+    trace = new(vif, cov);
     csr = new(vif, cfg, ptw, uop_cache_built, prefetch_built);
-    backend = new(vif, cfg, model, log, l2, ptw, trace, csr);
+    backend = new(vif, cfg, model, log, l2, ptw, trace, csr, cov);
 
     l2.phys_offset = cfg.paging_mode != 0 ? cfg.phys_offset : 0;
     l2.identity_line = log.at(0) >> 6;
@@ -231,6 +233,7 @@ class cu_env;
            backend.faults,
            cfg.expect_faults
            ));
+    cov.report();
     if (cfg.perf_decode != 0) report_decode();
     if (cfg.perf_redirect != 0) report_redirect();
     if (total_errors() == 0 && backend.done) begin

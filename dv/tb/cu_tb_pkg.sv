@@ -9,6 +9,7 @@ package cu_tb_pkg;
   `include "cu_ref_model.svh"
   `include "cu_l2_model.svh"
   `include "cu_ptw_model.svh"
+  `include "cu_coverage.svh"
   `include "cu_trace_checker.svh"
   `include "cu_csr_agent.svh"
   `include "cu_backend.svh"

@@ -11,6 +11,7 @@ class cu_trace_checker;
   } hist_state_t;
 
   virtual cu_tb_if vif;
+  cu_coverage cov;
 
   pred_trace_t records[128];
   bit have[128];
@@ -26,8 +27,9 @@ class cu_trace_checker;
   int chain_breaks;
   int ras_overflows;
 
-  function new(virtual cu_tb_if vif);
+  function new(virtual cu_tb_if vif, cu_coverage cov);
     this.vif = vif;
+    this.cov = cov;
     reset();
   endfunction
 
@@ -153,6 +155,7 @@ class cu_trace_checker;
     t   = vif.trace;
     got = state_of(t);
     traced++;
+    cov.sample_ras(got.depth);
     if (t.ptr.idx >= FtqDepth) fail($sformatf("trace pointer index %0d", t.ptr.idx));
     if (t.len == 0 || t.len > BlockParcels) fail($sformatf("trace block length %0d", t.len));
 

@@ -1,0 +1,523 @@
+// Unit testbench of the instruction cache with an AXI4 memory model
+module cu_tb_icache;
+  import cu_pkg::*;
+
+  localparam int unsigned Seed = 32'd41;
+  localparam int unsigned RandomRequests = 3000;
+  localparam int unsigned WatchdogCycles = 400000;
+  // cycles a single request may take before we call the cache stuck
+  localparam int unsigned RequestTimeout = 3000;
+  localparam int unsigned PoolTags = 8;
+
+  typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [HalfLineBits-1:0] half_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  logic fetch_req_valid_i;
+  logic fetch_req_ready_o;
+  ic_req_t fetch_req_i;
+  logic fetch_resp_valid_o;
+  ic_resp_t fetch_resp_o;
+  logic fetch_flush_i;
+  logic inval_valid_i;
+  logic inval_ready_o;
+  logic [PaddrWidth-1:0] inval_addr_i;
+  logic fencei_i;
+  logic m_axi_arvalid_o;
+  logic m_axi_arready_i;
+  axi_ar_t m_axi_ar_o;
+  logic m_axi_rvalid_i;
+  logic m_axi_rready_o;
+  axi_r_t m_axi_r_i;
+  logic ev_miss_o;
+
+  cu_icache dut (.*);
+
+  int unsigned cycle = 0;
+  int unsigned released_at = 0;
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  ArHolds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (m_axi_arvalid_o && !m_axi_arready_i) |=> (m_axi_arvalid_o && $stable(
+      m_axi_ar_o
+  )))
+  else $fatal(1, "AR withdrawn or changed before its handshake");
+
+  // Memory: every line has a version, bumped when the bench rewrites it
+  int unsigned epoch = 0;
+  int unsigned line_ver[line_t];
+  bit err_line[line_t];
+
+  function automatic int unsigned version(line_t line);
+    return epoch + (line_ver.exists(line) ? line_ver[line] : 0);
+  endfunction
+
+  function automatic half_t content(line_t line, int unsigned ver, bit half);
+    half_t d;
+    d[31:0]  = ver;
+    d[63:32] = line[31:0];
+    d[95:64] = {21'(line[LineAddrWidth-1:32]), half, 10'h2A5};
+    for (int i = 3; i < 8; i++)
+    d[i*32+:32] = (line[31:0] * 32'h9E37_79B9) ^ (ver * 32'h85EB_CA6B) ^ (i * 32'hC2B2_AE35) ^
+          {31'b0, half};
+    return d;
+  endfunction
+
+  // AXI slave
+  int unsigned lat_min = 2, lat_max = 20, arready_pct = 80, r_pct = 80;
+  bit hold_r = 0;
+  bit os_valid[NumMshrs];
+  line_t os_line[NumMshrs];
+  int unsigned os_ver[NumMshrs];
+  int unsigned os_ready_at[NumMshrs];
+  int os_err_beat[NumMshrs];
+  int unsigned os_beats[NumMshrs];
+  int r_id = -1;
+  int unsigned max_outstanding = 0;
+
+  function automatic int outstanding();
+    int n = 0;
+    foreach (os_valid[i]) n += os_valid[i];
+    return n;
+  endfunction
+
+  function automatic bit line_outstanding(line_t line);
+    foreach (os_valid[i]) if (os_valid[i] && os_line[i] == line) return 1;
+    return 0;
+  endfunction
+
+  // AXI checks and the next beat, at the falling edge; the handshakes are taken at the rising edge
+  task automatic axi_drive();
+    m_axi_arready_i = ($urandom() % 100) < arready_pct;
+    if (r_id < 0 && !hold_r && ($urandom() % 100) < r_pct) begin
+      int ids[$];
+      foreach (os_valid[i]) if (os_valid[i] && os_ready_at[i] <= cycle) ids.push_back(i);
+      if (ids.size() > 0) begin
+        ids.shuffle();
+        r_id = ids[0];
+      end
+    end
+    if (r_id >= 0) begin
+      m_axi_rvalid_i = 1'b1;
+      m_axi_r_i.id   = AxiIdWidth'(r_id);
+      m_axi_r_i.data = content(os_line[r_id], os_ver[r_id], os_beats[r_id][0]);
+      m_axi_r_i.resp = os_err_beat[r_id] == int'(os_beats[r_id]) ? 2'b10 : AxiRespOkay;
+      m_axi_r_i.last = os_beats[r_id] == 1;
+    end else begin
+      m_axi_rvalid_i = 1'b0;
+      m_axi_r_i = '0;
+    end
+  endtask
+
+  task automatic axi_sample();
+    if (rst_ni && cycle > released_at + 1 && !m_axi_rready_o) $fatal(1, "rready low after reset");
+    if (m_axi_arvalid_o && m_axi_arready_i) begin
+      int id = m_axi_ar_o.id;
+      line_t line = m_axi_ar_o.addr[PaddrWidth-1:LineOffsetWidth];
+      if (m_axi_ar_o.len != 8'd1 || m_axi_ar_o.size != AxiSize32B ||
+          m_axi_ar_o.burst != AxiBurstIncr || m_axi_ar_o.prot != AxiProtInsn ||
+          m_axi_ar_o.addr[LineOffsetWidth-1:0] != '0)
+        $fatal(1, "malformed AR %p (cycle %0d)", m_axi_ar_o, cycle);
+      if (os_valid[id]) $fatal(1, "AR id %0d already outstanding (cycle %0d)", id, cycle);
+      if (line_outstanding(line)) $fatal(1, "second AR for line %h (cycle %0d)", line, cycle);
+      os_valid[id] = 1;
+      os_line[id] = line;
+      os_ver[id] = version(line);
+      os_ready_at[id] = cycle + lat_min + $urandom() % (lat_max - lat_min + 1);
+      os_err_beat[id] = err_line.exists(line) ? int'($urandom() % 2) : -1;
+      os_beats[id] = 0;
+      if (outstanding() > NumMshrs) $fatal(1, "more than %0d outstanding", NumMshrs);
+      if (outstanding() > max_outstanding) max_outstanding = outstanding();
+    end
+    if (m_axi_rvalid_i && m_axi_rready_o) begin
+      os_beats[r_id]++;
+      if (os_beats[r_id] == 2) os_valid[r_id] = 0;
+      r_id = -1;
+    end
+  endtask
+
+  // Fetch requester and its checks
+  typedef enum int {
+    ReqIdle,
+    ReqPresent,
+    ReqWait
+  } req_state_e;
+  req_state_e req_state;
+  ic_req_t cur;
+  int unsigned cur_ver_lo, cur_ver_hi;
+  bit cur_must_hit;
+  int unsigned cur_accept_cycle;
+  bit resident[line_t];
+  bit track_resident = 1;
+  line_t pool_tag[PoolTags];
+  int unsigned flush_pct = 0, inval_pct = 0, fence_permille = 0;
+  int unsigned done_requests = 0, hits_checked = 0, errors_seen = 0, flushes = 0;
+  int unsigned invals = 0, fences = 0;
+
+  function automatic line_t line_of(logic [PaddrWidth-1:0] a);
+    return a[PaddrWidth-1:LineOffsetWidth];
+  endfunction
+
+  function automatic logic [PaddrWidth-1:0] pool_addr(int set = -1, int tag = -1);
+    logic [PaddrWidth-1:0] a;
+    if (set < 0) set = $urandom() % IcacheSets;
+    if (tag < 0) tag = $urandom() % PoolTags;
+    a = {pool_tag[tag][LineAddrWidth-1:IcacheSetWidth], IcacheSetWidth'(set), 6'b0};
+    a[5] = $urandom() % 2;
+    return a;
+  endfunction
+
+  // A request: the low half-line and the next one, on another page when it crosses
+  function automatic ic_req_t make_req(logic [PaddrWidth-1:0] lo);
+    ic_req_t r;
+    r.paddr_lo = lo;
+    r.need_lo  = ($urandom() % 50) != 0;
+    r.need_hi  = r.need_lo ? ($urandom() % 2) : 1'b0;
+    r.paddr_hi = lo + HalfLineBytes;
+    if (lo[11:5] == '1) r.paddr_hi = {pool_addr(0) [PaddrWidth-1:12], 12'h000};
+    return r;
+  endfunction
+
+  function automatic bit resident_now(ic_req_t r);
+    if (r.need_lo && !resident.exists(line_of(r.paddr_lo))) return 0;
+    if (r.need_hi && !resident.exists(line_of(r.paddr_hi))) return 0;
+    return 1;
+  endfunction
+
+  task automatic check_half(string name, bit need, logic [PaddrWidth-1:0] a, half_t d, bit err,
+                            int unsigned ver_at_accept);
+    line_t line = line_of(a);
+    if (!need) begin
+      if (d != '0 || err) $fatal(1, "%s half not needed but data %h err %b", name, d, err);
+      return;
+    end
+    if (err_line.exists(line)) begin
+      if (!err) $fatal(1, "%s half of error line %h without err (cycle %0d)", name, line, cycle);
+      errors_seen++;
+      return;
+    end
+    if (err) $fatal(1, "%s half of line %h with err (cycle %0d)", name, line, cycle);
+    if (d[31:0] < ver_at_accept || d[31:0] > version(line) || d != content(line, d[31:0], a[5]))
+      $fatal(
+          1,
+          "%s half of line %h half %0d: got %h, expected version %0d to %0d (cycle %0d)",
+          name,
+          line,
+          a[5],
+          d,
+          ver_at_accept,
+          version(
+              line
+          ),
+          cycle
+      );
+    // the line stays resident when nothing rewrote it while the request was open
+    if (d[31:0] == version(line) && d[31:0] == ver_at_accept && track_resident) resident[line] = 1;
+  endtask
+
+  // Cycle: drive at the falling edge, check after the inputs settle, update at the rising edge
+  task automatic tick(bit want_new, ic_req_t next_req);
+    bit do_inval, do_fence, handshake;
+    logic [PaddrWidth-1:0] ia;
+    fetch_flush_i = 1'b0;
+    inval_valid_i = 1'b0;
+    fencei_i = 1'b0;
+    axi_drive();
+    if (req_state == ReqIdle && want_new) begin
+      cur = next_req;
+      req_state = ReqPresent;
+    end
+    fetch_req_valid_i = req_state == ReqPresent;
+    fetch_req_i = req_state == ReqPresent ? cur : '0;
+
+    // invalidate a pool line, often one with a fill on the way
+    do_inval = ($urandom() % 100) < inval_pct;
+    if (do_inval) begin
+      ia = pool_addr();
+      if ($urandom() % 2) foreach (os_valid[i]) if (os_valid[i]) ia = {os_line[i], 6'h11};
+      inval_valid_i = 1'b1;
+      inval_addr_i  = ia;
+    end
+    do_fence = ($urandom() % 1000) < fence_permille;
+    fencei_i = do_fence;
+    #1;
+
+    if (rst_ni && cycle > released_at + 1 && !inval_ready_o)
+      $fatal(1, "inval_ready low (cycle %0d)", cycle);
+    if (fetch_resp_valid_o) begin
+      if (req_state != ReqWait) $fatal(1, "response without an open request (cycle %0d)", cycle);
+      check_half("low", cur.need_lo, cur.paddr_lo, fetch_resp_o.data_lo, fetch_resp_o.err_lo,
+                 cur_ver_lo);
+      check_half("high", cur.need_hi, cur.paddr_hi, fetch_resp_o.data_hi, fetch_resp_o.err_hi,
+                 cur_ver_hi);
+      req_state = ReqIdle;
+      done_requests++;
+    end else if (req_state == ReqWait) begin
+      if (cur_must_hit && cycle == cur_accept_cycle + 1)
+        $fatal(
+            1,
+            "resident lines %h %h missed (cycle %0d)",
+            line_of(
+                cur.paddr_lo
+            ),
+            line_of(
+                cur.paddr_hi
+            ),
+            cycle
+        );
+      if (fetch_req_ready_o) $fatal(1, "ready while a request waits (cycle %0d)", cycle);
+      if (cycle > cur_accept_cycle + RequestTimeout)
+        $fatal(1, "request open for %0d cycles", RequestTimeout);
+      // the requester flushes only in a cycle without a response
+      if (($urandom() % 1000) < flush_pct) begin
+        fetch_flush_i = 1'b1;
+        req_state = ReqIdle;
+        flushes++;
+      end
+    end
+    handshake = fetch_req_valid_i && fetch_req_ready_o;
+    if (handshake) begin
+      cur_ver_lo   = version(line_of(cur.paddr_lo));
+      cur_ver_hi   = version(line_of(cur.paddr_hi));
+      cur_must_hit = track_resident && resident_now(cur) && !do_fence;
+      hits_checked += cur_must_hit;
+      cur_accept_cycle = cycle;
+    end
+
+    @(posedge clk_i);
+    axi_sample();
+    if (handshake) req_state = ReqWait;
+    if (do_inval && inval_ready_o) begin
+      line_t l = line_of(ia);
+      line_ver[l] = (line_ver.exists(l) ? line_ver[l] : 0) + 1;
+      resident.delete(l);
+      invals++;
+    end
+    if (do_fence) begin
+      epoch++;
+      resident.delete();
+      fences++;
+    end
+    @(negedge clk_i);
+  endtask
+
+  task automatic idle();
+    fetch_req_valid_i = 1'b0;
+    fetch_req_i = '0;
+    fetch_flush_i = 1'b0;
+    inval_valid_i = 1'b0;
+    inval_addr_i = '0;
+    fencei_i = 1'b0;
+    m_axi_arready_i = 1'b0;
+    m_axi_rvalid_i = 1'b0;
+    m_axi_r_i = '0;
+  endtask
+
+  task automatic do_reset(int unsigned cycles = 3);
+    idle();
+    @(negedge clk_i);
+    #1 rst_ni = 1'b0;
+    foreach (os_valid[i]) os_valid[i] = 0;
+    r_id = -1;
+    req_state = ReqIdle;
+    resident.delete();
+    repeat (cycles) @(negedge clk_i);
+    rst_ni = 1'b1;
+    released_at = cycle;
+  endtask
+
+  // Run one request to its response, with the knobs as set
+  task automatic request(ic_req_t r);
+    tick(1, r);
+    while (req_state != ReqIdle) tick(0, r);
+  endtask
+
+  task automatic idle_cycles(int unsigned n);
+    ic_req_t none = '0;
+    repeat (n) tick(0, none);
+  endtask
+
+  // Requests that are flushed after their handshake, leaving their misses in flight
+  task automatic flushed_request(ic_req_t r);
+    int unsigned saved = flush_pct;
+    int unsigned waited = 0;
+    tick(1, r);
+    while (req_state == ReqPresent) tick(0, r);
+    // flush once the miss is on the AXI side
+    while (req_state == ReqWait && waited < 12 && !(r.need_lo && line_outstanding(
+        line_of(r.paddr_lo)
+    ))) begin
+      tick(0, r);
+      waited++;
+    end
+    flush_pct = 1000;
+    while (req_state != ReqIdle) tick(0, r);
+    flush_pct = saved;
+  endtask
+
+  // Design review case: back-to-back fills into one set from out-of-order responses
+  task automatic case_tag_fill();
+    int set = 5;
+    ic_req_t r;
+    hold_r  = 1;
+    lat_min = 1;
+    lat_max = 1;
+    for (int t = 0; t < PoolTags; t++) begin
+      r = '0;
+      r.paddr_lo = pool_addr(set, t);
+      r.need_lo = 1'b1;
+      flushed_request(r);
+    end
+    while (outstanding() < PoolTags) idle_cycles(1);
+    // all eight lines come back now, beats shuffled across ids
+    hold_r = 0;
+    r_pct  = 100;
+    while (outstanding() > 0) idle_cycles(1);
+    idle_cycles(20);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int t = 0; t < PoolTags; t++) begin
+        r = '0;
+        r.paddr_lo = pool_addr(set, t);
+        r.need_lo = 1'b1;
+        request(r);
+      end
+    end
+    lat_max = 20;
+    r_pct   = 80;
+  endtask
+
+  // Both halves in one line, in adjacent lines of two sets, and across a page
+  task automatic case_spans();
+    ic_req_t r;
+    for (int i = 0; i < 40; i++) begin
+      r.paddr_lo = pool_addr(i % IcacheSets, i % PoolTags);
+      r.paddr_lo[5] = i % 2;
+      if (i % 5 == 0) r.paddr_lo[11:5] = '1;
+      r = make_req(r.paddr_lo);
+      r.need_lo = 1'b1;
+      r.need_hi = 1'b1;
+      request(r);
+      request(r);
+    end
+  endtask
+
+  // Lines missed by flushed requests merge with the requests that follow
+  task automatic case_merge();
+    ic_req_t r;
+    lat_min = 40;
+    lat_max = 60;
+    for (int i = 0; i < 20; i++) begin
+      r = make_req(pool_addr(20 + i % 4, i % PoolTags));
+      r.need_lo = 1'b1;
+      if (i % 2) flushed_request(r);
+      else request(r);
+    end
+    lat_min = 2;
+    lat_max = 20;
+  endtask
+
+  // Sixteen misses in flight from flushed requests, then fence.i
+  task automatic case_fence_outstanding();
+    ic_req_t r;
+    hold_r = 1;
+    for (int i = 0; i < 20; i++) begin
+      r = '0;
+      r.paddr_lo = pool_addr(30 + i % 10, i % PoolTags);
+      r.need_lo = 1'b1;
+      flushed_request(r);
+    end
+    idle_cycles(10);
+    fence_permille = 1000;
+    idle_cycles(1);
+    fence_permille = 0;
+    hold_r = 0;
+    while (outstanding() > 0) idle_cycles(1);
+    for (int i = 0; i < 20; i++) begin
+      r = '0;
+      r.paddr_lo = pool_addr(30 + i % 10, i % PoolTags);
+      r.need_lo = 1'b1;
+      request(r);
+    end
+  endtask
+
+  // Random requests over the pool, with flushes, invalidations, fence.i and errors
+  task automatic random_phase(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      if (i % 300 == 0) begin
+        lat_min = 1 + $urandom() % 5;
+        lat_max = lat_min + $urandom() % 60;
+        arready_pct = 20 + $urandom() % 81;
+        r_pct = 20 + $urandom() % 81;
+        flush_pct = $urandom() % 60;
+        inval_pct = $urandom() % 8;
+        fence_permille = $urandom() % 4;
+      end
+      request(make_req(pool_addr()));
+    end
+    flush_pct = 0;
+    inval_pct = 0;
+    fence_permille = 0;
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    for (int t = 0; t < PoolTags; t++) pool_tag[t] = {$urandom(), $urandom()} & ~line_t'(0) >> 1;
+    // two lines of the pool answer with an AXI error
+    err_line[line_of(pool_addr(7, 1))]  = 1;
+    err_line[line_of(pool_addr(50, 6))] = 1;
+    idle();
+    do_reset();
+    // request in the first cycle after reset
+    begin
+      ic_req_t r = make_req(pool_addr(3, 3));
+      r.need_lo = 1'b1;
+      request(r);
+      request(r);
+    end
+    $display("%0t case_tag_fill", $time);
+    case_tag_fill();
+    $display("%0t case_spans", $time);
+    case_spans();
+    $display("%0t case_merge", $time);
+    case_merge();
+    $display("%0t case_fence_outstanding", $time);
+    case_fence_outstanding();
+    random_phase(RandomRequests / 2);
+    // reset in the middle of traffic, then a request at once
+    fork
+      begin
+        flush_pct = 0;
+        inval_pct = 2;
+        repeat (2000) begin
+          if (req_state == ReqIdle) tick(1, make_req(pool_addr()));
+          else tick(0, '0);
+          if (outstanding() > 3) break;
+        end
+      end
+    join
+    do_reset(2);
+    inval_pct = 0;
+    request(make_req(pool_addr()));
+    random_phase(RandomRequests / 2);
+    // more tags than ways in a few sets, so lines are evicted
+    track_resident = 0;
+    resident.delete();
+    for (int i = 0; i < 600; i++) begin
+      ic_req_t r = make_req({$urandom() % 64, pool_addr(i % 3) [35:0]});
+      request(r);
+    end
+    $display("requests %0d, hits checked %0d, errors %0d, flushes %0d, invals %0d, fences %0d",
+             done_requests, hits_checked, errors_seen, flushes, invals, fences);
+    $display("most outstanding %0d", max_outstanding);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

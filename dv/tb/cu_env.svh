@@ -185,6 +185,7 @@ class cu_env;
         resets_done++;
         $display("reset at cycle %0d in mid-traffic", cycle);
         hold_reset(rng.range(1, 8));
+        drain = -1;
         next_reset = cycle + rng.range(300, 3000);
         continue;
       end

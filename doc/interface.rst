@@ -133,9 +133,9 @@ Effects at the end of the redirect cycle:
 * ``CauseSfenceVma`` removes ITLB entries as the RISC-V privileged
   architecture specifies for ``sfence.vma``. With no ``vaddr`` and no ``asid``
   all entries go. With only ``asid``, non-global entries of that ASID go.
-  With ``vaddr``, every entry that translates ``vaddr`` goes (of that ASID,
-  unless global, when ``asid`` is given), including entries made from a
-  512 GiB Sv48 leaf that holds ``vaddr``. A walk in flight when an
+  With ``vaddr``, every entry that translates ``vaddr`` goes, including
+  entries made from a 512 GiB Sv48 leaf that holds ``vaddr``. With ``asid``
+  as well, only non-global entries of that ASID go. A walk in flight when an
   ``sfence.vma`` arrives is not installed.
 * ``priv_valid`` sets the privilege for blocks fetched after the redirect.
 

@@ -276,32 +276,35 @@ class cu_backend;
   function void take_fault(uop_t u);
     uop_t exp;
     uop_t image_uops[2];
-    int size;
-    longint unsigned pc;
+    int   size;
+    longint unsigned pc, part;
     faults++;
     cov.sample_fault(u);
     void'(model.decode_at(longint'(u.pc[47:0]), image_uops, size));
     exp = '0;
     exp.pc = u.pc;
-    exp.rvc = size == 2;
     exp.uclass = UcFault;
     exp.crack_last = 1'b1;
     pc = longint'(u.pc[47:0]);
-    if (ptw.is_lazy(pc) || ptw.was_lazy(pc)) begin
-      exp.fault = ptw.is_lazy(pc) ? ptw.lazy[pc>>12] : ptw.mapped[pc>>12];
-      ptw.map_page(pc);
-    end else if (size == 4 && (ptw.is_lazy(pc + 2) || ptw.was_lazy(pc + 2))) begin
-      exp.fault = ptw.is_lazy(pc + 2) ? ptw.lazy[(pc+2)>>12] : ptw.mapped[(pc+2)>>12];
-      exp.fault_second = 1'b1;
-      ptw.map_page(pc + 2);
-    end else if (l2.is_error_vaddr(pc) || l2.was_error_vaddr(pc)) begin
+    // The bytes of a faulting first parcel are never seen, so rvc is checked
+    // only when the fault is in the second half.
+    exp.rvc = u.fault_second ? 1'b0 : u.rvc;
+    exp.fault_second = u.fault_second;
+    if (u.fault_second && size != 4) begin
+      fail({"fault_second on a 16-bit instruction: ", uop_text(u)});
+      return;
+    end
+    if (u.fault_second && (ptw.is_lazy(pc) || l2.is_error_vaddr(pc))) begin
+      fail({"fault_second set while the first half cannot be fetched: ", uop_text(u)});
+      return;
+    end
+    part = u.fault_second ? pc + 2 : pc;
+    if (ptw.is_lazy(part) || ptw.was_lazy(part)) begin
+      exp.fault = ptw.is_lazy(part) ? ptw.lazy[part>>12] : ptw.mapped[part>>12];
+      ptw.map_page(part);
+    end else if (l2.is_error_vaddr(part) || l2.was_error_vaddr(part)) begin
       exp.fault = FaultAccess;
-      l2.clear_error_vaddr(pc);
-      if (size == 4) l2.clear_error_vaddr(pc + 2);
-    end else if (size == 4 && (l2.is_error_vaddr(pc + 2) || l2.was_error_vaddr(pc + 2))) begin
-      exp.fault = FaultAccess;
-      exp.fault_second = 1'b1;
-      l2.clear_error_vaddr(pc + 2);
+      l2.clear_error_vaddr(part);
     end else begin
       fail({"fault micro-op on the correct path where none is due: ", uop_text(u)});
       return;

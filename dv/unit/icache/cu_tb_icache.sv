@@ -509,10 +509,8 @@ module cu_tb_icache;
     // more tags than ways in a few sets, so lines are evicted
     track_resident = 0;
     resident.delete();
-    for (int i = 0; i < 600; i++) begin
-      ic_req_t r = make_req({$urandom() % 64, pool_addr(i % 3) [35:0]});
-      request(r);
-    end
+    for (int i = 0; i < 600; i++)
+    request(make_req({12'($urandom() % 64), pool_addr(i % 3) [35:0]}));
     $display("requests %0d, hits checked %0d, errors %0d, flushes %0d, invals %0d, fences %0d",
              done_requests, hits_checked, errors_seen, flushes, invals, fences);
     $display("most outstanding %0d", max_outstanding);

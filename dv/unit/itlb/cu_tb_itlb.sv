@@ -1,0 +1,552 @@
+// Unit testbench of the instruction TLB with a page walker model
+module cu_tb_itlb;
+  import cu_pkg::*;
+
+  localparam int unsigned Seed = 32'd53;
+  localparam int unsigned RandomRequests = 8000;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned RequestTimeout = 500;
+  localparam logic [16:0] GlobalKey = 17'h1_0000;
+
+  typedef logic [VpnWidth-1:0] vpn_t;
+
+  typedef struct packed {
+    fault_e fault;
+    logic [PpnWidth-1:0] ppn;
+  } page_result_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  logic req_valid_i;
+  itlb_req_t req_i;
+  logic resp_valid_o;
+  trans_t resp_o;
+  logic flush_i;
+  satp_t satp_i;
+  priv_e priv_i;
+  logic sfence_valid_i;
+  sfence_t sfence_i;
+  logic ptw_req_valid_o;
+  logic ptw_req_ready_i;
+  ptw_req_t ptw_req_o;
+  logic ptw_resp_valid_i;
+  ptw_resp_t ptw_resp_i;
+  logic ev_miss_o;
+
+  cu_itlb dut (.*);
+
+  int unsigned cycle = 0;
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  PtwReqHolds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ptw_req_valid_o && !ptw_req_ready_i) |=> (ptw_req_valid_o && $stable(
+      ptw_req_o
+  )))
+  else $fatal(1, "walk request not held");
+
+  // Page tables: a hash of the address, the ASID and generations that a fence bumps
+  int unsigned gen_all = 0;
+  int unsigned gen_asid[logic [16:0]];
+  int unsigned gen_leaf[logic [39:0]];
+  int unsigned gen_asid_leaf[logic [56:0]];
+
+  function automatic logic [31:0] mix(logic [63:0] a, logic [31:0] salt);
+    logic [63:0] x = a ^ {salt, ~salt};
+    x = (x ^ (x >> 31)) * 64'h7FB5_D329_728E_A185;
+    x = (x ^ (x >> 27)) * 64'h81DA_DEF4_BC2D_D44D;
+    return x[63:32] ^ x[31:0];
+  endfunction
+
+  // Every choice reads only address bits above the level it decides, so leaves are consistent
+  function automatic bit huge_region(vpn_t vpn, satp_mode_e mode);
+    return mode == SatpSv48 && mix(vpn[35:27], 3) % 4 == 0;
+  endfunction
+
+  function automatic bit region_global(vpn_t vpn, satp_mode_e mode);
+    return huge_region(vpn, mode) ? mix(vpn[35:27], 1) % 4 == 0 : mix(vpn[35:18], 1) % 4 == 0;
+  endfunction
+
+  function automatic logic [16:0] key_of(vpn_t vpn, logic [AsidWidth-1:0] asid, satp_mode_e mode);
+    return region_global(vpn, mode) ? GlobalKey : {1'b0, asid};
+  endfunction
+
+  function automatic int leaf_level(vpn_t vpn, logic [AsidWidth-1:0] asid, satp_mode_e mode);
+    logic [16:0] key = key_of(vpn, asid, mode);
+    if (huge_region(vpn, mode)) return 3;
+    if (mix({key, vpn[35:18]}, 4) % 4 == 0) return 2;
+    if (mix({key, vpn[35:9]}, 5) % 3 == 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [39:0] leaf_id(vpn_t vpn, int level);
+    return {2'(level), 38'(vpn >> (9 * level))};
+  endfunction
+
+  function automatic int unsigned gen_of(vpn_t vpn, logic [AsidWidth-1:0] asid, int level,
+                                         satp_mode_e mode);
+    logic [16:0] key = key_of(vpn, asid, mode);
+    logic [39:0] leaf = leaf_id(vpn, level);
+    int unsigned g = gen_all;
+    if (gen_asid.exists(key)) g += gen_asid[key];
+    if (gen_leaf.exists(leaf)) g += gen_leaf[leaf];
+    if (gen_asid_leaf.exists({key, leaf})) g += gen_asid_leaf[{key, leaf}];
+    return g;
+  endfunction
+
+  // The walker's answer for a page
+  function automatic ptw_resp_t walk(vpn_t vpn, logic [AsidWidth-1:0] asid, satp_mode_e mode);
+    ptw_resp_t r;
+    int level = leaf_level(vpn, asid, mode);
+    logic [16:0] key = key_of(vpn, asid, mode);
+    logic [63:0] id = {key, leaf_id(vpn, level)};
+    int unsigned g = gen_of(vpn, asid, level, mode);
+    logic [31:0] h = mix(id, g);
+    r = '0;
+    r.level = 2'(level);
+    r.ppn = {mix(id, g + 7), mix(id, g + 9)};
+    r.ppn &= ~((PpnWidth'(1) << (9 * level)) - 1);
+    r.r = 1'b1;
+    r.x = h[2:0] != 0;
+    r.a = h[6:3] != 0;
+    r.u = h[9:7] == 0;
+    r.g = key == GlobalKey;
+    r.d = 1'b1;
+    r.fault = h[14:10] == 0 ? FaultPage : (h[14:10] == 1 ? FaultAccess : FaultNone);
+    return r;
+  endfunction
+
+  // Expected translation of one page
+  function automatic page_result_t expect_page(vpn_t vpn, bit noncanonical);
+    page_result_t p;
+    ptw_resp_t w;
+    logic [VaddrWidth-1:0] va = {vpn, 12'h0};
+    p = '0;
+    if (priv_i == PrivM || satp_i.mode == SatpBare) begin
+      if (va[47] || noncanonical) p.fault = FaultAccess;
+      else p.ppn = vpn;
+      return p;
+    end
+    if (noncanonical || (satp_i.mode == SatpSv39 && va[47:38] != '0 && va[47:38] != '1)) begin
+      p.fault = FaultPage;
+      return p;
+    end
+    w = walk(vpn, satp_i.asid, satp_i.mode);
+    if (w.fault != FaultNone) p.fault = w.fault;
+    else if (!w.x || !w.a) p.fault = FaultPage;
+    else if ((w.u && priv_i == PrivS) || (!w.u && priv_i == PrivU)) p.fault = FaultPage;
+    else begin
+      if (w.level == 3) p.ppn = {w.ppn[PpnWidth-1:27], vpn[26:0]};
+      else p.ppn = w.ppn | (vpn & ((PpnWidth'(1) << (9 * w.level)) - 1));
+    end
+    return p;
+  endfunction
+
+  function automatic trans_t expect_trans(itlb_req_t r);
+    trans_t t;
+    page_result_t p0, p1;
+    vpn_t vpn0 = r.start[VaddrWidth-1:PageOffsetWidth];
+    vpn_t vpn1 = vpn0 + 1'b1;
+    p0 = expect_page(vpn0, r.noncanonical);
+    t = '0;
+    t.ppn0 = p0.ppn;
+    t.fault0 = p0.fault;
+    t.crosses = r.crosses;
+    if (r.crosses) begin
+      if (p0.fault != FaultNone) begin
+        t.fault1 = p0.fault;
+      end else begin
+        p1 = expect_page(vpn1, r.noncanonical || vpn0 == 36'h7_FFFF_FFFF);
+        t.ppn1 = p1.ppn;
+        t.fault1 = p1.fault;
+      end
+    end
+    return t;
+  endfunction
+
+  // Walker model: answers from the tables as they were at the request handshake
+  int unsigned walk_lat_max = 6, walk_ready_pct = 70;
+  bit walk_busy;
+  ptw_resp_t walk_answer;
+  int unsigned walk_due;
+  int unsigned walks = 0;
+
+  task automatic walker_drive();
+    ptw_req_ready_i = !walk_busy && ($urandom() % 100) < walk_ready_pct;
+    ptw_resp_valid_i = walk_busy && cycle >= walk_due;
+    ptw_resp_i = ptw_resp_valid_i ? walk_answer : '0;
+    // an answer in the handshake cycle itself
+    if (!walk_busy && ptw_req_valid_o && ptw_req_ready_i && ($urandom() % 4) == 0) begin
+      ptw_resp_valid_i = 1'b1;
+      ptw_resp_i = walk(ptw_req_o.vpn, ptw_req_o.asid, ptw_req_o.mode);
+    end
+  endtask
+
+  task automatic walker_sample();
+    if (ptw_req_valid_o && ptw_req_ready_i) begin
+      if (ptw_req_o.mode != satp_i.mode || ptw_req_o.asid != satp_i.asid)
+        $fatal(
+            1,
+            "walk with mode %0d asid %h, satp has %0d %h (cycle %0d)",
+            ptw_req_o.mode,
+            ptw_req_o.asid,
+            satp_i.mode,
+            satp_i.asid,
+            cycle
+        );
+      walks++;
+      if (!ptw_resp_valid_i) begin
+        walk_busy = 1;
+        walk_answer = walk(ptw_req_o.vpn, ptw_req_o.asid, ptw_req_o.mode);
+        walk_due = cycle + $urandom() % (walk_lat_max + 1);
+      end
+    end else if (ptw_resp_valid_i) begin
+      walk_busy = 0;
+    end
+  endtask
+
+  // Requester
+  bit open;
+  itlb_req_t cur;
+  trans_t allowed[$];
+  int unsigned cur_at;
+  bit cur_must_hit;
+  itlb_req_t last_done;
+  bit last_done_valid;
+  int unsigned answers = 0, hits_checked = 0, faults_seen = 0, sfences = 0, sfence_in_walk = 0;
+
+  task automatic do_sfence(sfence_t f);
+    vpn_t vpn = f.vaddr[VaddrWidth-1:PageOffsetWidth];
+    logic [16:0] key = {1'b0, f.asid};
+    sfence_valid_i = 1'b1;
+    sfence_i = f;
+    // the tables change under the fence, so a translation it failed to remove is caught
+    if (!f.vaddr_valid && !f.asid_valid) gen_all++;
+    else if (!f.vaddr_valid) gen_asid[key] = (gen_asid.exists(key) ? gen_asid[key] : 0) + 1;
+    else begin
+      for (int l = 0; l < 4; l++) begin
+        logic [39:0] leaf = leaf_id(vpn, l);
+        if (!f.asid_valid) gen_leaf[leaf] = (gen_leaf.exists(leaf) ? gen_leaf[leaf] : 0) + 1;
+        else
+          gen_asid_leaf[{
+            key, leaf
+          }] = (gen_asid_leaf.exists(
+              {key, leaf}
+          ) ? gen_asid_leaf[{key, leaf}] : 0) + 1;
+      end
+    end
+    sfences++;
+    sfence_in_walk += walk_busy;
+    last_done_valid = 0;
+  endtask
+
+  // One cycle; a new request goes out when one is given and none is open
+  task automatic tick(bit want, itlb_req_t r, bit fence = 0, sfence_t f = '0, bit flush = 0);
+    req_valid_i = 1'b0;
+    req_i = '0;
+    sfence_valid_i = 1'b0;
+    sfence_i = '0;
+    flush_i = 1'b0;
+    walker_drive();
+    #1;
+    if (open && resp_valid_o) begin
+      bit ok = 0;
+      foreach (allowed[i]) if (resp_o === allowed[i]) ok = 1;
+      if (!ok)
+        $fatal(
+            1,
+            "start %h crosses %b noncanonical %b: got %h/%0d %h/%0d, want %h/%0d %h/%0d (cycle %0d)",
+            cur.start,
+            cur.crosses,
+            cur.noncanonical,
+            resp_o.ppn0,
+            resp_o.fault0,
+            resp_o.ppn1,
+            resp_o.fault1,
+            allowed[$].ppn0,
+            allowed[$].fault0,
+            allowed[$].ppn1,
+            allowed[$].fault1,
+            cycle
+        );
+      if (cur_must_hit && cycle != cur_at + 1)
+        $fatal(1, "repeated request %h missed (cycle %0d)", cur.start, cycle);
+      faults_seen += resp_o.fault0 != FaultNone || (cur.crosses && resp_o.fault1 != FaultNone);
+      answers++;
+      open = 0;
+      last_done = cur;
+      // only a clean answer leaves entries behind that a repeat must hit
+      last_done_valid = resp_o.fault0 == FaultNone && (!cur.crosses || resp_o.fault1 == FaultNone);
+    end else if (open && cycle > cur_at + RequestTimeout) begin
+      $fatal(1, "request %h open for %0d cycles", cur.start, RequestTimeout);
+    end
+    if (flush && open) begin
+      flush_i = 1'b1;
+      open = 0;
+    end
+    if (want && !open) begin
+      req_valid_i = 1'b1;
+      req_i = r;
+      cur = r;
+      cur_at = cycle;
+      cur_must_hit = last_done_valid && r == last_done;
+      hits_checked += cur_must_hit;
+      open = 1;
+    end
+    if (fence) do_sfence(f);
+    if (open) begin
+      if (fence || req_valid_i) begin
+        if (req_valid_i) allowed.delete();
+        allowed.push_back(expect_trans(cur));
+      end
+    end
+    @(posedge clk_i);
+    walker_sample();
+    @(negedge clk_i);
+  endtask
+
+  task automatic idle();
+    req_valid_i = 1'b0;
+    req_i = '0;
+    flush_i = 1'b0;
+    sfence_valid_i = 1'b0;
+    sfence_i = '0;
+    ptw_req_ready_i = 1'b0;
+    ptw_resp_valid_i = 1'b0;
+    ptw_resp_i = '0;
+  endtask
+
+  task automatic do_reset(int unsigned cycles = 3);
+    idle();
+    @(negedge clk_i);
+    #1 rst_ni = 1'b0;
+    walk_busy = 0;
+    open = 0;
+    last_done_valid = 0;
+    repeat (cycles) @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic request(itlb_req_t r);
+    tick(1, r);
+    while (open) tick(0, '0);
+  endtask
+
+  task automatic fence(sfence_t f);
+    tick(0, '0, 1, f);
+  endtask
+
+  function automatic itlb_req_t make_req(logic [VaddrWidth-1:0] start, bit crosses = 0);
+    itlb_req_t r;
+    r.start = start;
+    r.crosses = crosses;
+    r.noncanonical = 1'b0;
+    return r;
+  endfunction
+
+  // Addresses from a few regions so pages repeat; Sv39 addresses are mostly sign-extended
+  logic [VaddrWidth-1:0] region_base[8];
+  function automatic logic [VaddrWidth-1:0] rand_va();
+    logic [VaddrWidth-1:0] va = region_base[$urandom()%8];
+    va[38:12] ^= 27'($urandom() % 64) << ($urandom() % 20);
+    va[11:0] = 12'($urandom()) & 12'hFFE;
+    if (satp_i.mode == SatpSv39 && ($urandom() % 10) != 0) va[47:39] = {9{va[38]}};
+    return va;
+  endfunction
+
+  function automatic itlb_req_t rand_req();
+    itlb_req_t r = make_req(rand_va(), ($urandom() % 3) == 0);
+    if (r.crosses) r.start[11:0] = 12'hFE0 | 12'($urandom() % 16 * 2);
+    r.noncanonical = ($urandom() % 40) == 0;
+    return r;
+  endfunction
+
+  // A leaf of the given level under the current ASID, searching the tables
+  function automatic logic [VaddrWidth-1:0] find_level(int level);
+    logic [VaddrWidth-1:0] va;
+    vpn_t vpn;
+    ptw_resp_t w;
+    bit found = 0;
+    int tries = 0;
+    while (!found) begin
+      va = {$urandom(), $urandom()};
+      va[11:0] = '0;
+      if (satp_i.mode == SatpSv39) va[47:39] = {9{va[38]}};
+      vpn = va[VaddrWidth-1:PageOffsetWidth];
+      w = walk(vpn, satp_i.asid, satp_i.mode);
+      found = leaf_level(vpn, satp_i.asid, satp_i.mode) == level && w.fault == FaultNone && w.x &&
+          w.a && !w.u;
+      tries++;
+      if (tries > 100000) $fatal(1, "no leaf of level %0d in mode %0d", level, satp_i.mode);
+    end
+    return va;
+  endfunction
+
+  task automatic set_mode(satp_mode_e mode, logic [AsidWidth-1:0] asid, priv_e priv);
+    satp_i.mode = mode;
+    satp_i.asid = asid;
+    satp_i.ppn = 44'h123;
+    priv_i = priv;
+    last_done_valid = 0;
+  endtask
+
+  // Sv48 512 GiB leaf: two 1 GiB pieces, removed together by a fence naming a third address
+  task automatic case_huge_leaf();
+    logic [VaddrWidth-1:0] va;
+    sfence_t f;
+    set_mode(SatpSv48, 16'h7, PrivS);
+    fence('0);
+    va = find_level(3);
+    va[38:30] = 9'h001;
+    request(make_req(va));
+    request(make_req(va));
+    va[38:30] = 9'h002;
+    request(make_req(va));
+    request(make_req(va));
+    f = '0;
+    f.vaddr_valid = 1'b1;
+    f.vaddr = va;
+    f.vaddr[38:30] = 9'h1F0;
+    fence(f);
+    // both pieces must now translate with the new tables
+    request(make_req(va));
+    va[38:30] = 9'h001;
+    request(make_req(va));
+  endtask
+
+  // Each kind of fence, with repeated requests that must still hit where they were not fenced
+  task automatic case_fences();
+    logic [VaddrWidth-1:0] a4k, a2m, a1g;
+    sfence_t f;
+    set_mode(SatpSv39, 16'h3, PrivS);
+    fence('0);
+    a4k = find_level(0);
+    a2m = find_level(1);
+    a1g = find_level(2);
+    for (int kind = 0; kind < 4; kind++) begin
+      request(make_req(a4k));
+      request(make_req(a2m));
+      request(make_req(a1g));
+      request(make_req(a1g + 48'h12_3000));
+      f = '0;
+      f.vaddr_valid = kind[0];
+      f.vaddr = a2m + 48'h1000;
+      f.asid_valid = kind[1];
+      f.asid = kind == 3 ? 16'h3 : 16'h9;
+      fence(f);
+      request(make_req(a4k));
+      request(make_req(a2m));
+      request(make_req(a1g));
+      // another ASID sees its own tables and then returns
+      satp_i.asid = 16'h9;
+      last_done_valid = 0;
+      request(make_req(a4k));
+      satp_i.asid = 16'h3;
+      last_done_valid = 0;
+      request(make_req(a4k));
+      request(make_req(a4k));
+    end
+  endtask
+
+  // A fence lands while a walk waits for its handshake or its answer
+  task automatic case_fence_in_walk();
+    sfence_t f;
+    set_mode(SatpSv39, 16'h4, PrivS);
+    for (int i = 0; i < 40; i++) begin
+      itlb_req_t   r = rand_req();
+      int unsigned wait_cycles = $urandom() % 6;
+      walk_lat_max = 10;
+      tick(1, r);
+      repeat (wait_cycles) if (open) tick(0, '0);
+      f = '0;
+      f.vaddr_valid = $urandom() % 2;
+      f.vaddr = r.start;
+      fence(f);
+      while (open) tick(0, '0);
+    end
+  endtask
+
+  // Bare and M mode, canonical and bit-47 access faults
+  task automatic case_bare_and_m();
+    set_mode(SatpBare, 16'h0, PrivS);
+    request(make_req(48'h0000_8000_1000));
+    request(make_req(48'h8000_0000_1000));
+    request(make_req(48'h0000_8000_1FF0, 1));
+    request(make_req(48'h7FFF_FFFF_FFE0, 1));
+    begin
+      itlb_req_t r = make_req(48'h0000_4000_0000);
+      r.noncanonical = 1'b1;
+      request(r);
+    end
+    set_mode(SatpSv48, 16'h1, PrivM);
+    request(make_req(48'h0000_8000_1000));
+    request(make_req(48'hFFFF_8000_1000));
+  endtask
+
+  // Random traffic over modes, privileges and ASIDs
+  task automatic random_phase(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      if (i % 400 == 0) begin
+        satp_mode_e m = ($urandom() % 8) == 0 ? SatpBare : (($urandom() % 2) ? SatpSv39 : SatpSv48);
+        // a mode change comes with a full fence, as software does
+        set_mode(m, 16'($urandom() % 3),
+                 ($urandom() % 6) == 0 ? PrivU : (($urandom() % 8) == 0 ? PrivM : PrivS));
+        fence('0);
+        walk_lat_max   = $urandom() % 30;
+        walk_ready_pct = 20 + $urandom() % 81;
+      end
+      if (($urandom() % 20) == 0) begin
+        satp_i.asid = 16'($urandom() % 3);
+        last_done_valid = 0;
+      end
+      if (($urandom() % 30) == 0) begin
+        sfence_t f = '0;
+        f.vaddr_valid = $urandom() % 2;
+        f.vaddr = rand_va();
+        f.asid_valid = $urandom() % 2;
+        f.asid = 16'($urandom() % 3);
+        fence(f);
+      end
+      // repeat the last request now and then to check it hits
+      if (($urandom() % 5) == 0 && last_done_valid) request(last_done);
+      else request(rand_req());
+      // a flush with a request open drops it
+      if (($urandom() % 50) == 0) begin
+        tick(1, rand_req());
+        tick(0, '0, 0, '0, 1);
+      end
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    for (int i = 0; i < 8; i++) region_base[i] = {$urandom(), $urandom()};
+    idle();
+    set_mode(SatpSv39, 16'h1, PrivS);
+    do_reset();
+    // a request in the first cycle after reset
+    request(make_req(find_level(0)));
+    case_bare_and_m();
+    case_fences();
+    case_huge_leaf();
+    case_fence_in_walk();
+    random_phase(RandomRequests / 2);
+    // reset with a walk in flight, then a request at once
+    set_mode(SatpSv39, 16'h2, PrivS);
+    tick(1, rand_req());
+    tick(0, '0);
+    do_reset(2);
+    request(rand_req());
+    random_phase(RandomRequests / 2);
+    $display("answers %0d, hits checked %0d, faults %0d, walks %0d, fences %0d (%0d during a walk)",
+             answers, hits_checked, faults_seen, walks, sfences, sfence_in_walk);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

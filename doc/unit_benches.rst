@@ -1,0 +1,152 @@
+Unit testbenches
+================
+
+Five units are verified on their own, because their corner cases are hard to
+reach from the top level: the return stack, the micro-op queue, the fetch
+target queue, the instruction cache and the ITLB. Each bench sits in
+``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module ``cu_tb_<unit>``. It drives
+the unit's ports from the specification alone and compares every output with
+its own model of the unit, cycle by cycle. Every bench starts with directed
+cases, then runs random traffic on a fixed seed with random back-pressure,
+resets in the middle of that traffic and sends an access in the first cycle
+after the reset. A cycle watchdog ends a bench that hangs. A bench prints
+``TEST PASSED`` at the end and stops with ``$fatal`` at the first mismatch.
+
+The runner builds them as tests named ``unit_<unit>``. To run one on its own::
+
+  BUILD=build/unit TESTS=unit_ras dv/run_tests.sh
+
+All inputs are driven at the falling edge. The bench then waits 1 ns, checks
+the outputs of the cycle (including those that depend on this cycle's
+inputs) and applies the handshakes to its model at the rising edge. Random
+choices use ``$urandom`` seeded once, since ``randomize()`` is too slow for
+per-cycle decisions.
+
+Return stack
+------------
+
+The model keeps the speculative stack as a list of addresses and, for every
+uncommitted block on the current path, its operation, the checkpoint that
+``ckpt_o`` gave for it and a copy of the stack before it. A restart truncates
+the path after the named block, restores that copy and applies the restart's
+operation, so the expected stack after any restart is exact. Live store
+entries are the uncommitted pushes on the path, which gives the expected
+``full_o``.
+
+Random traffic mixes P3 operations, restarts to any uncommitted block and
+commits that trail the path by 0 to 80 blocks. P3 never pushes while
+``full_o`` is high, as the predictor holds such a block. A restart may push
+into a full store, but only while no earlier entry dropped that way is still
+uncommitted, because the unit keeps just one such entry.
+
+Micro-op queue
+--------------
+
+The model holds the head, the tail, a filled bit and the micro-op of every
+entry, and the blocks allocated with their first slot and count. Delivery is
+checked lane by lane, so any early or late lane fails. Writes fill random
+unfilled entries in any order, with ``ftq`` and ``offset`` following program
+order as the decoders produce them. A squash without ``all`` always keeps the
+block holding the head, since recovery never drops delivered micro-ops.
+
+Fetch target queue
+------------------
+
+The model keeps the four pointers as block counts since reset and a copy of
+every entry. Final records normally come one cycle after their block and are
+sometimes held back for a few cycles, during which nothing is enqueued, as
+when the return stack stalls P3. No block is enqueued in the cycle after a
+squash, because the predictor restarts then. In a squash cycle the read
+pointer names the redirected entry, which for the continuity case is the
+block after ``keep_ptr``. Commits name any steered block whose final record
+is in and often repeat the last one after it has been trained.
+
+Instruction cache
+-----------------
+
+The AXI4 slave serves lines whose contents encode the line address, the half
+and a version. The version of a line goes up when the bench invalidates it,
+and the version of every line goes up at fence.i, as if the code had been
+rewritten. A half in a response must carry a version no older than the one at
+the request handshake and no newer than the current one, and its other bytes
+must match that version. A fill that was installed although an invalidation or
+fence.i should have stopped it is therefore caught by a later fetch. Two pool
+lines answer with an AXI error, and their halves must come back with the error
+flag.
+
+Lines come from a pool of eight tags in each of the 64 sets, so nothing is
+evicted while the pool is in use. A request whose lines the bench saw
+delivered, with no invalidation or fence.i since, must be answered in the next
+cycle. The last phase uses more tags than ways and drops this check.
+
+ITLB
+----
+
+The page tables are a hash of the address, the ASID key and a generation.
+Each choice of level, global bit and 512 GiB region reads only address bits
+above the level it decides, so the leaves are consistent. A fence bumps the
+generation of exactly what it should remove, which changes the tables there.
+An entry that survives a fence it should not survive then answers with the old
+page and fails the check. The walker answers from the tables as they were at
+its handshake, so a walk that overlaps a fence returns stale data, which must
+not be installed. While a request is open, its answer may match the tables
+before or after a fence of that time. A request repeated right after a clean
+answer, with the same ``satp`` and privilege, must hit in the next cycle.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bench
+     - What it checks
+   * - ``unit_ras``
+     - top address, depth, full flag and the checkpoint's ``top_ptr`` against
+       the model every cycle; push in the first cycle after reset; depth
+       rules (40 committed pushes stay at depth 32, pops stop at 0 with top
+       0); function ``g`` calling a leaf 40 times with commits trailing by 0
+       to 4 blocks, then ``g``'s return predicted from the committed stack; a
+       wrong path that fills the store and saturates the depth, then a
+       restart to an older block and pops down through the committed part;
+       restarts with push, pop and no operation; a restart push into a full
+       store whose dropped entry is popped before its call commits
+   * - ``unit_uopq``
+     - allocation slot and order; overflow and refusal of a block that fits;
+       out-of-order fills with delivery stopping at the first unfilled
+       entry; a block of 17 micro-ops delivered as 8, 8 and 1; a full queue;
+       continuity mismatch refused with ``cont_o.ptr`` of the refused block,
+       no check after a block that did not fall through, an empty block that
+       still takes part; delivery stopped after a fault micro-op until a
+       squash with ``all``; squash with and without ``all``; ``ev_uops_o``
+       and ``ev_idle_o``
+   * - ``unit_ftq``
+     - ``enq_ready_o`` and ``enq_ptr_o``; enqueue to full; the steered block
+       whole, provisional from ``enq_i`` when steer equals tail, bypass of a
+       final record written in the steer cycle, provisional from the queue
+       when the final record is late; squash keeping every position from the
+       entry before the oldest uncommitted one to the tail, around the wrap;
+       stale final records dropped; the read port against the model entry;
+       resolve writes; cumulative and repeated commits; the training record
+       and the return-stack commit port from the resolve record or the
+       predicted taken slot, with training back-pressure
+   * - ``unit_icache``
+     - AR format, unique ids and lines, at most 16 outstanding; ``rready``
+       and ``inval_ready_o`` high after reset; response data and error flags;
+       a one-cycle answer for resident lines; ready low while a request
+       waits; hits, misses, merges with misses left by flushed requests,
+       requests over two half-lines of one line, of two sets and across a
+       page; out-of-order and interleaved beats; the review case of eight
+       back-to-back fills to one set from out-of-order responses followed by
+       two passes over the eight lines; invalidations aimed at lines in
+       flight; fence.i with misses outstanding; flushes during misses
+   * - ``unit_itlb``
+     - every answer against the model; walk request mode and ASID; 4 KiB,
+       2 MiB, 1 GiB and 512 GiB leaves; a 512 GiB leaf held as two 1 GiB
+       pieces and removed by a fence naming a third address in the leaf;
+       fences by address, ASID, both and all, with another ASID and global
+       entries present; fences while a walk waits for its handshake or its
+       answer; walker faults and every permission fault in S and U mode;
+       Bare and M mode with bit 47 and non-canonical access faults; crossing
+       requests with a fault on either page; flushes of an open request

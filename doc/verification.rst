@@ -92,9 +92,12 @@ order after a random delay (``+commit_delay_max``), cumulatively, and never
 the block that a pending redirect names.
 
 A fault micro-op on the correct path must match a lazily mapped page of the
-walker or an error line of the L2. The back end maps the page or clears the
-line, checks ``fault`` and ``fault_second``, and redirects with
-``CauseException`` to the faulting PC. A response that was already on its way
+walker or an error line of the L2. With ``fault_second`` set, the second half
+must lie in such a part and the first half must not; without it, the first
+half must. The back end maps the page or clears the line, checks the fault
+kind, and redirects with ``CauseException`` to the faulting PC. ``rvc`` is
+checked only when ``fault_second`` is set, because the bytes of a faulting
+first parcel are never fetched. A response that was already on its way
 when the page was mapped may fault once more, so a repeat is accepted up to
 four times in a row. Nothing may be delivered after a fault micro-op until the
 next redirect.
@@ -251,7 +254,12 @@ Test                          What it checks
 ``fault_page_end``            code ending at a page boundary, the next page faults
 ``fault_unreached_page``      a faulting page that only the wrong path reaches
 ``fault_walker_access``       access fault from the walker on the straddling instruction
+``icache_evict``              48 KiB of straight code run twice, past the 32 KiB cache
+``ftq_full``                  commits held back up to 300 cycles, so the FTQ fills
+``deliver_backpressure``      ``deliver_ready_i`` low 85 % of the cycles
+``ptw_slow``                  Sv48 with a walker that is rarely ready and slow to answer
 ``reset_alone``               300 cycles of reset, then the program
+``reset_from_time_zero``      ``rst_ni`` low from time zero without a falling edge
 ``reset_mid_traffic``         three resets while the program runs
 ``reset_first_access``        an access on each port in the first cycle after reset
 ``csr_regs``                  random register reads and writes
@@ -261,6 +269,27 @@ Test                          What it checks
 ============================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
+
+Coverage
+--------
+
+Besides the ``cover property`` statements of ``cu_tb_props``
+(``DeliverEightLanes``, ``DeliverStalledFull``, ``RedirectWhileDelivering``,
+``ArBackpressure``, ``RStalled``), ``cu_coverage`` samples covergroups and
+every test prints their figures on its ``coverage:`` line.
+
+==================  ==========================================================
+Covergroup          Bins
+==================  ==========================================================
+``uop_cg``          class of every correct-path micro-op, ``rvc``, cracked half
+``deliver_cg``      lanes delivered (0, 1 to 7, 8) crossed with back-end ready
+``redirect_cg``     cause, control-transfer type crossed with ``taken``
+``fault_cg``        page or access fault, ``fault_second``
+``ras_cg``          traced return-stack depth: 0, 1 to 31, 32
+==================  ==========================================================
+
+The figures are per test. A single test covers only part of the bins, and the
+list as a whole is meant to cover them all.
 
 Measurements
 ------------
@@ -279,8 +308,8 @@ micro-op minus the redirect cycle. It prints ``redirect latency: worst W mean
 M cycles over N redirects (limit 9)``.
 
 A figure below its target fails the test. The last full run measured
-5.96 instructions per cycle and a worst redirect latency of 8 cycles, mean
-6.07, over 381 redirects.
+5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
+6.04, over 387 redirects.
 
 Running
 -------
@@ -298,7 +327,9 @@ program fails the tests that need it.
 ``cu_tb_<unit>`` from ``dv/unit/<unit>`` with all RTL sources.
 
 The models are compiled with ``-O0`` because the C++ build dominates the
-run time, and the tests are short.
+run time, and the tests are short. On two cores the whole list, with the four
+builds and the unit benches, took 5 minutes 25 seconds, about four of them
+building.
 
 Not covered yet
 ---------------

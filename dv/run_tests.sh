@@ -5,7 +5,7 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 build_root="${BUILD:-build}/tb"
-test_list=dv/tests/testlist.txt
+test_list=${TEST_LIST:-dv/tests/testlist.txt}
 known_list=dv/tests/known_issues.txt
 jobs=$(nproc)
 only="${TESTS:-}"

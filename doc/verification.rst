@@ -328,8 +328,8 @@ program fails the tests that need it.
 
 The models are compiled with ``-O0`` because the C++ build dominates the
 run time, and the tests are short. On two cores the whole list, with the four
-builds and the unit benches, took 5 minutes 25 seconds, about four of them
-building.
+builds and the unit benches, took 5 minutes 25 seconds, of which the tests
+themselves took about 30 seconds.
 
 Not covered yet
 ---------------

@@ -77,8 +77,10 @@ next PC from the log and resolves the instruction.
   PC, the instruction is redirected with the logged outcome and target.
 * ``fence.i`` is redirected with ``CauseFenceI`` to the next instruction.
   With ``+inject_permille`` an ordinary instruction is turned into a
-  ``fence.i``, an ``sfence.vma`` with random operands, or a ``satp`` write
-  through the register port followed by a ``CauseCsrWrite`` redirect.
+  ``fence.i``, an ``sfence.vma`` with random operands, a ``satp`` write
+  through the register port followed by a ``CauseCsrWrite`` redirect, or an
+  interrupt after it (``CauseException`` or ``CauseTrapReturn`` to the next
+  instruction, the handler left out).
 
 A redirect is presented after a random delay (``+redirect_delay_max``) and
 names the ``ftq`` and ``offset`` of the resolving instruction. From the moment

@@ -196,9 +196,13 @@ class cu_backend;
   function void inject(longint unsigned next_pc);
     int pick;
     injected++;
-    pick = rng.range(0, 9);
+    pick = rng.range(0, 11);
     if (pick < 4) begin
       schedule_from_last(CauseFenceI, 0, next_pc);
+    end else if (pick >= 10) begin
+      // an interrupt after the instruction, its handler left out: the trap and
+      // its return both land on the next instruction
+      schedule_from_last(pick == 10 ? CauseException : CauseTrapReturn, 0, next_pc);
     end else if (pick < 8) begin
       schedule_from_last(CauseSfenceVma, 0, next_pc);
       pending.sfence_vaddr_valid = rng.chance(50);

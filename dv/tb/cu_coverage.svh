@@ -46,6 +46,7 @@ class cu_coverage;
     coverpoint cause {
       bins mispredict = {CauseMispredict};
       bins exception = {CauseException};
+      bins trap_return = {CauseTrapReturn};
       bins fence_i = {CauseFenceI};
       bins sfence = {CauseSfenceVma};
       bins csr = {CauseCsrWrite};

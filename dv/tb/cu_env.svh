@@ -19,6 +19,7 @@ class cu_env;
   int resets_left;
   longint next_reset;
   int resets_done;
+  bit first_cycle;
 
   function new(virtual cu_tb_if vif);
     this.vif = vif;
@@ -52,7 +53,7 @@ class cu_env;
     l2.identity_valid = l2.phys_offset != 0;
     setup_faults();
     resets_left = cfg.resets_mid;
-    next_reset  = rng.range(200, 2000);
+    next_reset  = rng.range(log.size() / 10, log.size() * 8 / 10);
     cfg.show();
     $display("program: %0d bytes at %h, %0d instructions in the log", image.bytes.num(),
              image.low_addr, log.size());
@@ -135,7 +136,8 @@ class cu_env;
       check_reset_outputs();
     end
     @(negedge vif.clk);
-    vif.rst_n = 1;
+    vif.rst_n   = 1;
+    first_cycle = 1;
     if (cfg.reset_first_access != 0) begin
       csr.read(CsrCtrl);
       l2.inval_busy = 1;
@@ -151,7 +153,8 @@ class cu_env;
       csr.random_access(cfg.paging_mode == 0);
     csr.drive();
     backend.drive();
-    if (cfg.reset_first_access != 0 && backend.insns == 0) vif.deliver_ready = 1;
+    if (cfg.reset_first_access != 0 && first_cycle) vif.deliver_ready = 1;
+    first_cycle = 0;
   endfunction
 
   function void sample ();
@@ -169,24 +172,30 @@ class cu_env;
   task run();
     longint cycle;
     longint drain;
+    bit released;
     cycle = 0;
     set_time(0);
     vif.reset_pc = VaddrWidth'(log.at(0));
     hold_reset(cfg.reset_cycles > 0 ? cfg.reset_cycles : rng.range(2, 10));
     drain = -1;
+    // the falling edge that releases reset also drives the first cycle
+    released = 1;
     while (1) begin
-      @(negedge vif.clk);
+      if (!released) @(negedge vif.clk);
+      released = 0;
       cycle++;
       set_time(cycle);
-      if (resets_left > 0 && cycle >= next_reset) begin
+      // at a random point of the program, which then runs again from the start
+      if (resets_left > 0 && backend.pos >= next_reset) begin
         // asserted between edges, as an asynchronous reset may be
         #2;
         resets_left--;
         resets_done++;
         $display("reset at cycle %0d in mid-traffic", cycle);
         hold_reset(rng.range(1, 8));
+        released = 1;
         drain = -1;
-        next_reset = cycle + rng.range(300, 3000);
+        next_reset = rng.range(log.size() / 10, log.size() * 8 / 10);
         continue;
       end
       drive();
@@ -228,6 +237,8 @@ class cu_env;
         trace.ras_overflows);
     $display("run: %0d register accesses, %0d counter checks, %0d resets in mid-traffic",
              csr.accesses, csr.counter_checks, resets_done);
+    if (resets_done < cfg.resets_mid)
+      fail($sformatf("%0d resets in mid-traffic, %0d asked for", resets_done, cfg.resets_mid));
     if (backend.faults < cfg.expect_faults)
       fail($sformatf(
            "%0d fault micro-ops on the correct path, expected at least %0d",

@@ -214,8 +214,9 @@ Resets
 
 Every test starts in reset, and while ``rst_ni`` is low every valid and
 ready output must be low. ``+resets_mid=N`` asserts reset between clock
-edges N times in mid-traffic. All agents restart, and the program runs again
-from ``reset_pc_i``. With ``+reset_first_access=1`` the first cycle after
+edges N times in mid-traffic, each at a random point of the program. All
+agents restart, and the program runs again from ``reset_pc_i``. A test that
+asks for resets fails if fewer happen. With ``+reset_first_access=1`` the first cycle after
 each reset already carries a register read of ``cuctrl``, an invalidation and
 ``deliver_ready_i``. The Verilator model is built with ``-x-initial unique``
 and run with ``+verilator+rand+reset+2``, so storage without reset starts

@@ -229,47 +229,48 @@ Tests
 build selects ``rtl/builds/<build>.f``. ``+prog`` names a program of
 ``dv/tests/cases``.
 
-============================  ==============================================================
-Test                          What it checks
-============================  ==============================================================
-``alu_straight``              straight integer code, compressed and 32-bit, in a loop
-``loops``                     nested loops, taken and not-taken branches of every kind
-``calls``                     ``jal``, ``jalr``, ``c.jr``, ``c.jalr``, tail call, call chain
-``indirect``                  jump table and indirect calls
-``indirect_no_table``         the same in the ``no_indirect`` build
-``boundaries``                32-bit instructions straddling a window, a line and a page
-``amo_17_uops``               15 compressed instructions then an AMO in one block, lr/sc
-``mixed``                     M, F, D, CSR, fence, loads and stores, compressed FP
-``ras_calls40``               40 calls from one function, then its return
-``ras_overflow``              recursion 40 deep, past the 32 entries, with stalls
-``random_*``                  random traffic and injections on several programs and builds
-``l2_fixed20``                fixed 20-cycle L2
-``l2_ooo_interleave``         out-of-order, interleaved beats with gaps and long latency
-``l2_error_lines``            access fault from an L2 error line, then refetch
-``inval_race_fill``           invalidations aimed at pending fills
-``fencei_traffic``            ``fence.i`` in the program and injected, under invalidations
-``paging_sv39_4k`` and on     Sv39 and Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves
-``paging_user``               U mode with user pages
-``paging_lazy``               random pages that fault first
-``satp_write``                injected ``satp`` writes under Sv39
-``fault_straddle_second_half`` a 32-bit instruction at ``0x8000_1ffe`` whose second half
-                              page-faults (``fault_second`` set)
-``fault_page_end``            code ending at a page boundary, the next page faults
-``fault_unreached_page``      a faulting page that only the wrong path reaches
-``fault_walker_access``       access fault from the walker on the straddling instruction
-``icache_evict``              48 KiB of straight code run twice, past the 32 KiB cache
-``ftq_full``                  commits held back up to 300 cycles, so the FTQ fills
-``deliver_backpressure``      ``deliver_ready_i`` low 85 % of the cycles
-``ptw_slow``                  Sv48 with a walker that is rarely ready and slow to answer
-``reset_alone``               300 cycles of reset, then the program
-``reset_from_time_zero``      ``rst_ni`` low from time zero without a falling edge
-``reset_mid_traffic``         three resets while the program runs
-``reset_first_access``        an access on each port in the first cycle after reset
-``csr_regs``                  random register reads and writes
-``decode_wrong_path``         random words on the wrong path, decoded and compared
-``perf_decode``               decode figure, see below
-``perf_redirect``             redirect latency figure, see below
-============================  ==============================================================
+================================  ==============================================================
+Test                              What it checks
+================================  ==============================================================
+``alu_straight``                  straight integer code, compressed and 32-bit, in a loop
+``loops``                         nested loops, taken and not-taken branches of every kind
+``calls``                         ``jal``, ``jalr``, ``c.jr``, ``c.jalr``, tail call, call chain
+``indirect``                      jump table and indirect calls
+``indirect_no_table``             the same in the ``no_indirect`` build
+``boundaries``                    32-bit instructions straddling a window, a line and a page
+``amo_17_uops``                   15 compressed instructions then an AMO in one block, lr/sc
+``mixed``                         M, F, D, CSR, fence, loads and stores, compressed FP
+``ras_calls40``                   40 calls from one function, then its return
+``ras_overflow``                  recursion 40 deep, past the 32 entries, with stalls
+``random_*``                      random traffic and injections on several programs and builds
+``l2_fixed20``                    fixed 20-cycle L2
+``l2_ooo_interleave``             out-of-order, interleaved beats with gaps and long latency
+``l2_error_lines``                access fault from an L2 error line, then refetch
+``inval_race_fill``               invalidations aimed at pending fills
+``fencei_traffic``                ``fence.i`` in the program and injected, under invalidations
+``paging_sv39_4k`` and on         Sv39 and Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves
+``paging_user``                   U mode with user pages
+``paging_lazy``                   random pages that fault first
+``satp_write``                    injected ``satp`` writes under Sv39
+``fault_straddle_second_half``    a 32-bit instruction at ``0x8000_1ffe`` whose second half
+                                  page-faults (``fault_second`` set)
+``fault_page_end``                code ending at a page boundary, the next page faults
+``fault_unreached_page``          a faulting page that only the wrong path reaches
+``fault_walker_access``           access fault from the walker on the straddling instruction
+``icache_evict``                  48 KiB of straight code run twice, past the 32 KiB cache
+``ftq_full``                      commits held back up to 300 cycles, so the FTQ fills
+``deliver_backpressure``          ``deliver_ready_i`` low 85 % of the cycles
+``ptw_slow``                      Sv48 with a walker that is rarely ready and slow to answer
+``reset_alone``                   300 cycles of reset, then the program
+``reset_from_time_zero``          ``rst_ni`` low from time zero without a falling edge
+``reset_mid_traffic``             three resets while the program runs
+``reset_first_access``            an access on each port in the first cycle after reset
+``csr_regs``                      random register reads and writes
+``decode_wrong_path``             random words on the wrong path, decoded and compared
+``unit_*``                         unit benches of single units, see their folders
+``perf_decode``                   decode figure, see below
+``perf_redirect``                 redirect latency figure, see below
+================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
 
@@ -312,7 +313,7 @@ M cycles over N redirects (limit 9)``.
 
 A figure below its target fails the test. The last full run measured
 5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
-6.04, over 387 redirects.
+6.05, over 401 redirects.
 
 Running
 -------
@@ -331,8 +332,8 @@ program fails the tests that need it.
 
 The models are compiled with ``-O0`` because the C++ build dominates the
 run time, and the tests are short. On two cores the whole list, with the four
-builds and the unit benches, took 5 minutes 25 seconds, of which the tests
-themselves took about 30 seconds.
+builds and the unit benches, took 5 minutes 47 seconds in the last run, of
+which the tests themselves took about 35 seconds.
 
 Not covered yet
 ---------------

@@ -23,5 +23,9 @@ test:
 mutants:
 	scripts/mutants.py run
 
+.PHONY: synth
+synth:
+	scripts/synth.sh
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,43 @@
+# ORFS design configuration of the fetch unit on ASAP7
+CU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CU_BUILD ?= default
+
+export PLATFORM = asap7
+export DESIGN_NAME = cu_ifu
+export DESIGN_NICKNAME = cu_ifu
+
+# Sources and build parameters
+export VERILOG_FILES = $(addprefix $(CU_ROOT)/,$(shell grep -v '^//' $(CU_ROOT)/rtl/cu_ifu.f))
+export VERILOG_INCLUDE_DIRS = $(CU_ROOT)/rtl/include
+export VERILOG_DEFINES = -D CU_SYNTHESIS -D CU_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' $(CU_ROOT)/rtl/builds/$(CU_BUILD).f)
+export SDC_FILE = $(CU_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Yosys finds seven arrays over 4,096 bits outside cu_ram_1p, all of them
+# flops by design: the FTQ entries (35,648 bits), the micro-op queue, the MSHR
+# line buffers and the even and odd arrays of both tag copies, which it merges
+# across the eight ways. They are read and written in the same cycle, so we
+# raise the limit just above the FTQ rather than force them into macros.
+export SYNTH_MEMORY_MAX_BITS = 36864
+
+# Memory macros
+CU_MACROS = fakeram7_64x256 fakeram_256x128 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach m,$(CU_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(CU_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2

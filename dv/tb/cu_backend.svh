@@ -303,16 +303,22 @@ class cu_backend;
       return;
     end
     part = u.fault_second ? pc + 2 : pc;
-    if (ptw.is_lazy(part) || ptw.was_lazy(part)) begin
-      exp.fault = ptw.is_lazy(part) ? ptw.lazy[part>>12] : ptw.mapped[part>>12];
-      ptw.map_page(part);
+    // A page still unmapped decides the kind. Otherwise a walk or a fill from
+    // before the last repair may still deliver its fault, or an error line may.
+    if (ptw.is_lazy(part)) begin
+      exp.fault = ptw.lazy[part>>12];
+    end else if (ptw.was_lazy(part) && u.fault == ptw.mapped[part>>12]) begin
+      exp.fault = u.fault;
     end else if (l2.is_error_vaddr(part) || l2.was_error_vaddr(part)) begin
       exp.fault = FaultAccess;
-      l2.clear_error_vaddr(part);
+    end else if (ptw.was_lazy(part)) begin
+      exp.fault = ptw.mapped[part>>12];
     end else begin
       fail({"fault micro-op on the correct path where none is due: ", uop_text(u)});
       return;
     end
+    ptw.map_page(part);
+    l2.clear_error_vaddr(part);
     if (pc == last_fault_pc) begin
       fault_repeats++;
       if (fault_repeats > 4) fail({"the same fault five times in a row: ", uop_text(u)});

@@ -175,6 +175,10 @@ module cu_tb_itlb;
   ptw_resp_t walk_answer;
   int unsigned walk_due;
   int unsigned walks = 0;
+  vpn_t last_walk_vpn;
+  int unsigned walk_req_cycles = 0;
+
+  always @(posedge clk_i) if (rst_ni && ptw_req_valid_o) walk_req_cycles <= walk_req_cycles + 1;
 
   task automatic walker_drive();
     ptw_req_ready_i = !walk_busy && ($urandom() % 100) < walk_ready_pct;
@@ -200,6 +204,7 @@ module cu_tb_itlb;
             cycle
         );
       walks++;
+      last_walk_vpn = ptw_req_o.vpn;
       if (!ptw_resp_valid_i) begin
         walk_busy = 1;
         walk_answer = walk(ptw_req_o.vpn, ptw_req_o.asid, ptw_req_o.mode);
@@ -453,6 +458,176 @@ module cu_tb_itlb;
     end
   endtask
 
+  // Installed entries for the survival checks: lookup address, ASID and the leaf it walked to
+  typedef struct {
+    logic [VaddrWidth-1:0] va;
+    logic [AsidWidth-1:0]  asid;
+    int                    level;
+    bit                    is_global;
+  } installed_t;
+
+  installed_t installed[$];
+
+  // A clean S-mode leaf of the given level, global or under the given ASID
+  function automatic logic [VaddrWidth-1:0] find_page(int level, bit is_global,
+                                                      logic [AsidWidth-1:0] asid);
+    logic [VaddrWidth-1:0] va;
+    vpn_t vpn;
+    ptw_resp_t w;
+    for (int tries = 0; tries < 200000; tries++) begin
+      va = {$urandom(), $urandom()};
+      va[11:0] = '0;
+      if (satp_i.mode == SatpSv39) va[47:39] = {9{va[38]}};
+      vpn = va[VaddrWidth-1:PageOffsetWidth];
+      w   = walk(vpn, asid, satp_i.mode);
+      if (region_global(
+              vpn, satp_i.mode
+          ) == is_global && leaf_level(
+              vpn, asid, satp_i.mode
+          ) == level && w.fault == FaultNone && w.x && w.a && !w.u)
+        return va;
+    end
+    $fatal(1, "no clean leaf of level %0d global %0d", level, is_global);
+    return '0;
+  endfunction
+
+  function automatic bit same_entry(installed_t a, installed_t b);
+    return a.level == b.level && a.is_global == b.is_global && (a.is_global || a.asid == b.asid) &&
+        (a.va[VaddrWidth-1:PageOffsetWidth] >> (9 * a.level)) ==
+        (b.va[VaddrWidth-1:PageOffsetWidth] >> (9 * b.level));
+  endfunction
+
+  // The privileged architecture's rule for one entry
+  function automatic bit fenced(installed_t e, sfence_t f);
+    bit in_page = (e.va[VaddrWidth-1:PageOffsetWidth] >> (9 * e.level)) ==
+        (f.vaddr[VaddrWidth-1:PageOffsetWidth] >> (9 * e.level));
+    if (f.asid_valid && (e.is_global || e.asid != f.asid)) return 0;
+    if (f.vaddr_valid && !in_page) return 0;
+    return 1;
+  endfunction
+
+  task automatic install(logic [VaddrWidth-1:0] va, logic [AsidWidth-1:0] asid);
+    installed_t e;
+    vpn_t vpn = va[VaddrWidth-1:PageOffsetWidth];
+    satp_i.asid = asid;
+    last_done_valid = 0;
+    request(make_req(va));
+    e.va = va;
+    e.asid = asid;
+    e.level = leaf_level(vpn, asid, satp_i.mode);
+    e.is_global = key_of(vpn, asid, satp_i.mode) == GlobalKey;
+    // a walker fault leaves no entry behind
+    if (walk(vpn, asid, satp_i.mode).fault != FaultNone) return;
+    foreach (installed[i]) if (same_entry(installed[i], e)) return;
+    installed.push_back(e);
+  endtask
+
+  // A survivor answers in the next cycle with no walk request; a removed page walks again
+  task automatic lookup_after_fence(installed_t e, bit removed, logic [AsidWidth-1:0] asid);
+    int unsigned req_cycles_before = walk_req_cycles;
+    int unsigned walks_before = walks;
+    satp_i.asid = asid;
+    last_done_valid = 0;
+    tick(1, make_req(e.va));
+    if (!removed) begin
+      cur_must_hit = 1;
+      hits_checked++;
+    end
+    while (open) tick(0, '0);
+    tick(0, '0);
+    tick(0, '0);
+    if (!removed && walk_req_cycles != req_cycles_before)
+      $fatal(
+          1,
+          "page %h level %0d asid %h global %0d survives the fence but walked (cycle %0d)",
+          e.va,
+          e.level,
+          e.asid,
+          e.is_global,
+          cycle
+      );
+    if (removed && (walks == walks_before || last_walk_vpn != e.va[VaddrWidth-1:PageOffsetWidth]))
+      $fatal(
+          1,
+          "page %h level %0d asid %h global %0d was fenced but did not walk (cycle %0d)",
+          e.va,
+          e.level,
+          e.asid,
+          e.is_global,
+          cycle
+      );
+  endtask
+
+  // Fill the TLB with entries of two ASIDs and global ones, fence, then look up every entry
+  task automatic case_fence_survivors();
+    localparam logic [AsidWidth-1:0] AsidA = 16'h3, AsidB = 16'h9, AsidIdle = 16'h5;
+    logic [VaddrWidth-1:0] pages[$];
+    logic [AsidWidth-1:0] page_asid[$];
+    sfence_t fences[$];
+    sfence_t f;
+    int unsigned survivors = 0, removed_count = 0;
+    set_mode(SatpSv39, AsidA, PrivS);
+
+    // pages of A, of B and global ones, at every level
+    for (int level = 0; level < 3; level++) begin
+      pages.push_back(find_page(level, 0, AsidA));
+      page_asid.push_back(AsidA);
+      pages.push_back(find_page(level, 0, AsidB));
+      page_asid.push_back(AsidB);
+      pages.push_back(find_page(level, 1, AsidA));
+      page_asid.push_back(AsidA);
+    end
+
+    // fences: all, by ASID, idle ASID, then by address and by both aimed at each page
+    fences.push_back('0);
+    f = '0;
+    f.asid_valid = 1'b1;
+    f.asid = AsidA;
+    fences.push_back(f);
+    f.asid = AsidIdle;
+    fences.push_back(f);
+    foreach (pages[i]) begin
+      installed_t target;
+      target.va = pages[i];
+      target.level = leaf_level(pages[i][VaddrWidth-1:PageOffsetWidth], page_asid[i], SatpSv39);
+      f = '0;
+      f.vaddr_valid = 1'b1;
+      // a random 4 KiB page inside the target leaf
+      f.vaddr = pages[i] | (48'({$urandom(), $urandom()}) & ((48'h1 << (12 + 9 * target.level)) - 1));
+      fences.push_back(f);
+      f.asid_valid = 1'b1;
+      f.asid = page_asid[i];
+      fences.push_back(f);
+      f.asid = page_asid[i] == AsidA ? AsidB : AsidA;
+      fences.push_back(f);
+    end
+
+    foreach (fences[n]) begin
+      fence('0);
+      installed.delete();
+      // each page under its own ASID and under the other one
+      foreach (pages[i]) begin
+        install(pages[i], page_asid[i]);
+        install(pages[i], page_asid[i] == AsidA ? AsidB : AsidA);
+      end
+      fence(fences[n]);
+
+      // survivors first, so a reinstalled page cannot stand in for one
+      foreach (installed[i])
+      if (!fenced(installed[i], fences[n])) begin
+        lookup_after_fence(installed[i], 0, installed[i].is_global ? AsidB : installed[i].asid);
+        survivors++;
+      end
+      foreach (installed[i])
+      if (fenced(installed[i], fences[n])) begin
+        lookup_after_fence(installed[i], 1, installed[i].is_global ? AsidA : installed[i].asid);
+        removed_count++;
+      end
+    end
+    $display("fence survival: %0d fences, %0d lookups survived, %0d walked again", fences.size(),
+             survivors, removed_count);
+  endtask
+
   // A fence lands while a walk waits for its handshake or its answer
   task automatic case_fence_in_walk();
     sfence_t f;
@@ -533,6 +708,7 @@ module cu_tb_itlb;
     request(make_req(find_level(0)));
     case_bare_and_m();
     case_fences();
+    case_fence_survivors();
     case_huge_leaf();
     case_fence_in_walk();
     random_phase(RandomRequests / 2);

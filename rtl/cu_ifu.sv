@@ -18,9 +18,9 @@ module cu_ifu
     input logic [VaddrWidth-1:0] reset_pc_i,
 
     // delivery to rename
-    output logic [DeliverWidth-1:0]       deliver_valid_o,
-    output uop_t [DeliverWidth-1:0]       deliver_uop_o,
-    input  logic                          deliver_ready_i,
+    output logic [DeliverWidth-1:0] deliver_valid_o,
+    output uop_t [DeliverWidth-1:0] deliver_uop_o,
+    input  logic                    deliver_ready_i,
 
     // back-end redirect and commit
     input logic      be_redirect_valid_i,
@@ -37,9 +37,9 @@ module cu_ifu
     input  axi_r_t  m_axi_r_i,
 
     // line invalidation
-    input  logic                     inval_valid_i,
-    output logic                     inval_ready_o,
-    input  logic [PaddrWidth-1:0]    inval_addr_i,
+    input  logic                  inval_valid_i,
+    output logic                  inval_ready_o,
+    input  logic [PaddrWidth-1:0] inval_addr_i,
 
     // page walker
     output logic      ptw_req_valid_o,
@@ -64,220 +64,230 @@ module cu_ifu
   // Interconnect
   // ---------------------------------------------------------------------------
   // recovery
-  squash_t   squash;
-  logic      restart_valid;
-  restart_t  restart;
-  logic      resolve_valid;
-  ftq_ptr_t  resolve_ptr;
-  resolve_t  resolve;
-  ftq_ptr_t  ftq_rd_ptr;
-  ftq_entry_t ftq_rd_entry;
-  logic      fencei;
-  logic      sfence_valid;
-  sfence_t   sfence;
-  logic      priv_valid;
-  priv_e     priv_new;
+  squash_t                                              squash;
+  logic                                                 restart_valid;
+  restart_t                                             restart;
+  logic                                                 resolve_valid;
+  ftq_ptr_t                                             resolve_ptr;
+  resolve_t                                             resolve;
+  ftq_ptr_t                                             ftq_rd_ptr;
+  ftq_entry_t                                           ftq_rd_entry;
+  logic                                                 fencei;
+  logic                                                 sfence_valid;
+  sfence_t                                              sfence;
+  logic                                                 priv_valid;
+  priv_e                                                priv_new;
 
   // predictor and its arrays
-  logic        itlb_req_valid;
-  itlb_req_t   itlb_req;
-  logic        itlb_resp_valid;
-  trans_t      itlb_resp;
-  logic        itlb_flush;
+  logic                                                 itlb_req_valid;
+  itlb_req_t                                            itlb_req;
+  logic                                                 itlb_resp_valid;
+  trans_t                                               itlb_resp;
+  logic                                                 itlb_flush;
 
-  logic        tage_p1_valid;
-  logic [VaddrWidth-1:0] tage_p1_pc;
-  logic        tage_p1_fire;
-  logic        tage_p2_fire;
-  logic        tage_flush;
-  logic        tage_spec_valid;
-  hist_upd_t   tage_spec;
-  logic        tage_repair_valid;
-  hist_ckpt_t  tage_repair_ckpt;
-  hist_upd_t   tage_repair_upd;
-  hist_ckpt_t  tage_ckpt;
-  logic [NumSlots-1:0] tage_p3_taken;
-  logic [NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr;
-  train_t      tage_chk;
-  logic        tage_chk_change;
-  logic        tage_wr_valid;
-  train_t      tage_wr;
+  logic                                                 tage_p1_valid;
+  logic            [      VaddrWidth-1:0]               tage_p1_pc;
+  logic                                                 tage_p1_fire;
+  logic                                                 tage_p2_fire;
+  logic                                                 tage_flush;
+  logic                                                 tage_spec_valid;
+  hist_upd_t                                            tage_spec;
+  logic                                                 tage_repair_valid;
+  hist_ckpt_t                                           tage_repair_ckpt;
+  hist_upd_t                                            tage_repair_upd;
+  hist_ckpt_t                                           tage_ckpt;
+  logic            [        NumSlots-1:0]               tage_p3_taken;
+  logic            [        NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr;
+  train_t                                               tage_chk;
+  logic                                                 tage_chk_change;
+  logic                                                 tage_wr_valid;
+  train_t                                               tage_wr;
 
-  logic        ras_p3_valid;
-  ras_op_e     ras_p3_op;
-  logic [VaddrWidth-1:0] ras_p3_push_addr;
-  logic [VaddrWidth-1:0] ras_top_addr;
-  ras_ckpt_t   ras_ckpt;
-  logic        ras_full;
-  logic        ras_commit_valid;
-  ras_op_e     ras_commit_op;
-  logic [VaddrWidth-1:0] ras_commit_addr;
+  logic                                                 ras_p3_valid;
+  ras_op_e                                              ras_p3_op;
+  logic            [      VaddrWidth-1:0]               ras_p3_push_addr;
+  logic            [      VaddrWidth-1:0]               ras_top_addr;
+  ras_ckpt_t                                            ras_ckpt;
+  logic                                                 ras_full;
+  logic                                                 ras_commit_valid;
+  ras_op_e                                              ras_commit_op;
+  logic            [      VaddrWidth-1:0]               ras_commit_addr;
 
   // fetch target queue
-  logic        ftq_enq_valid;
-  ftq_enq_t    ftq_enq;
-  logic        ftq_enq_ready;
-  ftq_ptr_t    ftq_enq_ptr;
-  logic        ftq_final_valid;
-  ftq_final_t  ftq_final;
-  logic        train_valid;
-  train_t      train;
-  logic        train_ready;
+  logic                                                 ftq_enq_valid;
+  ftq_enq_t                                             ftq_enq;
+  logic                                                 ftq_enq_ready;
+  ftq_ptr_t                                             ftq_enq_ptr;
+  logic                                                 ftq_final_valid;
+  ftq_final_t                                           ftq_final;
+  logic                                                 train_valid;
+  train_t                                               train;
+  logic                                                 train_ready;
 
   // slow path
-  logic         sp_valid;
-  logic         sp_ready;
-  fetch_block_t sp_block;
-  logic         ic_req_valid;
-  logic         ic_req_ready;
-  ic_req_t      ic_req;
-  logic         ic_resp_valid;
-  ic_resp_t     ic_resp;
-  logic         ic_flush;
-  logic         early_valid;
-  early_redirect_t early;
-  logic         alloc_valid;
-  logic         alloc_ready;
-  uopq_alloc_t  alloc;
-  uopq_ptr_t    alloc_slot;
-  logic [MaxBlockInsns-1:0] pd_valid;
-  pd_insn_t [MaxBlockInsns-1:0] pd_insn;
-  logic         pd_ready;
-  logic [DecodeWriteWidth-1:0] uop_wr_valid;
-  uopq_write_t [DecodeWriteWidth-1:0] uop_wr;
-  logic         cont_valid;
-  cont_redirect_t cont;
+  logic                                                 sp_valid;
+  logic                                                 sp_ready;
+  fetch_block_t                                         sp_block;
+  logic                                                 ic_req_valid;
+  logic                                                 ic_req_ready;
+  ic_req_t                                              ic_req;
+  logic                                                 ic_resp_valid;
+  ic_resp_t                                             ic_resp;
+  logic                                                 ic_flush;
+  logic                                                 early_valid;
+  early_redirect_t                                      early;
+  logic                                                 alloc_valid;
+  logic                                                 alloc_ready;
+  uopq_alloc_t                                          alloc;
+  uopq_ptr_t                                            alloc_slot;
+  logic            [   MaxBlockInsns-1:0]               pd_valid;
+  pd_insn_t        [   MaxBlockInsns-1:0]               pd_insn;
+  logic                                                 pd_ready;
+  logic            [DecodeWriteWidth-1:0]               uop_wr_valid;
+  uopq_write_t     [DecodeWriteWidth-1:0]               uop_wr;
+  logic                                                 cont_valid;
+  cont_redirect_t                                       cont;
+
+  // handshake outputs before the reset gate
+  logic            [    DeliverWidth-1:0]               deliver_valid;
+  logic                                                 trace_valid;
+  logic                                                 ptw_req_valid;
+  logic                                                 csr_ready;
+  logic                                                 csr_resp_valid;
+  logic                                                 inval_ready;
+  logic                                                 m_axi_arvalid;
+  logic                                                 m_axi_rready;
 
   // register unit
-  satp_t satp;
-  priv_e priv;
-  ctrl_t ctrl;
-  logic [NumEvents-1:0][3:0] event_inc;
-  logic  ev_block;
-  logic  ev_override;
-  logic  ev_redirect;
-  logic  ev_ic_miss;
-  logic [3:0] ev_uops;
-  logic  ev_itlb_miss;
-  logic  ev_early;
-  logic  ev_idle;
+  satp_t                                                satp;
+  priv_e                                                priv;
+  ctrl_t                                                ctrl;
+  logic            [       NumEvents-1:0][         3:0] event_inc;
+  logic                                                 ev_block;
+  logic                                                 ev_override;
+  logic                                                 ev_redirect;
+  logic                                                 ev_ic_miss;
+  logic            [                 3:0]               ev_uops;
+  logic                                                 ev_itlb_miss;
+  logic                                                 ev_early;
+  logic                                                 ev_idle;
 
   // ---------------------------------------------------------------------------
   // Prediction
   // ---------------------------------------------------------------------------
   cu_pred u_pred (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .reset_pc_i           (reset_pc_i),
-      .restart_valid_i      (restart_valid),
-      .restart_i            (restart),
-      .itlb_req_valid_o     (itlb_req_valid),
-      .itlb_req_o           (itlb_req),
-      .itlb_resp_valid_i    (itlb_resp_valid),
-      .itlb_resp_i          (itlb_resp),
-      .itlb_flush_o         (itlb_flush),
-      .tage_p1_valid_o      (tage_p1_valid),
-      .tage_p1_pc_o         (tage_p1_pc),
-      .tage_p1_fire_o       (tage_p1_fire),
-      .tage_p2_fire_o       (tage_p2_fire),
-      .tage_flush_o         (tage_flush),
-      .tage_spec_valid_o    (tage_spec_valid),
-      .tage_spec_o          (tage_spec),
-      .tage_repair_valid_o  (tage_repair_valid),
-      .tage_repair_ckpt_o   (tage_repair_ckpt),
-      .tage_repair_upd_o    (tage_repair_upd),
-      .tage_ckpt_i          (tage_ckpt),
-      .tage_p3_taken_i      (tage_p3_taken),
-      .tage_p3_ctr_i        (tage_p3_ctr),
-      .tage_chk_o           (tage_chk),
-      .tage_chk_change_i    (tage_chk_change),
-      .tage_wr_valid_o      (tage_wr_valid),
-      .tage_wr_o            (tage_wr),
-      .ras_p3_valid_o       (ras_p3_valid),
-      .ras_p3_op_o          (ras_p3_op),
-      .ras_p3_push_addr_o   (ras_p3_push_addr),
-      .ras_top_addr_i       (ras_top_addr),
-      .ras_ckpt_i           (ras_ckpt),
-      .ras_full_i           (ras_full),
-      .ftq_enq_valid_o      (ftq_enq_valid),
-      .ftq_enq_o            (ftq_enq),
-      .ftq_enq_ready_i      (ftq_enq_ready),
-      .ftq_enq_ptr_i        (ftq_enq_ptr),
-      .ftq_final_valid_o    (ftq_final_valid),
-      .ftq_final_o          (ftq_final),
-      .train_valid_i        (train_valid),
-      .train_i              (train),
-      .train_ready_o        (train_ready),
-      .trace_valid_o        (trace_valid_o),
-      .trace_o              (trace_o),
-      .ev_block_o           (ev_block),
-      .ev_override_o        (ev_override)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .reset_pc_i         (reset_pc_i),
+      .restart_valid_i    (restart_valid),
+      .restart_i          (restart),
+      .itlb_req_valid_o   (itlb_req_valid),
+      .itlb_req_o         (itlb_req),
+      .itlb_resp_valid_i  (itlb_resp_valid),
+      .itlb_resp_i        (itlb_resp),
+      .itlb_flush_o       (itlb_flush),
+      .tage_p1_valid_o    (tage_p1_valid),
+      .tage_p1_pc_o       (tage_p1_pc),
+      .tage_p1_fire_o     (tage_p1_fire),
+      .tage_p2_fire_o     (tage_p2_fire),
+      .tage_flush_o       (tage_flush),
+      .tage_spec_valid_o  (tage_spec_valid),
+      .tage_spec_o        (tage_spec),
+      .tage_repair_valid_o(tage_repair_valid),
+      .tage_repair_ckpt_o (tage_repair_ckpt),
+      .tage_repair_upd_o  (tage_repair_upd),
+      .tage_ckpt_i        (tage_ckpt),
+      .tage_p3_taken_i    (tage_p3_taken),
+      .tage_p3_ctr_i      (tage_p3_ctr),
+      .tage_chk_o         (tage_chk),
+      .tage_chk_change_i  (tage_chk_change),
+      .tage_wr_valid_o    (tage_wr_valid),
+      .tage_wr_o          (tage_wr),
+      .ras_p3_valid_o     (ras_p3_valid),
+      .ras_p3_op_o        (ras_p3_op),
+      .ras_p3_push_addr_o (ras_p3_push_addr),
+      .ras_top_addr_i     (ras_top_addr),
+      .ras_ckpt_i         (ras_ckpt),
+      .ras_full_i         (ras_full),
+      .ftq_enq_valid_o    (ftq_enq_valid),
+      .ftq_enq_o          (ftq_enq),
+      .ftq_enq_ready_i    (ftq_enq_ready),
+      .ftq_enq_ptr_i      (ftq_enq_ptr),
+      .ftq_final_valid_o  (ftq_final_valid),
+      .ftq_final_o        (ftq_final),
+      .train_valid_i      (train_valid),
+      .train_i            (train),
+      .train_ready_o      (train_ready),
+      .trace_valid_o      (trace_valid),
+      .trace_o            (trace_o),
+      .ev_block_o         (ev_block),
+      .ev_override_o      (ev_override)
   );
 
   cu_tage u_tage (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .p1_valid_i      (tage_p1_valid),
-      .p1_pc_i         (tage_p1_pc),
-      .p1_fire_i       (tage_p1_fire),
-      .p2_fire_i       (tage_p2_fire),
-      .flush_i         (tage_flush),
-      .spec_valid_i    (tage_spec_valid),
-      .spec_i          (tage_spec),
-      .repair_valid_i  (tage_repair_valid),
-      .repair_ckpt_i   (tage_repair_ckpt),
-      .repair_upd_i    (tage_repair_upd),
-      .restart_valid_i (restart_valid),
-      .restart_ckpt_i  (restart.hist),
-      .restart_upd_i   (restart.hist_upd),
-      .ckpt_o          (tage_ckpt),
-      .p3_taken_o      (tage_p3_taken),
-      .p3_ctr_o        (tage_p3_ctr),
-      .chk_i           (tage_chk),
-      .chk_change_o    (tage_chk_change),
-      .wr_valid_i      (tage_wr_valid),
-      .wr_i            (tage_wr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .p1_valid_i     (tage_p1_valid),
+      .p1_pc_i        (tage_p1_pc),
+      .p1_fire_i      (tage_p1_fire),
+      .p2_fire_i      (tage_p2_fire),
+      .flush_i        (tage_flush),
+      .spec_valid_i   (tage_spec_valid),
+      .spec_i         (tage_spec),
+      .repair_valid_i (tage_repair_valid),
+      .repair_ckpt_i  (tage_repair_ckpt),
+      .repair_upd_i   (tage_repair_upd),
+      .restart_valid_i(restart_valid),
+      .restart_ckpt_i (restart.hist),
+      .restart_upd_i  (restart.hist_upd),
+      .ckpt_o         (tage_ckpt),
+      .p3_taken_o     (tage_p3_taken),
+      .p3_ctr_o       (tage_p3_ctr),
+      .chk_i          (tage_chk),
+      .chk_change_o   (tage_chk_change),
+      .wr_valid_i     (tage_wr_valid),
+      .wr_i           (tage_wr)
   );
 
   cu_ras u_ras (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .p3_valid_i          (ras_p3_valid),
-      .p3_op_i             (ras_p3_op),
-      .p3_push_addr_i      (ras_p3_push_addr),
-      .top_addr_o          (ras_top_addr),
-      .ckpt_o              (ras_ckpt),
-      .full_o              (ras_full),
-      .restart_valid_i     (restart_valid),
-      .restart_ckpt_i      (restart.ras),
-      .restart_op_i        (restart.ras_op),
-      .restart_push_addr_i (restart.ras_push_addr),
-      .commit_valid_i      (ras_commit_valid),
-      .commit_op_i         (ras_commit_op),
-      .commit_push_addr_i  (ras_commit_addr)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .p3_valid_i         (ras_p3_valid),
+      .p3_op_i            (ras_p3_op),
+      .p3_push_addr_i     (ras_p3_push_addr),
+      .top_addr_o         (ras_top_addr),
+      .ckpt_o             (ras_ckpt),
+      .full_o             (ras_full),
+      .restart_valid_i    (restart_valid),
+      .restart_ckpt_i     (restart.ras),
+      .restart_op_i       (restart.ras_op),
+      .restart_push_addr_i(restart.ras_push_addr),
+      .commit_valid_i     (ras_commit_valid),
+      .commit_op_i        (ras_commit_op),
+      .commit_push_addr_i (ras_commit_addr)
   );
 
   // ---------------------------------------------------------------------------
   // Translation and registers
   // ---------------------------------------------------------------------------
   cu_itlb u_itlb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .req_valid_i      (itlb_req_valid),
-      .req_i            (itlb_req),
-      .resp_valid_o     (itlb_resp_valid),
-      .resp_o           (itlb_resp),
-      .flush_i          (itlb_flush),
-      .satp_i           (satp),
-      .priv_i           (priv),
-      .sfence_valid_i   (sfence_valid),
-      .sfence_i         (sfence),
-      .ptw_req_valid_o  (ptw_req_valid_o),
-      .ptw_req_ready_i  (ptw_req_ready_i),
-      .ptw_req_o        (ptw_req_o),
-      .ptw_resp_valid_i (ptw_resp_valid_i),
-      .ptw_resp_i       (ptw_resp_i),
-      .ev_miss_o        (ev_itlb_miss)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (itlb_req_valid),
+      .req_i           (itlb_req),
+      .resp_valid_o    (itlb_resp_valid),
+      .resp_o          (itlb_resp),
+      .flush_i         (itlb_flush),
+      .satp_i          (satp),
+      .priv_i          (priv),
+      .sfence_valid_i  (sfence_valid),
+      .sfence_i        (sfence),
+      .ptw_req_valid_o (ptw_req_valid),
+      .ptw_req_ready_i (ptw_req_ready_i),
+      .ptw_req_o       (ptw_req_o),
+      .ptw_resp_valid_i(ptw_resp_valid_i),
+      .ptw_resp_i      (ptw_resp_i),
+      .ev_miss_o       (ev_itlb_miss)
   );
 
   assign event_inc[EvBlocks]      = {3'd0, ev_block};
@@ -290,79 +300,79 @@ module cu_ifu
   assign event_inc[EvDeliverIdle] = {3'd0, ev_idle};
 
   cu_csr #(
-      .UOP_CACHE_EN (UOP_CACHE_EN),
-      .PREFETCH_EN  (PREFETCH_EN)
+      .UOP_CACHE_EN(UOP_CACHE_EN),
+      .PREFETCH_EN (PREFETCH_EN)
   ) u_csr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .csr_valid_i      (csr_valid_i),
-      .csr_ready_o      (csr_ready_o),
-      .csr_i            (csr_i),
-      .csr_resp_valid_o (csr_resp_valid_o),
-      .csr_resp_o       (csr_resp_o),
-      .priv_valid_i     (priv_valid),
-      .priv_i           (priv_new),
-      .satp_o           (satp),
-      .priv_o           (priv),
-      .ctrl_o           (ctrl),
-      .event_inc_i      (event_inc)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_valid_i     (csr_valid_i),
+      .csr_ready_o     (csr_ready),
+      .csr_i           (csr_i),
+      .csr_resp_valid_o(csr_resp_valid),
+      .csr_resp_o      (csr_resp_o),
+      .priv_valid_i    (priv_valid),
+      .priv_i          (priv_new),
+      .satp_o          (satp),
+      .priv_o          (priv),
+      .ctrl_o          (ctrl),
+      .event_inc_i     (event_inc)
   );
 
   // ---------------------------------------------------------------------------
   // Fetch target queue and recovery
   // ---------------------------------------------------------------------------
   cu_ftq u_ftq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .enq_valid_i        (ftq_enq_valid),
-      .enq_i              (ftq_enq),
-      .enq_ready_o        (ftq_enq_ready),
-      .enq_ptr_o          (ftq_enq_ptr),
-      .final_valid_i      (ftq_final_valid),
-      .final_i            (ftq_final),
-      .sp_valid_o         (sp_valid),
-      .sp_ready_i         (sp_ready),
-      .sp_block_o         (sp_block),
-      .rd_ptr_i           (ftq_rd_ptr),
-      .rd_entry_o         (ftq_rd_entry),
-      .squash_i           (squash),
-      .resolve_valid_i    (resolve_valid),
-      .resolve_ptr_i      (resolve_ptr),
-      .resolve_i          (resolve),
-      .commit_valid_i     (commit_valid_i),
-      .commit_i           (commit_i),
-      .train_valid_o      (train_valid),
-      .train_o            (train),
-      .train_ready_i      (train_ready),
-      .ras_commit_valid_o (ras_commit_valid),
-      .ras_commit_op_o    (ras_commit_op),
-      .ras_commit_addr_o  (ras_commit_addr)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enq_valid_i       (ftq_enq_valid),
+      .enq_i             (ftq_enq),
+      .enq_ready_o       (ftq_enq_ready),
+      .enq_ptr_o         (ftq_enq_ptr),
+      .final_valid_i     (ftq_final_valid),
+      .final_i           (ftq_final),
+      .sp_valid_o        (sp_valid),
+      .sp_ready_i        (sp_ready),
+      .sp_block_o        (sp_block),
+      .rd_ptr_i          (ftq_rd_ptr),
+      .rd_entry_o        (ftq_rd_entry),
+      .squash_i          (squash),
+      .resolve_valid_i   (resolve_valid),
+      .resolve_ptr_i     (resolve_ptr),
+      .resolve_i         (resolve),
+      .commit_valid_i    (commit_valid_i),
+      .commit_i          (commit_i),
+      .train_valid_o     (train_valid),
+      .train_o           (train),
+      .train_ready_i     (train_ready),
+      .ras_commit_valid_o(ras_commit_valid),
+      .ras_commit_op_o   (ras_commit_op),
+      .ras_commit_addr_o (ras_commit_addr)
   );
 
   cu_recovery u_recovery (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .be_redirect_valid_i (be_redirect_valid_i),
-      .be_redirect_i       (be_redirect_i),
-      .early_valid_i       (early_valid),
-      .early_i             (early),
-      .cont_valid_i        (cont_valid),
-      .cont_i              (cont),
-      .ftq_rd_ptr_o        (ftq_rd_ptr),
-      .ftq_rd_entry_i      (ftq_rd_entry),
-      .squash_o            (squash),
-      .restart_valid_o     (restart_valid),
-      .restart_o           (restart),
-      .resolve_valid_o     (resolve_valid),
-      .resolve_ptr_o       (resolve_ptr),
-      .resolve_o           (resolve),
-      .fencei_o            (fencei),
-      .sfence_valid_o      (sfence_valid),
-      .sfence_o            (sfence),
-      .priv_valid_o        (priv_valid),
-      .priv_o              (priv_new),
-      .ev_redirect_o       (ev_redirect),
-      .ev_early_o          (ev_early)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .be_redirect_valid_i(be_redirect_valid_i),
+      .be_redirect_i      (be_redirect_i),
+      .early_valid_i      (early_valid),
+      .early_i            (early),
+      .cont_valid_i       (cont_valid),
+      .cont_i             (cont),
+      .ftq_rd_ptr_o       (ftq_rd_ptr),
+      .ftq_rd_entry_i     (ftq_rd_entry),
+      .squash_o           (squash),
+      .restart_valid_o    (restart_valid),
+      .restart_o          (restart),
+      .resolve_valid_o    (resolve_valid),
+      .resolve_ptr_o      (resolve_ptr),
+      .resolve_o          (resolve),
+      .fencei_o           (fencei),
+      .sfence_valid_o     (sfence_valid),
+      .sfence_o           (sfence),
+      .priv_valid_o       (priv_valid),
+      .priv_o             (priv_new),
+      .ev_redirect_o      (ev_redirect),
+      .ev_early_o         (ev_early)
   );
 
   // ---------------------------------------------------------------------------
@@ -378,83 +388,100 @@ module cu_ifu
       .fetch_resp_o      (ic_resp),
       .fetch_flush_i     (ic_flush),
       .inval_valid_i     (inval_valid_i),
-      .inval_ready_o     (inval_ready_o),
+      .inval_ready_o     (inval_ready),
       .inval_addr_i      (inval_addr_i),
       .fencei_i          (fencei),
-      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arvalid_o   (m_axi_arvalid),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_ar_o        (m_axi_ar_o),
       .m_axi_rvalid_i    (m_axi_rvalid_i),
-      .m_axi_rready_o    (m_axi_rready_o),
+      .m_axi_rready_o    (m_axi_rready),
       .m_axi_r_i         (m_axi_r_i),
       .ev_miss_o         (ev_ic_miss)
   );
 
   cu_predecode u_predecode (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .blk_valid_i     (sp_valid),
-      .blk_ready_o     (sp_ready),
-      .blk_i           (sp_block),
-      .final_valid_i   (ftq_final_valid),
-      .final_i         (ftq_final),
-      .squash_i        (squash),
-      .ic_req_valid_o  (ic_req_valid),
-      .ic_req_ready_i  (ic_req_ready),
-      .ic_req_o        (ic_req),
-      .ic_resp_valid_i (ic_resp_valid),
-      .ic_resp_i       (ic_resp),
-      .ic_flush_o      (ic_flush),
-      .alloc_valid_o   (alloc_valid),
-      .alloc_ready_i   (alloc_ready),
-      .alloc_o         (alloc),
-      .alloc_slot_i    (alloc_slot),
-      .insn_valid_o    (pd_valid),
-      .insn_o          (pd_insn),
-      .insn_ready_i    (pd_ready),
-      .early_valid_o   (early_valid),
-      .early_o         (early)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .blk_valid_i    (sp_valid),
+      .blk_ready_o    (sp_ready),
+      .blk_i          (sp_block),
+      .final_valid_i  (ftq_final_valid),
+      .final_i        (ftq_final),
+      .squash_i       (squash),
+      .ic_req_valid_o (ic_req_valid),
+      .ic_req_ready_i (ic_req_ready),
+      .ic_req_o       (ic_req),
+      .ic_resp_valid_i(ic_resp_valid),
+      .ic_resp_i      (ic_resp),
+      .ic_flush_o     (ic_flush),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_ready_i  (alloc_ready),
+      .alloc_o        (alloc),
+      .alloc_slot_i   (alloc_slot),
+      .insn_valid_o   (pd_valid),
+      .insn_o         (pd_insn),
+      .insn_ready_i   (pd_ready),
+      .early_valid_o  (early_valid),
+      .early_o        (early)
   );
 
   cu_decode u_decode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .insn_valid_i (pd_valid),
-      .insn_i       (pd_insn),
-      .insn_ready_o (pd_ready),
-      .squash_i     (squash),
-      .wr_valid_o   (uop_wr_valid),
-      .wr_o         (uop_wr)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .insn_valid_i(pd_valid),
+      .insn_i      (pd_insn),
+      .insn_ready_o(pd_ready),
+      .squash_i    (squash),
+      .wr_valid_o  (uop_wr_valid),
+      .wr_o        (uop_wr)
   );
 
   // ---------------------------------------------------------------------------
   // Micro-op queue
   // ---------------------------------------------------------------------------
   cu_uopq u_uopq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_ready_o   (alloc_ready),
-      .alloc_i         (alloc),
-      .alloc_slot_o    (alloc_slot),
-      .wr_valid_i      (uop_wr_valid),
-      .wr_i            (uop_wr),
-      .squash_i        (squash),
-      .cont_valid_o    (cont_valid),
-      .cont_o          (cont),
-      .deliver_valid_o (deliver_valid_o),
-      .deliver_uop_o   (deliver_uop_o),
-      .deliver_ready_i (deliver_ready_i),
-      .ev_uops_o       (ev_uops),
-      .ev_idle_o       (ev_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_ready_o  (alloc_ready),
+      .alloc_i        (alloc),
+      .alloc_slot_o   (alloc_slot),
+      .wr_valid_i     (uop_wr_valid),
+      .wr_i           (uop_wr),
+      .squash_i       (squash),
+      .cont_valid_o   (cont_valid),
+      .cont_o         (cont),
+      .deliver_valid_o(deliver_valid),
+      .deliver_uop_o  (deliver_uop_o),
+      .deliver_ready_i(deliver_ready_i),
+      .ev_uops_o      (ev_uops),
+      .ev_idle_o      (ev_idle)
   );
+
+  // ---------------------------------------------------------------------------
+  // Reset gate
+  // ---------------------------------------------------------------------------
+  // An asynchronous reset that is already low at power-up has no falling edge,
+  // so the flops only clear at the first clock edge. Gating every valid and
+  // ready output with rst_ni keeps the ports quiet from the first instant.
+  assign deliver_valid_o  = deliver_valid & {DeliverWidth{rst_ni}};
+  assign trace_valid_o    = trace_valid && rst_ni;
+  assign ptw_req_valid_o  = ptw_req_valid && rst_ni;
+  assign csr_ready_o      = csr_ready && rst_ni;
+  assign csr_resp_valid_o = csr_resp_valid && rst_ni;
+  assign inval_ready_o    = inval_ready && rst_ni;
+  assign m_axi_arvalid_o  = m_axi_arvalid && rst_ni;
+  assign m_axi_rready_o   = m_axi_rready && rst_ni;
 
   // ---------------------------------------------------------------------------
   // Port checks
   // ---------------------------------------------------------------------------
-  `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1) || (deliver_valid_o == '0))
-  `CU_ASSERT(NoReadyInReset, !rst_ni |-> !(inval_ready_o || csr_ready_o || m_axi_rready_o),
-             clk_i, 1'b1)
+  `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
+  `CU_ASSERT(
+      QuietInReset,
+      !rst_ni |-> !(inval_ready_o || csr_ready_o || m_axi_rready_o || m_axi_arvalid_o || ptw_req_valid_o || csr_resp_valid_o || trace_valid_o || (|deliver_valid_o)),
+      clk_i, 1'b1)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
 

@@ -249,7 +249,8 @@ Register port
 
 An access is accepted at its handshake and answered in the next cycle with
 ``csr_resp_valid_o``. Writes answer too, with ``rdata`` zero. An address that
-is not listed answers with ``error`` set and changes nothing. The unit keeps
+is not listed, and a write to a read-only register, answer with ``error`` set
+and change nothing. The unit keeps
 only shadows: the back end owns the architectural registers and writes them
 here. A write applies to blocks translated after it, and the back end
 redirects to the next instruction after a ``satp`` write.

@@ -335,4 +335,6 @@ and ``block_end``, and ``fault`` and ``fault_second`` as predecode gave
 them. Every other field is zero: ``insn``, ``funct3`` and ``funct7`` 0,
 ``fn`` ``FnAdd``, ``word`` 0, all register references invalid, ``imm`` 0,
 ``crack_idx`` 0 and ``crack_last`` 1. The trap value is ``pc``, or ``pc + 2``
-when ``fault_second`` is set.
+when ``fault_second`` is set. When the first parcel itself lies in the faulting
+part, its bytes are never fetched, so the size of the instruction is unknown
+and ``rvc`` is 1.

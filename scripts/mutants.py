@@ -151,21 +151,69 @@ def run(args):
     rows = [r for r in read_table() if args.all or r["ci"] in ("yes", "waived")]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
+    if args.test:
+        rows = [dict(r, test=args.test) for r in rows]
     if not rows:
         sys.exit("mutants: no rows to run")
     work = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
     workers = max(1, (os.cpu_count() or 2) // 2)
+
+    # rows proved equivalent are proved again with "prove ID", which takes minutes
+    def outcome_of(row):
+        return "proved" if row["test"] == "eqy" else run_row(row, work, args.keep)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, work, args.keep), rows))
+        outcomes = list(pool.map(outcome_of, rows))
     waived = {r["id"] for r in rows if r["ci"] == "waived"}
     counts = {}
     for row, outcome in zip(rows, outcomes):
         counts[outcome] = counts.get(outcome, 0) + 1
         print(f"{row['id']:4} {row['unit']:7} {outcome:9} {row['test']}")
-    survivors = [r["id"] for r, o in zip(rows, outcomes) if o != "killed" and r["id"] not in waived]
+    settled = ("killed", "proved")
+    survivors = [r["id"] for r, o in zip(rows, outcomes) if o not in settled and r["id"] not in waived]
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
-    print(f"{counts.get('killed', 0)} passed, {len(rows) - counts.get('killed', 0)} failed")
+    print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
     sys.exit(1 if survivors else 0)
+
+
+def prove(args):
+    """Equivalence proof of one row with eqy, for a mutant no test can tell apart."""
+    row = next((r for r in read_table() if r["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"mutants: no row {args.id}")
+    work = os.path.join(ROOT, os.environ.get("BUILD", "build"), "eqy", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        sys.exit(f"mutants: {row['id']} line gone")
+    top = re.search(r"^module\s+(\w+)", "\n".join(lines), re.M).group(1)
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gold.sv"))
+    lines[index] = indent + row["new"]
+    with open(os.path.join(work, "gate.sv"), "w") as handle:
+        handle.write("\n".join(lines))
+    with open(os.path.join(ROOT, "rtl", "cu_ifu.f")) as handle:
+        sources = [os.path.join(ROOT, line.strip()) for line in handle
+                   if line.strip() and not line.startswith("//") and line.strip() != row["file"]]
+    common = " ".join(sources)
+    include = os.path.join(ROOT, "rtl", "include")
+    design = {}
+    for side in ("gold", "gate"):
+        design[side] = (f"read_slang -DCU_SYNTHESIS -I{include} {common} {side}.sv --top {top}\n"
+                        f"prep -top {top}\nasync2sync\n")
+    with open(os.path.join(work, "proof.eqy"), "w") as handle:
+        handle.write(f"[gold]\n{design['gold']}\n[gate]\n{design['gate']}\n"
+                     "[strategy fast]\nuse sat\ndepth 5\n\n"
+                     "[strategy deep]\nuse sby\ndepth 20\nengine smtbmc yices\n")
+    jobs = str(os.cpu_count() or 2)
+    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", jobs], cwd=work,
+                            capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
+    proved = "Successfully proved designs equivalent" in result.stdout
+    print(f"{row['id']} {'proved equivalent' if proved else 'not proved'} (eqy, top {top})")
+    sys.exit(0 if proved else 1)
 
 
 def main():
@@ -176,9 +224,12 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--all", action="store_true", help="rows not yet in CI too")
     run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("--test", help="try the rows against another test")
     run_parser.add_argument("only", nargs="*")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -270,11 +270,11 @@ package cu_pkg;
 
   // metadata read at prediction time and used for training at commit
   typedef struct packed {
-    logic                               ubtb_hit;
-    logic                               btb_hit;
-    logic [BtbWayWidth-1:0]             btb_way;
-    logic [NumSlots-1:0][CtrWidth-1:0]  bim_ctr;
-    logic [NumSlots-1:0]                cond_pred;
+    logic                              ubtb_hit;
+    logic                              btb_hit;
+    logic [BtbWayWidth-1:0]            btb_way;
+    logic [NumSlots-1:0][CtrWidth-1:0] bim_ctr;
+    logic [NumSlots-1:0]               cond_pred;
   } pred_meta_t;
 
   // translation of a block: page 0 holds the start, page 1 the following page
@@ -288,27 +288,27 @@ package cu_pkg;
 
   // block as the P2 stage enqueues it, with the micro-BTB's guess of its range
   typedef struct packed {
-    logic [VaddrWidth-1:0]  start;
+    logic [VaddrWidth-1:0]    start;
     logic [BlockLenWidth-1:0] len;
-    br_slot_t [NumSlots-1:0] slots;
-    logic                   taken;
-    logic                   taken_slot;
-    logic [VaddrWidth-1:0]  target;
-    trans_t                 trans;
-    hist_ckpt_t             hist;
+    br_slot_t [NumSlots-1:0]  slots;
+    logic                     taken;
+    logic                     taken_slot;
+    logic [VaddrWidth-1:0]    target;
+    trans_t                   trans;
+    hist_ckpt_t               hist;
   } ftq_enq_t;
 
   // final prediction of the block at P3, written for every block
   typedef struct packed {
-    ftq_ptr_t               ptr;
-    logic                   override;
+    ftq_ptr_t                 ptr;
+    logic                     override;
     logic [BlockLenWidth-1:0] len;
-    br_slot_t [NumSlots-1:0] slots;
-    logic                   taken;
-    logic                   taken_slot;
-    logic [VaddrWidth-1:0]  target;
-    pred_meta_t             meta;
-    ras_ckpt_t              ras;
+    br_slot_t [NumSlots-1:0]  slots;
+    logic                     taken;
+    logic                     taken_slot;
+    logic [VaddrWidth-1:0]    target;
+    pred_meta_t               meta;
+    ras_ckpt_t                ras;
   } ftq_final_t;
 
   // outcome written into an entry by a redirect that names it
@@ -375,9 +375,7 @@ package cu_pkg;
     logic                        sfence_asid_valid;
   } redirect_t;
 
-  typedef struct packed {
-    ftq_ptr_t ptr;
-  } commit_t;
+  typedef struct packed {ftq_ptr_t ptr;} commit_t;
 
   // early redirect raised by predecode for the block it holds
   typedef struct packed {
@@ -392,9 +390,7 @@ package cu_pkg;
   } early_redirect_t;
 
   // continuity failure found by the micro-op queue at allocation
-  typedef struct packed {
-    ftq_ptr_t ptr;
-  } cont_redirect_t;
+  typedef struct packed {ftq_ptr_t ptr;} cont_redirect_t;
 
   // squash broadcast: entries younger than keep_ptr die; all also empties the delivery side
   typedef struct packed {
@@ -473,12 +469,12 @@ package cu_pkg;
 
   // placeholder allocation request of one block
   typedef struct packed {
-    ftq_ptr_t                 ptr;
+    ftq_ptr_t                    ptr;
     logic [BlockUopCntWidth-1:0] count;
-    logic [VaddrWidth-1:0]    first_pc;
-    logic [VaddrWidth-1:0]    exit_pc;
-    logic                     fell_through;
-    logic                     from_fast;
+    logic [VaddrWidth-1:0]       first_pc;
+    logic [VaddrWidth-1:0]       exit_pc;
+    logic                        fell_through;
+    logic                        from_fast;
   } uopq_alloc_t;
 
   typedef struct packed {

@@ -1,16 +1,17 @@
 Unit testbenches
 ================
 
-Five units are verified on their own, because their corner cases are hard to
+Six units are verified on their own, because their corner cases are hard to
 reach from the top level: the return stack, the micro-op queue, the fetch
-target queue, the instruction cache and the ITLB. Each bench sits in
-``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module ``cu_tb_<unit>``. It drives
-the unit's ports from the specification alone and compares every output with
-its own model of the unit, cycle by cycle. Every bench starts with directed
-cases, then runs random traffic on a fixed seed with random back-pressure,
-resets in the middle of that traffic and sends an access in the first cycle
-after the reset. A cycle watchdog ends a bench that hangs. A bench prints
-``TEST PASSED`` at the end and stops with ``$fatal`` at the first mismatch.
+target queue, the instruction cache, the ITLB and the direction predictor
+base. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
+compares every output with its own model of the unit, cycle by cycle. Every
+bench starts with directed cases, then runs random traffic on a fixed seed
+with random back-pressure, resets in the middle of that traffic and sends an
+access in the first cycle after the reset. A cycle watchdog ends a bench that
+hangs. A bench prints ``TEST PASSED`` at the end and stops with ``$fatal`` at
+the first mismatch.
 
 The runner builds them as tests named ``unit_<unit>``. To run one on its own::
 
@@ -93,6 +94,50 @@ not be installed. While a request is open, its answer may match the tables
 before or after a fence of that time. A request repeated right after a clean
 answer, with the same ``satp`` and privilege, must hit in the next cycle.
 
+A second set of fence checks looks at what a fence leaves behind. We fill the
+TLB with 4 KiB, 2 MiB and 1 GiB pages of two ASIDs and with global pages, each
+address looked up under both ASIDs, so that one address is often held by
+entries of both. Then one fence is sent: all, by ASID (global entries
+present), by an ASID that owns nothing, and for every page a fence by an
+address inside it, alone and with each ASID. The bench decides from the
+privileged architecture's rule which entries the fence names. Every other
+entry is looked up again and must answer in the next cycle while
+``ptw_req_valid_o`` stays low, and every named entry must send a walk for its
+page. Pages whose walk faulted are left out, since a walker fault installs
+nothing.
+
+Direction predictor base
+------------------------
+
+The history model keeps the whole bit string of the current path since reset
+and every state along it, so a restart or repair truncates the string back to
+the named state and appends the new bits. The expected checkpoint is computed
+from scratch each time: ``recent`` from the newest 16 bits, ``ptr`` from the
+length, and each fold as the XOR of the newest ``L`` bits, bit ``i`` placed at
+``i mod W``. It is therefore independent of the incremental update that the
+design uses, and a wrong leaving bit or a stale buffer position shows up as a
+fold mismatch. ``ckpt_o`` is compared in every cycle from the first one after
+reset.
+
+Speculative updates come only with ``p1_fire_i``. Repairs name one of the
+last four states and restarts one of the last few or, now and then, one up
+to 96 bits back, never further than 96 bits behind the longest path written
+since, as the FTQ guarantees. Restart, repair and speculative update are
+often driven in the same cycle to check their priority. The history wraps
+the 512-bit buffer about a dozen times during the run.
+
+The bimodal model holds the words that training has written, and the bench
+only checks P3 words read from such positions, because the RAM is not reset. A
+word is read at ``p1_fire_i``, captured for P2 and moved to P3 at
+``p2_fire_i``. A directed case writes a word, reads it back through a start
+with other upper address bits, and then stalls P2 over two writes to the same
+word, after which P3 must show the word as it was read. Training records
+follow the FTQ's rules (slot offsets in order, a resolve record no later than
+the predicted taken slot, ``false_slot`` never at the resolving offset), and
+most of the counters are already saturated, so ``chk_change_o`` is checked
+both ways. Writes only carry entries that change a counter and never come in a
+cycle where P1 fires.
+
 Checks
 ------
 
@@ -149,4 +194,15 @@ Checks
        entries present; fences while a walk waits for its handshake or its
        answer; walker faults and every permission fault in S and U mode;
        Bare and M mode with bit 47 and non-canonical access faults; crossing
-       requests with a fault on either page; flushes of an open request
+       requests with a fault on either page; flushes of an open request;
+       after every kind of fence, each entry it does not name hits in the
+       next cycle with no walk request, and each entry it names walks again
+   * - ``unit_tage``
+     - ``ckpt_o`` (``ptr``, ``recent``, ``path`` and all 18 folds) against
+       the bit-string model in every cycle, from the first cycle after reset;
+       speculative updates, repairs and restarts to earlier states with 0 to
+       2 new bits and a path update; restart over repair over speculative
+       update in one cycle; the wrap from ``ptr`` 510; a reset in the middle
+       of traffic; ``p3_ctr_o`` and ``p3_taken_o`` for words written by
+       training, with aliasing starts, flushes and P2 stalls over writes;
+       ``chk_change_o`` for every training rule and for saturated counters

@@ -1,0 +1,103 @@
+Synthesis
+=========
+
+We synthesize ``cu_ifu`` with the OpenROAD flow scripts (ORFS) on the ASAP7
+platform, using one design configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``) for the whole unit. ``make synth``
+runs ``scripts/synth.sh``, which calls the ORFS ``synth`` step and then
+``syn/timing.tcl`` in OpenROAD on the synthesized database. Every output goes
+to ``build/syn``, and ``$FLOW_HOME`` must point at the ORFS ``flow`` folder.
+
+The sources are read from ``rtl/cu_ifu.f`` with the slang front end, the
+parameters from ``rtl/builds/default.f`` (another build is picked with
+``CU_BUILD``), and two defines are set. ``CU_SYNTHESIS`` removes the
+concurrent assertions and ``CU_ASAP7_MACROS`` makes the RAM wrapper use the
+PDK's macros. The script sets ``TMPDIR=/tmp`` and a usable ``TERM`` because
+Yosys's abc otherwise hangs, and ``NUM_CORES`` from ``nproc``.
+
+Memory macros
+-------------
+
+``cu_ram_1p`` keeps its one port, its missing write mask and its one-cycle
+read latency in every configuration. With ``CU_ASAP7_MACROS`` defined, an
+array of more than 4,096 bits is built from a single kind of macro, tiled in
+rows (depth) and columns (width). Of the three kinds it knows, the wrapper
+takes the one whose tiling covers the least area including the 2 um macro
+halo. The low address bits go to every macro, the high bits enable one row,
+and a row select registered on each read steers the read data. Unused width
+is tied off on write and dropped on read. Arrays of 4,096 bits or fewer stay
+behavioural and become flops.
+
+================  =========  ============  ===================  ====  ======
+Array             Instances  Words x bits  Macro                Rows  Macros
+================  =========  ============  ===================  ====  ======
+icache data       16         64 x 256      ``fakeram7_64x256``  1     16
+BTB ways          4          1,024 x 104   ``fakeram_256x128``  4     16
+bimodal counters  1          2,048 x 4     ``fakeram_512x8``    4     4
+================  =========  ============  ===================  ====  ======
+
+Each tiling is one macro wide. The 36 macros have a Liberty area of
+46,982 um² in total.
+
+Yosys also infers seven arrays over 4,096 bits outside the wrapper (the FTQ
+entries at 35,648 bits, the micro-op queue, the MSHR line buffers and the
+even and odd arrays of both tag copies). They are flops by design because
+they are read and written in the same cycle, so the configuration raises
+``SYNTH_MEMORY_MAX_BITS`` to 36,864. With the default of 4,096 the flow
+stops at the memory check.
+
+For netlist simulation, ``syn/models`` contains a behavioural model of each
+macro, written from its pin list. Like the wrapper's own model, its output
+holds the last read and is unknown after a write. A random testbench that
+compared the tiled wrapper against a reference array for the three shapes
+above, a 1,000-word BTB variant and a flop-sized array found no mismatch.
+
+Constraints
+-----------
+
+All times are in ps. The only clock is ``clk_i`` and it is ideal before
+placement.
+
+=====================  =====================  ============================
+Constraint             Value                  Applies to
+=====================  =====================  ============================
+clock period           2,778                  ``clk_i`` (360 MHz)
+setup uncertainty      50                     ``clk_i``
+hold uncertainty       20                     ``clk_i``
+input delay, maximum   833                    every input except ``clk_i``
+input delay, minimum   100                    every input except ``clk_i``
+output delay, maximum  833                    every output
+output delay, minimum  0                      every output
+input driver           ``BUFx2_ASAP7_75t_R``  every input except ``clk_i``
+output load            2 fF                   every output
+=====================  =====================  ============================
+
+The only exception is a false path from ``rst_ni``. The reset net reaches
+every flop unbuffered until placement builds its tree, so its recovery and
+removal checks are left for after placement.
+
+Results
+-------
+
+The default build was run with ``make synth`` on eight cores. Parsing,
+elaboration, coarse synthesis and the memory check pass, and the netlist
+holds all 36 macros. After coarse synthesis the flattened design
+holds about 525,000 generic gates, and the final abc mapping to ASAP7 cells
+did not finish within 50 minutes, with either the default speed script or
+``ABC_AREA=1``. We therefore have no cell count, area or slack yet.
+
+A run that maps module by module can be started with::
+
+   scripts/synth.sh SYNTH_HIERARCHICAL=1
+
+The script passes its arguments to the ORFS make call, so any flow variable
+can be overridden in the same way. Once synthesis completes, the timing
+report is written to ``build/syn/logs/asap7/cu_ifu/base/1_3_timing.log``
+and the cell statistics to ``build/syn/reports/asap7/cu_ifu/base/synth_stat.txt``.
+
+Not run
+-------
+
+Floorplan, placement, clock tree and routing were not run. The netlist has
+not been simulated with the macro models, and only the default build was
+synthesized.

@@ -490,7 +490,8 @@ module cu_tb_tage;
   task automatic case_bimodal();
     stim_t s;
     for (int n = 0; n < StartPool * 4; n++) begin
-      logic [VaddrWidth-1:0] start = start_pool[n%StartPool];
+      logic [VaddrWidth-1:0] start;
+      start = start_pool[n%StartPool];
       s = quiet();
       s.wr = 1;
       s.wr_rec = rand_write();
@@ -556,7 +557,7 @@ module cu_tb_tage;
       s.repair_upd = rand_upd();
       // mostly short wrong paths, so the history still grows and wraps
       s.restart = ($urandom() % 20) == 0;
-      s.restart_base = pick_base(($urandom() % 8) == 0 ? 40 : 4);
+      s.restart_base = pick_base(($urandom() % 8) == 0 ? WrongPathBits : 4);
       s.restart_upd = rand_upd();
       step(s);
     end

@@ -149,6 +149,13 @@ ports for one cycle. The buffer writes in cycles where P1 is stalled, and
 steals a prediction cycle when it holds more than six records. The micro-BTB
 is trained at P3 from the final prediction.
 
+Training settles a steady loop. Once a loop whose blocks all fit in the
+micro-BTB has run a few iterations with the same branch outcomes, the
+micro-BTB, the BTB and the bimodal counters agree with the code. From then
+on every block is predicted without an override, an early redirect or a
+back-end redirect, so ``cuoverrides``, ``cuearly`` and ``curedirects`` stay
+where they are.
+
 History
 ~~~~~~~
 

@@ -73,6 +73,7 @@ class cu_backend;
   int mispredicts;
   int injected;
   int faults;
+  int second_faults_expected;
   int commits;
   longint unsigned last_fault_pc;
   int fault_repeats;
@@ -282,6 +283,7 @@ class cu_backend;
     uop_t image_uops[2];
     int   size;
     longint unsigned pc, part;
+    bit first_bad, second_bad, first_was, second_was;
     faults++;
     cov.sample_fault(u);
     void'(model.decode_at(longint'(u.pc[47:0]), image_uops, size));
@@ -290,19 +292,25 @@ class cu_backend;
     exp.uclass = UcFault;
     exp.crack_last = 1'b1;
     pc = longint'(u.pc[47:0]);
-    // The bytes of a faulting first parcel are never seen, so rvc is checked
-    // only when the fault is in the second half.
-    exp.rvc = u.fault_second ? 1'b0 : u.rvc;
-    exp.fault_second = u.fault_second;
-    if (u.fault_second && size != 4) begin
-      fail({"fault_second on a 16-bit instruction: ", uop_text(u)});
-      return;
-    end
-    if (u.fault_second && (ptw.is_lazy(pc) || l2.is_error_vaddr(pc))) begin
-      fail({"fault_second set while the first half cannot be fetched: ", uop_text(u)});
-      return;
-    end
-    part = u.fault_second ? pc + 2 : pc;
+
+    // which half faults
+    first_bad = ptw.is_lazy(pc) || l2.is_error_vaddr(pc);
+    second_bad = size == 4 && (ptw.is_lazy(pc + 2) || l2.is_error_vaddr(pc + 2));
+    first_was = ptw.was_lazy(pc) || l2.was_error_vaddr(pc);
+    second_was = size == 4 && (ptw.was_lazy(pc + 2) || l2.was_error_vaddr(pc + 2));
+    // a late repeat after both halves were repaired can name either
+    if (first_bad) exp.fault_second = 1'b0;
+    else if (second_bad) exp.fault_second = 1'b1;
+    else if (first_was != second_was) exp.fault_second = second_was;
+    else exp.fault_second = u.fault_second && size == 4;
+
+    // a faulting first parcel is never fetched, so its size is unknown
+    exp.rvc = !exp.fault_second;
+    $display("fault micro-op %s fault %s fault_second %0d rvc %0d", uop_text(u), u.fault.name(),
+             u.fault_second, u.rvc);
+    if (exp.fault_second && u.fault_second && pc == cfg.expect_second_fault)
+      second_faults_expected++;
+    part = exp.fault_second ? pc + 2 : pc;
     // A page still unmapped decides the kind. Otherwise a walk or a fill from
     // before the last repair may still deliver its fault, or an error line may.
     if (ptw.is_lazy(part)) begin
@@ -472,7 +480,7 @@ class cu_backend;
   function void drive();
     bit stall;
     stall = cfg.perf_decode == 0 && cfg.perf_redirect == 0 && rng.chance(cfg.stall_pct);
-    vif.deliver_ready = !stall;
+    vif.deliver_ready = !stall && !csr.hold_ready;
 
     redirect_now = redirect_pending && now >= redirect_at && (!redirect_wait_csr || csr.idle());
     vif.be_redirect_valid = redirect_now;

@@ -6,10 +6,23 @@ class cu_csr_agent;
     logic [Xlen-1:0] rdata;
     bit error;
     bit check_data;
-    longint unsigned low;
-    longint unsigned high;
     int counter;
+    int tag;
   } expect_t;
+
+  // testbench totals since reset, one per cycle
+  typedef struct {
+    longint unsigned cycles;
+    longint unsigned uops;
+    longint unsigned idle;
+    longint unsigned redirects;
+    longint unsigned blocks;
+    longint unsigned requests;
+  } totals_t;
+
+  // deliver_ready_i low this long before a read of cuuops or cuidle
+  localparam int QuietCycles = 8;
+  localparam int HistoryLen = QuietCycles + 1;
 
   virtual cu_tb_if vif;
   cu_tb_cfg cfg;
@@ -19,23 +32,40 @@ class cu_csr_agent;
   bit prefetch_built;
 
   csr_req_t queue[$];
+  int tag_queue[$];
   bit busy;
   csr_req_t current;
+  int current_tag;
   bit resp_due;
   expect_t pending;
 
   satp_t satp;
   logic [1:0] ctrl;
 
-  // per-cycle totals kept by the back end, newest last
-  longint unsigned uops_history[$];
-  longint unsigned idle_history[$];
-  longint unsigned redirect_history[$];
+  // per-cycle totals, newest last
+  totals_t history[$];
+  longint unsigned cycles;
+  longint unsigned blocks_traced;
+  longint unsigned ar_requests;
   int backend_redirects;
+
+  // quiet delivery for exact counter reads
+  bit hold_ready;
+  int quiet_cycles;
+
+  // last value read from each counter since reset
+  longint unsigned last_read[NumEvents];
+  bit last_read_valid[NumEvents];
+
+  // reads at the two ends of a measurement window (tags 1 and 2)
+  longint unsigned window_value[2][NumEvents];
+  bit window_seen[2][NumEvents];
 
   int errors;
   int accesses;
   int counter_checks;
+  int exact_checks;
+  int counter_writes;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_ptw_model ptw, bit uop_cache_built,
                bit prefetch_built);
@@ -50,14 +80,20 @@ class cu_csr_agent;
 
   function void reset();
     queue.delete();
+    tag_queue.delete();
     busy = 0;
     resp_due = 0;
     satp = '0;
     ctrl = {prefetch_built, uop_cache_built};
-    uops_history = '{0, 0, 0};
-    idle_history = '{0, 0, 0};
-    redirect_history = '{0, 0, 0};
+    history.delete();
+    cycles = 0;
+    blocks_traced = 0;
+    ar_requests = 0;
     backend_redirects = 0;
+    hold_ready = 0;
+    quiet_cycles = 0;
+    foreach (last_read_valid[i]) last_read_valid[i] = 0;
+    foreach (window_seen[i, j]) window_seen[i][j] = 0;
     ptw.mode = SatpBare;
     ptw.asid = '0;
   endfunction
@@ -71,12 +107,18 @@ class cu_csr_agent;
     return queue.size() == 0 && !busy && !resp_due;
   endfunction
 
-  function void read(logic [CsrAddrWidth-1:0] addr);
+  function void read(logic [CsrAddrWidth-1:0] addr, int tag = 0);
     csr_req_t r;
     r.addr  = addr;
     r.write = 1'b0;
     r.wdata = '0;
     queue.push_back(r);
+    tag_queue.push_back(tag);
+  endfunction
+
+  // every counter once, tagged for a measurement window
+  function void read_counters(int tag = 0);
+    for (int i = 0; i < NumEvents; i++) read(CsrEventBase + 12'(i), tag);
   endfunction
 
   function void write(logic [CsrAddrWidth-1:0] addr, logic [Xlen-1:0] data);
@@ -85,6 +127,17 @@ class cu_csr_agent;
     r.write = 1'b1;
     r.wdata = data;
     queue.push_back(r);
+    tag_queue.push_back(0);
+  endfunction
+
+  static function bit is_counter(logic [CsrAddrWidth-1:0] addr);
+    return addr[11:3] == CsrEventBase[11:3];
+  endfunction
+
+  // reads whose value is checked exactly, so delivery must be quiet around them
+  static function bit needs_quiet(csr_req_t r);
+    return !r.write && is_counter(r.addr) &&
+        (r.addr[2:0] == 3'(EvUops) || r.addr[2:0] == 3'(EvDeliverIdle));
   endfunction
 
   function void random_access(bit satp_free);
@@ -104,22 +157,36 @@ class cu_csr_agent;
       read(CsrCtrl);
     end else if (pick < 85) begin
       write(CsrCtrl, {rng.next()});
+    end else if (pick < 92) begin
+      write(CsrEventBase + 12'(rng.range(0, NumEvents - 1)), rng.chance(50) ? '0 : {rng.next()});
     end else begin
       logic [CsrAddrWidth-1:0] addr;
-      addr = 12'(rng.range(0, 4095));
-      if (addr == CsrSatp || addr == CsrCtrl || addr[11:3] == CsrEventBase[11:3]) addr = 12'h7C1;
+      // neighbours of the listed addresses half of the time
+      if (rng.chance(50)) begin
+        addr = 12'(rng.range(0, 4095));
+      end else begin
+        pick = rng.range(0, 3);
+        case (pick)
+          0: addr = CsrSatp + 12'(rng.chance(50) ? 1 : -1);
+          1: addr = CsrCtrl + 12'(rng.chance(50) ? 1 : -1);
+          2: addr = CsrEventBase - 12'(rng.range(1, 8));
+          default: addr = CsrEventBase + 12'(rng.range(NumEvents, NumEvents + 7));
+        endcase
+      end
+      if (addr == CsrSatp || addr == CsrCtrl || is_counter(addr)) addr = 12'h7C1;
       if (rng.chance(50)) read(addr);
       else write(addr, {rng.next()});
     end
   endfunction
 
-  function expect_t respond(csr_req_t r);
+  function expect_t respond(csr_req_t r, int tag);
     expect_t e;
     e.req = r;
     e.rdata = '0;
     e.error = 0;
     e.check_data = 1;
     e.counter = -1;
+    e.tag = tag;
     if (r.addr == CsrSatp) begin
       if (r.write) begin
         satp_t w;
@@ -135,13 +202,13 @@ class cu_csr_agent;
     end else if (r.addr == CsrCtrl) begin
       if (r.write) ctrl = r.wdata[1:0] & {prefetch_built, uop_cache_built};
       else e.rdata = {62'b0, ctrl};
-    end else if (r.addr[11:3] == CsrEventBase[11:3]) begin
-      // writes to the counters are left unchecked: the specification does not say
+    end else if (is_counter(r.addr)) begin
       e.check_data = 0;
-      if (!r.write) begin
+      if (r.write) begin
+        counter_writes++;
+        e.error = 1;
+      end else begin
         e.counter = int'(r.addr[2:0]);
-        e.low = r.addr[2:0] == 3'(EvUops) ? uops_history[0] : idle_history[0];
-        if (r.addr[2:0] == 3'(EvRedirects)) e.low = redirect_history[0];
       end
     end else begin
       e.error = 1;
@@ -150,13 +217,51 @@ class cu_csr_agent;
     return e;
   endfunction
 
+  // The back end reads hold_ready after this runs and keeps deliver_ready_i low.
   function void drive();
-    if (!busy && queue.size() > 0) begin
+    bit head_quiet;
+    head_quiet = !busy && queue.size() > 0 && needs_quiet(queue[0]);
+    if (!busy && queue.size() > 0 && (!head_quiet || quiet_cycles >= QuietCycles)) begin
       busy = 1;
       current = queue.pop_front();
+      current_tag = tag_queue.pop_front();
     end
+    hold_ready = head_quiet || (busy && needs_quiet(current)) ||
+        (resp_due && needs_quiet(pending.req));
     vif.csr_valid = busy;
     vif.csr = current;
+  endfunction
+
+  function void check_counter(expect_t e, longint unsigned value, string what);
+    totals_t early, late;
+    longint unsigned low, high;
+    early = history[0];
+    late  = history[$];
+    low   = 0;
+    high  = late.cycles * DeliverWidth;
+    case (e.counter)
+      int'(EvUops), int'(EvDeliverIdle): begin
+        low  = e.counter == int'(EvUops) ? late.uops : late.idle;
+        high = low;
+        if (e.counter == int'(EvUops) ? early.uops != late.uops : early.idle != late.idle)
+          fail($sformatf("%s: delivery was not quiet before the read", what));
+        exact_checks++;
+      end
+      int'(EvRedirects): low = early.redirects;
+      int'(EvBlocks): low = early.blocks;
+      int'(EvIcacheMiss): low = early.requests;
+      default: ;
+    endcase
+    if (last_read_valid[e.counter] && last_read[e.counter] > low) low = last_read[e.counter];
+    counter_checks++;
+    if (value < low || value > high)
+      fail($sformatf("%s: %0d outside [%0d, %0d]", what, value, low, high));
+    last_read[e.counter] = value;
+    last_read_valid[e.counter] = 1;
+    if (e.tag > 0) begin
+      window_value[e.tag-1][e.counter] = value;
+      window_seen[e.tag-1][e.counter]  = 1;
+    end
   endfunction
 
   function void check(expect_t e, csr_resp_t resp);
@@ -166,29 +271,24 @@ class cu_csr_agent;
       fail($sformatf("%s: error %0d, expected %0d", what, resp.error, e.error));
     if (e.check_data && resp.rdata != e.rdata)
       fail($sformatf("%s: rdata %h, expected %h", what, resp.rdata, e.rdata));
-    if (e.counter == int'(EvUops) || e.counter == int'(EvDeliverIdle)) begin
-      longint unsigned high;
-      high = e.counter == int'(EvUops) ? uops_history[$] : idle_history[$];
-      counter_checks++;
-      if (resp.rdata < e.low || resp.rdata > high)
-        fail($sformatf("%s: %0d outside [%0d, %0d]", what, resp.rdata, e.low, high));
-    end else if (e.counter == int'(EvRedirects)) begin
-      counter_checks++;
-      if (resp.rdata < e.low)
-        fail($sformatf("%s: %0d redirects, the back end alone made %0d", what, resp.rdata, e.low));
-    end
+    if (e.counter >= 0) check_counter(e, longint'(resp.rdata), what);
   endfunction
 
   // totals must be pushed by the back end before this runs
   function void sample (longint unsigned uops_total, longint unsigned idle_total);
-    uops_history.push_back(uops_total);
-    idle_history.push_back(idle_total);
-    redirect_history.push_back(longint'(backend_redirects));
-    if (uops_history.size() > 4) begin
-      void'(uops_history.pop_front());
-      void'(idle_history.pop_front());
-      void'(redirect_history.pop_front());
-    end
+    totals_t t;
+    cycles++;
+    if (vif.trace_valid) blocks_traced++;
+    if (vif.arvalid && vif.arready) ar_requests++;
+    quiet_cycles = vif.deliver_ready ? 0 : quiet_cycles + 1;
+    t.cycles = cycles;
+    t.uops = uops_total;
+    t.idle = idle_total;
+    t.redirects = longint'(backend_redirects);
+    t.blocks = blocks_traced;
+    t.requests = ar_requests;
+    history.push_back(t);
+    if (history.size() > HistoryLen) void'(history.pop_front());
 
     if (resp_due) begin
       resp_due = 0;
@@ -201,7 +301,7 @@ class cu_csr_agent;
     if (busy && vif.csr_ready) begin
       busy = 0;
       accesses++;
-      pending  = respond(current);
+      pending  = respond(current, current_tag);
       resp_due = 1;
     end
   endfunction

@@ -20,6 +20,7 @@ class cu_env;
   longint next_reset;
   int resets_done;
   bit first_cycle;
+  int steady_phase;
 
   function new(virtual cu_tb_if vif);
     this.vif = vif;
@@ -190,6 +191,7 @@ class cu_env;
         // asserted between edges, as an asynchronous reset may be
         #2;
         resets_left--;
+        steady_phase = 0;
         resets_done++;
         $display("reset at cycle %0d in mid-traffic", cycle);
         hold_reset(rng.range(1, 8));
@@ -209,9 +211,12 @@ class cu_env;
       if (backend.done && !backend.redirect_pending && csr.idle() && drain < 0) begin
         drain = cycle + 40;
         // counters checked once the run is over
-        csr.read(CsrEventBase + 12'(EvUops));
-        csr.read(CsrEventBase + 12'(EvDeliverIdle));
-        csr.read(CsrEventBase + 12'(EvRedirects));
+        csr.read_counters();
+      end
+      if (cfg.steady_end > 0 && steady_phase < 2 &&
+          backend.pos >= (steady_phase == 0 ? cfg.steady_start : cfg.steady_end)) begin
+        steady_phase++;
+        csr.read_counters(steady_phase);
       end
       if (drain >= 0 && cycle >= drain && csr.idle() && backend.blocks.size() == 0) break;
       if (drain >= 0 && cycle >= drain + 2000) begin
@@ -235,10 +240,14 @@ class cu_env;
         "run: %0d blocks traced, %0d restarts checked, %0d chain checks, %0d chain breaks, %0d return-stack overflows",
         trace.traced, trace.restarts_checked, trace.chain_checked, trace.chain_breaks,
         trace.ras_overflows);
-    $display("run: %0d register accesses, %0d counter checks, %0d resets in mid-traffic",
-             csr.accesses, csr.counter_checks, resets_done);
+    $display("run: %0d register accesses, %0d counter checks (%0d exact), %0d counter writes",
+             csr.accesses, csr.counter_checks, csr.exact_checks, csr.counter_writes);
+    $display("run: %0d return-stack tops checked, %0d unknown, %0d resets in mid-traffic",
+             trace.tops_checked, trace.tops_unknown, resets_done);
     if (resets_done < cfg.resets_mid)
       fail($sformatf("%0d resets in mid-traffic, %0d asked for", resets_done, cfg.resets_mid));
+    if (cfg.expect_second_fault != 0 && backend.second_faults_expected == 0)
+      fail($sformatf("no fault micro-op at %h with fault_second set", cfg.expect_second_fault));
     if (backend.faults < cfg.expect_faults)
       fail($sformatf(
            "%0d fault micro-ops on the correct path, expected at least %0d",
@@ -246,6 +255,7 @@ class cu_env;
            cfg.expect_faults
            ));
     cov.report();
+    if (cfg.steady_end > 0) report_steady();
     if (cfg.perf_decode != 0) report_decode();
     if (cfg.perf_redirect != 0) report_redirect();
     if (total_errors() == 0 && backend.done) begin
@@ -253,6 +263,32 @@ class cu_env;
     end else begin
       if (!backend.done) $display("ERROR: program not finished");
       $display("TEST FAILED (%0d errors)", total_errors());
+    end
+  endfunction
+
+  // overrides, early redirects and redirects must not rise in a steady loop
+  function void report_steady();
+    event_e watched[3];
+    watched = '{EvOverrides, EvEarlyRedir, EvRedirects};
+    if (steady_phase < 2) begin
+      fail("steady window: the program ended before the window closed");
+      return;
+    end
+    foreach (watched[i]) begin
+      int c;
+      c = int'(watched[i]);
+      if (!csr.window_seen[0][c] || !csr.window_seen[1][c]) begin
+        fail($sformatf("steady window: %s not read at both ends", watched[i].name()));
+        continue;
+      end
+      $display("steady window: %s %0d at the start, %0d at the end", watched[i].name(),
+               csr.window_value[0][c], csr.window_value[1][c]);
+      if (csr.window_value[1][c] != csr.window_value[0][c])
+        fail($sformatf(
+             "steady window: %s rose by %0d",
+             watched[i].name(),
+             csr.window_value[1][c] - csr.window_value[0][c]
+             ));
     end
   endfunction
 

@@ -10,14 +10,30 @@ class cu_trace_checker;
     bit top_known;
   } hist_state_t;
 
+  // return stack along the predicted path, bottom first
+  typedef struct {
+    int size;
+    longint unsigned addr[RasEntries];
+    bit known[RasEntries];
+  } ras_model_t;
+
+  // uncommitted blocks in FTQ order and whether each pushed
+  typedef struct {
+    int key;
+    bit pushed;
+  } live_block_t;
+
   virtual cu_tb_if vif;
   cu_coverage cov;
 
   pred_trace_t records[128];
   bit have[128];
+  ras_model_t stacks[128];
+  live_block_t live[$];
 
   bit expect_restart;
   hist_state_t expected;
+  ras_model_t restart_stack;
   string restart_text;
 
   int errors;
@@ -26,6 +42,8 @@ class cu_trace_checker;
   int chain_checked;
   int chain_breaks;
   int ras_overflows;
+  int tops_checked;
+  int tops_unknown;
 
   function new(virtual cu_tb_if vif, cu_coverage cov);
     this.vif = vif;
@@ -36,6 +54,110 @@ class cu_trace_checker;
   function void reset();
     foreach (have[i]) have[i] = 0;
     expect_restart = 0;
+    live.delete();
+  endfunction
+
+  static function void model_push(ref ras_model_t m, input longint unsigned addr, bit known);
+    if (m.size == RasEntries) begin
+      for (int i = 0; i < RasEntries - 1; i++) begin
+        m.addr[i]  = m.addr[i+1];
+        m.known[i] = m.known[i+1];
+      end
+      m.size--;
+    end
+    m.addr[m.size]  = addr & 64'hFFFF_FFFF_FFFF;
+    m.known[m.size] = known;
+    m.size++;
+  endfunction
+
+  static function void model_pop(ref ras_model_t m);
+    if (m.size > 0) m.size--;
+  endfunction
+
+  static function void forget_below_top(ref ras_model_t m);
+    for (int i = 0; i < m.size - 1; i++) m.known[i] = 0;
+  endfunction
+
+  // a stack of the given depth with nothing known
+  static function ras_model_t unknown_stack(int depth);
+    ras_model_t m;
+    m.size = depth;
+    for (int i = 0; i < RasEntries; i++) begin
+      m.addr[i]  = 0;
+      m.known[i] = 0;
+    end
+    return m;
+  endfunction
+
+  // stack after a block runs as predicted
+  static function ras_model_t stack_after(ras_model_t m, pred_trace_t t);
+    for (int i = 0; i < NumSlots; i++) begin
+      br_slot_t slot;
+      slot = t.slots[i];
+      if (!slot.valid || !(t.taken && int'(t.taken_slot) == i)) continue;
+      if (slot.br_type == BrCall || slot.br_type == BrIndCall)
+        model_push(m, longint'(t.start) + 2 * longint'(slot.offset) + (slot.rvc ? 2 : 4), 1);
+      else if (slot.br_type == BrRet) model_pop(m);
+      break;
+    end
+    return m;
+  endfunction
+
+  static function bit block_pushes(pred_trace_t t);
+    for (int i = 0; i < NumSlots; i++) begin
+      if (t.slots[i].valid && t.taken && int'(t.taken_slot) == i)
+        return t.slots[i].br_type == BrCall || t.slots[i].br_type == BrIndCall;
+    end
+    return 0;
+  endfunction
+
+  function int live_pushes();
+    int n;
+    n = 0;
+    foreach (live[i]) n += int'(live[i].pushed);
+    return n;
+  endfunction
+
+  // drop the blocks after the one with this key
+  function void cut_after(int k);
+    foreach (live[i]) begin
+      if (live[i].key == k) begin
+        while (live.size() > i + 1) void'(live.pop_back());
+        return;
+      end
+    end
+  endfunction
+
+  function void check_top(pred_trace_t t, ras_model_t m);
+    int depth;
+    depth = int'(t.ras_depth);
+    if (depth == 0 || m.size != depth) return;
+    if (!m.known[depth-1]) begin
+      tops_unknown++;
+      return;
+    end
+    tops_checked++;
+    if (longint'(t.ras_top) != m.addr[depth-1])
+      fail($sformatf(
+           "block %0d.%0d at %h: ras_top %h, expected %h at depth %0d",
+           t.ptr.wrap,
+           t.ptr.idx,
+           t.start,
+           t.ras_top,
+           m.addr[depth-1],
+           depth
+           ));
+  endfunction
+
+  function void on_commit(ftq_ptr_t ptr);
+    int k;
+    k = key(ptr);
+    foreach (live[i]) begin
+      if (live[i].key == k) begin
+        for (int j = 0; j <= i; j++) void'(live.pop_front());
+        return;
+      end
+    end
   endfunction
 
   function void fail(string msg);
@@ -126,6 +248,9 @@ class cu_trace_checker;
     if (!have[key(rd.ptr)]) return;
     p = records[key(rd.ptr)];
     s = state_of(p);
+    restart_stack = stacks[key(rd.ptr)];
+    cut_after(key(rd.ptr));
+    if (live.size() > 0 && live[$].key == key(rd.ptr)) live[$].pushed = 0;
     for (int i = 0; i < NumSlots; i++) begin
       if (p.slots[i].valid && p.slots[i].br_type == BrCond && p.slots[i].offset < rd.offset)
         shift(s, 1'b0);
@@ -133,8 +258,17 @@ class cu_trace_checker;
     if (rd.br_type == BrCond) shift(s, rd.taken);
     b = longint'(p.start) + 2 * longint'(rd.offset);
     if (rd.taken && rd.br_type != BrNone) take_path(s, b);
-    if (rd.br_type == BrCall || rd.br_type == BrIndCall) push(s, b + (rd.rvc ? 2 : 4));
-    else if (rd.br_type == BrRet) pop(s);
+    if (rd.br_type == BrCall || rd.br_type == BrIndCall) begin
+      push(s, b + (rd.rvc ? 2 : 4));
+      // A restart that pushes into a full store drops its oldest entry, and
+      // only the youngest dropped entry is kept, so deeper tops are not known.
+      if (live_pushes() >= RasSpecEntries - 2) forget_below_top(restart_stack);
+      model_push(restart_stack, b + (rd.rvc ? 2 : 4), 1);
+      if (live.size() > 0 && live[$].key == key(rd.ptr)) live[$].pushed = 1;
+    end else if (rd.br_type == BrRet) begin
+      pop(s);
+      model_pop(restart_stack);
+    end
     expected = s;
     expect_restart = 1;
     restart_text = $sformatf(
@@ -150,7 +284,9 @@ class cu_trace_checker;
   function void sample ();
     pred_trace_t t;
     hist_state_t got;
+    ras_model_t stack;
     string text;
+    if (vif.commit_valid) on_commit(vif.commit.ptr);
     if (!vif.trace_valid) return;
     t   = vif.trace;
     got = state_of(t);
@@ -159,22 +295,34 @@ class cu_trace_checker;
     if (t.ptr.idx >= FtqDepth) fail($sformatf("trace pointer index %0d", t.ptr.idx));
     if (t.len == 0 || t.len > BlockParcels) fail($sformatf("trace block length %0d", t.len));
 
+    stack = unknown_stack(int'(t.ras_depth));
     if (expect_restart) begin
       expect_restart = 0;
       restarts_checked++;
       text = compare(got, expected);
       if (text != "") fail({"first block after ", restart_text, ":", text});
+      stack = restart_stack;
     end else if (have[key(ftq_dec(t.ptr))]) begin
       pred_trace_t q;
       hist_state_t s;
       q = records[key(ftq_dec(t.ptr))];
       s = after_block(q);
       chain_checked++;
-      text = compare(got, s);
+      text  = compare(got, s);
+      stack = stack_after(stacks[key(ftq_dec(t.ptr))], q);
       if (text != "") begin
         int cond_slots, delta;
         // an early redirect of the predecessor cuts it short; anything more is wrong
         chain_breaks++;
+        stack = stacks[key(ftq_dec(t.ptr))];
+        if (int'(t.ras_depth) > stack.size || t.ras_depth == RasEntries) begin
+          if (live_pushes() >= RasSpecEntries - 2) forget_below_top(stack);
+          model_push(stack, 0, 0);
+        end else if (int'(t.ras_depth) < stack.size) begin
+          model_pop(stack);
+        end
+        if (live.size() > 0 && live[$].key == key(ftq_dec(t.ptr)))
+          live[$].pushed = int'(t.ras_depth) > int'(q.ras_depth);
         cond_slots = 0;
         for (int i = 0; i < NumSlots; i++)
         if (q.slots[i].valid && q.slots[i].br_type == BrCond) cond_slots++;
@@ -191,6 +339,19 @@ class cu_trace_checker;
                ));
       end
     end
+
+    // the return stack before this block
+    if (stack.size != int'(t.ras_depth)) stack = unknown_stack(int'(t.ras_depth));
+    check_top(t, stack);
+    stacks[key(t.ptr)] = stack;
+    foreach (live[i]) begin
+      if (live[i].key == key(t.ptr)) begin
+        while (live.size() > i) void'(live.pop_back());
+        break;
+      end
+    end
+    live.push_back('{key: key(t.ptr), pushed: block_pushes(t)});
+
     records[key(t.ptr)] = t;
     have[key(t.ptr)] = 1;
   endfunction

@@ -16,7 +16,11 @@ straddle_lead:
   .rept 7
   c.addi t0, 1
   .endr
+  # kept 32 bits wide, so that it straddles the page
+  .option push
+  .option norvc
   addi t1, t1, 1
+  .option pop
   c.addi t2, 1
   j page_end_lead
 

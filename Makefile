@@ -4,12 +4,12 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect
 export BUILD
 
-.PHONY: all ci lint test elab mutants clean
+.PHONY: all ci lint elab test mutants synth clean
 
 all: lint elab test
 
 # what CI runs on every landing
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	scripts/lint.sh $(BUILDS)
@@ -18,12 +18,12 @@ elab:
 	scripts/elab.sh $(BUILDS)
 
 test:
+	dv/scripts/check_macros.sh
 	dv/run_tests.sh
 
 mutants:
 	scripts/mutants.py run
 
-.PHONY: synth
 synth:
 	scripts/synth.sh
 

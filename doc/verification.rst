@@ -94,15 +94,18 @@ order after a random delay (``+commit_delay_max``), cumulatively, and never
 the block that a pending redirect names.
 
 A fault micro-op on the correct path must match a lazily mapped page of the
-walker or an error line of the L2. With ``fault_second`` set, the second half
-must lie in such a part and the first half must not; without it, the first
-half must. The back end maps the page or clears the line, checks the fault
-kind, and redirects with ``CauseException`` to the faulting PC. ``rvc`` is
-checked only when ``fault_second`` is set, because the bytes of a faulting
-first parcel are never fetched. A response that was already on its way
-when the page was mapped may fault once more, so a repeat is accepted up to
-four times in a row. Nothing may be delivered after a fault micro-op until the
-next redirect.
+walker or an error line of the L2. The back end works out which half faults.
+When the first parcel lies in a faulting part, ``fault_second`` must be 0 and
+``rvc`` 1, because those bytes are never fetched. When only the second half
+of a 32-bit instruction does, ``fault_second`` must be 1 and ``rvc`` 0, and
+the trap value is ``pc + 2``. The back end then maps the page or clears the
+line, checks the fault kind, and redirects with ``CauseException`` to the
+faulting PC. A response that was already on its way when the page was mapped
+may fault once more, so a repeat is accepted up to four times in a row. For
+such a repeat the half that faulted before is expected, and either half when
+both did. Nothing may be delivered after a fault micro-op until the next
+redirect. ``+expect_second_fault=<pc>`` fails the test unless a fault
+micro-op at that ``pc`` arrives with ``fault_second`` set.
 
 A watchdog fails the test when nothing is delivered for 5,000 cycles
 (``+watchdog``), and the run fails at ``+max_cycles`` (200,000).
@@ -132,6 +135,21 @@ Predictor state after a redirect
   mismatch is counted as a chain break and only fails when the history moved
   by more bits than the predecessor has conditional slots or the stack depth
   by more than one.
+
+Return-stack contents
+  The trace checker also keeps the return addresses along the predicted
+  path. Each traced call block pushes its return address and each return
+  block pops, and the stack before every block is stored with its FTQ entry.
+  A back-end redirect restores the stack stored at the named entry and
+  applies the resolved call or return. After a chain break the predecessor's
+  stack is taken with one push of an unknown address or one pop, whichever
+  the depth shows. ``ras_top`` of every traced block is compared with the
+  model's top when the model knows that entry. Entries the model never saw
+  pushed are unknown, and so is every entry below the top after a restart
+  pushes while 30 or more pushes are uncommitted, because a full speculative
+  store then drops old entries (:doc:`history`, "Checkpoint and restart").
+  The run line ``return-stack tops checked`` gives the count of checked and
+  unknown tops.
 
 Wrong-path decode
   Micro-ops delivered on the wrong path are decoded from the image too and
@@ -203,11 +221,27 @@ Register port
 
 The agent models ``satp`` (a MODE other than Bare, Sv39 or Sv48 is ignored),
 ``cuctrl`` (bits of units not in the build read 0) and the error answer for
-an unlisted address. ``cuuops`` and ``cuidle`` must lie between the back end's
-own counts three cycles before the access and at the response.
-``curedirects`` must be at least the number of back-end redirects. The other
-counters are read but not checked. Every run reads the three checked counters
-once the program has finished.
+an unlisted address, for neighbours of the listed addresses too, and for a
+write to any counter. Random traffic writes the counters with zero or a
+random value, and the reads that follow show whether anything changed.
+
+Before a read of ``cuuops`` or ``cuidle`` the agent holds ``deliver_ready_i``
+low for 8 cycles and keeps it low until the response. Both counters are then
+still, so each must equal the back end's own count exactly. The other
+counters are compared with bounds counted since the last reset.
+
+=================  ============================================================
+Counter            Check at the response
+=================  ============================================================
+``cuuops``         micro-ops taken by the back end
+``cuidle``         cycles with ``deliver_ready_i`` high and no valid lane
+``cublocks``       at least the blocks on the trace port 8 cycles earlier
+``curedirects``    at least the back-end redirects 8 cycles earlier
+``cuicmiss``       at least the AXI read requests 8 cycles earlier
+every counter      at least its previous read, at most 8 per cycle since reset
+=================  ============================================================
+
+Every run reads all eight counters once the program has finished.
 
 Resets
 ~~~~~~
@@ -267,6 +301,8 @@ Test                              What it checks
 ``reset_first_access``            an access on each port in the first cycle after reset
 ``csr_regs``                      random register reads and writes
 ``decode_wrong_path``             random words on the wrong path, decoded and compared
+``steady_loop``                   no override or redirect in a trained loop, see below
+``steady_loop_no_indirect``       the same in the ``no_indirect`` build
 ``unit_*``                         unit benches of single units, see their folders
 ``perf_decode``                   decode figure, see below
 ``perf_redirect``                 redirect latency figure, see below
@@ -311,6 +347,16 @@ by ``fence.i`` since counts. The latency is the cycle of the first delivered
 micro-op minus the redirect cycle. It prints ``redirect latency: worst W mean
 M cycles over N redirects (limit 9)``.
 
+``steady_loop`` runs ``steady_loop``, 2,000 iterations of a loop with a
+direct call and its return, a conditional branch that is always taken, one
+that is never taken, and mixed 16- and 32-bit code. Its blocks fit in the
+micro-BTB, so after the warm-up :doc:`microarchitecture` ("Training") expects
+no override, early redirect or back-end redirect. The testbench reads all
+counters at log position 2,800 (``+steady_start``) and again at 25,200
+(``+steady_end``) and fails if ``cuoverrides``, ``cuearly`` or
+``curedirects`` differ between the two reads. It prints a ``steady window:``
+line for each.
+
 A figure below its target fails the test. The last full run measured
 5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
 6.05, over 401 redirects.
@@ -332,8 +378,7 @@ program fails the tests that need it.
 
 The models are compiled with ``-O0`` because the C++ build dominates the
 run time, and the tests are short. On two cores the whole list, with the four
-builds and the unit benches, took 5 minutes 47 seconds in the last run, of
-which the tests themselves took about 35 seconds.
+builds and the unit benches, took 6 minutes 2 seconds in the last run.
 
 Not covered yet
 ---------------
@@ -343,5 +388,5 @@ Not covered yet
   redirect is exercised only by whatever aliasing the random runs produce.
 * The micro-op cache, the prefetcher and the indirect table are not built,
   so the fast path, the path switch and their corner cases are not tested.
-* ``cublocks``, ``cuoverrides``, ``cuicmiss``, ``cuitlbmiss`` and ``cuearly``
-  are not checked against a model.
+* ``cuoverrides``, ``cuitlbmiss`` and ``cuearly`` are only bounded, and
+  ``cublocks`` and ``cuicmiss`` only from below.

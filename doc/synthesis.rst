@@ -82,11 +82,15 @@ Results
 The default build was run with ``make synth`` on eight cores. Parsing,
 elaboration, coarse synthesis and the memory check pass, and the netlist
 holds all 36 macros. After coarse synthesis the flattened design
-holds about 525,000 generic gates, and the final abc mapping to ASAP7 cells
-did not finish within 50 minutes, with either the default speed script or
-``ABC_AREA=1``. We therefore have no cell count, area or slack yet.
+holds about 525,000 generic gates. The final abc mapping of the flattened
+design to ASAP7 cells had not finished when we stopped it, after 60 minutes
+with the default speed script and 38 minutes with ``ABC_AREA=1``. A run with
+``SYNTH_HIERARCHICAL=1``, which maps one module at a time, had mapped the
+aligner, the BTB, the CSR block and the decoders within ten minutes and was
+working on the FTQ (about 97,000 generic gates) when it was stopped. We
+therefore have no cell count, area or slack yet.
 
-A run that maps module by module can be started with::
+The hierarchical run is started with::
 
    scripts/synth.sh SYNTH_HIERARCHICAL=1
 

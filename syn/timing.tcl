@@ -4,12 +4,12 @@ load_design 1_synth.odb 1_synth.sdc
 
 report_units
 
-# Slow corner setup
-report_worst_slack -max -corner WC -digits 1
+# Setup, worst over the WC and BC corners
+report_worst_slack -max -digits 1
 report_tns -max -digits 1
-report_checks -path_delay max -corner WC -group_path_count 5 -format full_clock_expanded -fields {fanout} -digits 1
+report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -fields {fanout} -digits 1
 
-# Fast corner hold
-report_worst_slack -min -corner BC -digits 1
+# Hold
+report_worst_slack -min -digits 1
 
 report_design_area

@@ -1,10 +1,10 @@
 Unit testbenches
 ================
 
-Six units are verified on their own, because their corner cases are hard to
-reach from the top level: the return stack, the micro-op queue, the fetch
-target queue, the instruction cache, the ITLB and the direction predictor
-base. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+Seven units are verified on their own, because their corner cases are hard
+to reach from the top level: the return stack, the micro-op queue, the fetch
+target queue, the instruction cache, the ITLB, the direction predictor base
+and the predecode stages of the slow path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed
@@ -138,6 +138,49 @@ most of the counters are already saturated, so ``chk_change_o`` is checked
 both ways. Writes only carry entries that change a counter and never come in a
 cycle where P1 fires.
 
+Slow-path predecode
+-------------------
+
+The bench stands in for the steer stage, the instruction cache, the queue's
+allocator, the decoders and recovery around ``cu_predecode``. Code sits in an
+image of physical parcels. Virtual pages map to physical ones through a fixed
+hash, so ``ppn1`` is never ``ppn0 + 1`` and a request to the wrong page reads
+other bytes. Parcels that were never written read as a hash of their address.
+Eight pool pages hold random code with both sizes, branches, jumps, indirect
+jumps, AMOs (cracked, ``lr`` and ``sc``, and illegal ones) and illegal
+``jalr`` and branch encodings. Two pool pages fault, one with a page fault and
+one with an access fault, and a dozen pool half-lines answer with an error.
+
+The model follows each block from its handshake. A block enters S2 in the
+cycle after its final record and a response covering its final range have
+both arrived, once the older block has left S2. The model then takes the
+entry parcel from the last allocated block and computes the instructions with
+all their fields, the count, ``first_pc``, ``exit_pc``, ``fell_through`` and
+the early redirect. ``alloc_valid_o``, ``early_valid_o`` and ``ic_flush_o``
+are compared in every cycle, and every valid lane field by field. A request
+is checked at its handshake. A block must be accepted when S1 has a free
+entry, the cache is ready and no re-request waits.
+
+Recovery answers an early redirect in the cycle it appears, or up to four
+cycles later while the bench holds ``alloc_ready_i`` low. To answer in the
+same cycle, the bench drives the squash 1 ns after the other inputs and
+checks the outputs 1 ns after that. Random traffic follows the predicted path
+through the pool with blocks from a BTB-like scan of the code, and 40% of
+them are made wrong on purpose: a slot dropped, moved, retyped or added, a
+target changed or a length changed. It also mixes provisional dispatches
+(some refused and then sent from the queue with the final record bypassed),
+late final records, cache misses of up to 13 cycles, back-end squashes with
+``all``, continuity refusals that drop the S2 block and send it again, and
+three resets.
+
+Where the specification is silent, the bench assumes that a slot of the right
+type but the wrong size on an instruction start is a false slot, and that
+``jalr`` with ``funct3`` not zero and branches with ``funct3`` 2 or 3 are not
+control transfers. It does not check bits 31:16 of a compressed instruction,
+the bits and size of an instruction whose first parcel faults, the exit of a
+block ending in one, or ``pred_taken`` of a fault instruction that holds a
+slot.
+
 Checks
 ------
 
@@ -206,3 +249,16 @@ Checks
        of traffic; ``p3_ctr_o`` and ``p3_taken_o`` for words written by
        training, with aliasing starts, flushes and P2 stalls over writes;
        ``chk_change_o`` for every training rule and for saturated counters
+   * - ``unit_predecode``
+     - the cache request's halves and page numbers, and the re-request when
+       the final range needs the second half-line; S2 timing against the
+       response and the final record; entry parcels after a straddle over a
+       block end, a line and a page; an empty block; every field of every
+       lane, with placeholder slots up to the 17 micro-op block; a
+       straddle into a faulting page with ``fault_second``, a block ending at
+       a faulting page, a fault past a missed ``c.j``, access errors on
+       either half-line; missed jumps, wrong targets, false slots on a start,
+       on a second half, of the wrong kind and on the entry parcel; early
+       redirects held until recovery takes them; ``ic_flush_o`` for dropped
+       requests; back-pressure from the queue and the decoders; squashes
+       with and without ``all``

@@ -323,7 +323,7 @@ module cu_pdcheck
       logic [BlockOffsetWidth-1:0] off;
       off = blk_i.slots[s].offset;
       slot_false[s] = blk_i.slots[s].valid && (BlockLenWidth'(off) < blk_i.len) &&
-          (!start_mark[off] || (!is_jal[off] && !slot_match[off])) &&
+          (!start_mark[off] || !slot_match[off]) &&
           (!has_point || (BlockLenWidth'(off) < point_end));
     end
   end

@@ -268,7 +268,9 @@ Address    Name                      Access  Meaning
 ``0xFC0``  ``cublocks``              RO      blocks predicted
 ``0xFC1``  ``cuoverrides``           RO      P3 overrides
 ``0xFC2``  ``curedirects``           RO      redirects taken (all sources)
-``0xFC3``  ``cuicmiss``              RO      instruction cache demand misses
+``0xFC3``  ``cuicmiss``              RO      instruction cache demand misses (a line
+                                             sent again because its fill went stale
+                                             is not a new miss)
 ``0xFC4``  ``cuuops``                RO      micro-ops delivered
 ``0xFC5``  ``cuitlbmiss``            RO      ITLB misses
 ``0xFC6``  ``cuearly``               RO      predecode early redirects

@@ -47,6 +47,8 @@ class cu_csr_agent;
   longint unsigned cycles;
   longint unsigned blocks_traced;
   longint unsigned ar_requests;
+  // set by the environment from the L2 model before each sample
+  longint unsigned l2_stale;
   int backend_redirects;
 
   // quiet delivery for exact counter reads
@@ -286,7 +288,8 @@ class cu_csr_agent;
     t.idle = idle_total;
     t.redirects = longint'(backend_redirects);
     t.blocks = blocks_traced;
-    t.requests = ar_requests;
+    // a line sent again after its fill went stale is the same demand miss
+    t.requests = ar_requests > l2_stale ? ar_requests - l2_stale : 0;
     history.push_back(t);
     if (history.size() > HistoryLen) void'(history.pop_front());
 

@@ -163,6 +163,7 @@ class cu_env;
     l2.sample();
     ptw.sample();
     backend.sample();
+    csr.l2_stale = l2.stale_marked;
     csr.sample(backend.uops_total, backend.idle_total);
   endfunction
 

@@ -45,6 +45,13 @@ class cu_l2_model;
   int requests_seen;
   int inval_count;
   int inval_racing;
+  // requests whose fill went stale; each may be sent again without a new miss
+  longint unsigned stale_marked;
+  // last-beat time of recent lines: the cache holds a complete line in its MSHR
+  // for a few cycles before the fill is written, and an invalidation then
+  // still makes it stale
+  longint completed_at[longint unsigned];
+  localparam longint FillWindow = 32;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_mem_image image);
     this.vif = vif;
@@ -57,6 +64,8 @@ class cu_l2_model;
   endfunction
 
   function void reset();
+    stale_marked = 0;
+    completed_at.delete();
     requests.delete();
     r_busy = 0;
     inval_busy = 0;
@@ -101,6 +110,13 @@ class cu_l2_model;
 
   function void fence_i();
     resident.delete();
+    foreach (requests[i]) begin
+      if (!requests[i].stale) stale_marked++;
+      requests[i].stale = 1;
+    end
+    foreach (completed_at[line]) begin
+      if (!line_busy(line) && now - completed_at[line] <= FillWindow) stale_marked++;
+    end
   endfunction
 
   function bit id_busy(int id);
@@ -206,6 +222,7 @@ class cu_l2_model;
           recent_lines.push_back(requests[r_index].line);
           if (recent_lines.size() > 64) void'(recent_lines.pop_front());
         end
+        completed_at[requests[r_index].line] = now;
         requests.delete(r_index);
       end else begin
         requests[r_index].beat = 1;
@@ -216,7 +233,19 @@ class cu_l2_model;
       inval_busy = 0;
       inval_count++;
       resident.delete(inval_line);
-      foreach (requests[i]) if (requests[i].line == inval_line) requests[i].stale = 1;
+      foreach (requests[i]) begin
+        if (requests[i].line == inval_line && !requests[i].stale) begin
+          requests[i].stale = 1;
+          stale_marked++;
+        end
+      end
+      if (!line_busy(
+              inval_line
+          ) && completed_at.exists(
+              inval_line
+          ) && now - completed_at[inval_line] <= FillWindow) begin
+        stale_marked++;
+      end
     end
   endfunction
 

@@ -150,7 +150,8 @@ Field                 Meaning
 ====================  ========================================================
 ``ptr``, ``start``    the block's FTQ entry and start address
 ``len``               length in parcels
-``slots``             branch slots (valid, parcel offset, type, 16-bit)
+``slots``             branch slots (valid, parcel offset, type, 16-bit).
+                      Valid slots fill from slot 0 in rising offset order.
 ``taken``             ends with a predicted-taken transfer in ``taken_slot``
 ``target``            predicted next block start
 ``ghist_ptr``         number of global history bits so far, modulo 512

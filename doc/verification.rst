@@ -24,7 +24,7 @@ Class                  Job
 ``cu_l2_model``        AXI4 read slave over the program image, line invalidations
 ``cu_ptw_model``       page walker with one leaf size, lazily mapped pages
 ``cu_csr_agent``       register port traffic and a model of the shadows
-``cu_trace_checker``   history and return-stack checks on the trace port
+``cu_trace_checker``   block shape, history and return-stack checks on the trace port
 ``cu_ref_model``       reference decoder: the micro-ops of the bytes at an address
 ``cu_mem_image``       program bytes read from the ``objcopy -O verilog`` file
 ``cu_commit_log``      committed PCs from the QEMU run
@@ -150,6 +150,15 @@ Return-stack contents
   store then drops old entries (:doc:`history`, "Checkpoint and restart").
   The run line ``return-stack tops checked`` gives the count of checked and
   unknown tops.
+
+Block shape
+  Every trace record must describe a legal fetch block. The length is 1 to
+  16 parcels, every valid slot has one of the six branch types and an offset
+  below the length, and valid slots fill from slot 0 with rising offsets. A
+  taken block ends right after its taken slot's branch (capped at 16), a
+  block with two slots ends no later than the second branch, and a block
+  that falls through has ``target`` equal to ``start + 2 * len``. The run
+  line ``block shapes checked`` counts the records.
 
 Wrong-path decode
   Micro-ops delivered on the wrong path are decoded from the image too and

@@ -245,6 +245,7 @@ class cu_env;
              csr.accesses, csr.counter_checks, csr.exact_checks, csr.counter_writes);
     $display("run: %0d return-stack tops checked, %0d unknown, %0d resets in mid-traffic",
              trace.tops_checked, trace.tops_unknown, resets_done);
+    $display("run: %0d block shapes checked", trace.shapes_checked);
     if (resets_done < cfg.resets_mid)
       fail($sformatf("%0d resets in mid-traffic, %0d asked for", resets_done, cfg.resets_mid));
     if (cfg.expect_second_fault != 0 && backend.second_faults_expected == 0)

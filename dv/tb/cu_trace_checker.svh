@@ -1,4 +1,4 @@
-// History and return-stack checks on the trace port
+// Block shape, history and return-stack checks on the trace port
 class cu_trace_checker;
 
   typedef struct {
@@ -44,6 +44,7 @@ class cu_trace_checker;
   int ras_overflows;
   int tops_checked;
   int tops_unknown;
+  int shapes_checked;
 
   function new(virtual cu_tb_if vif, cu_coverage cov);
     this.vif = vif;
@@ -157,6 +158,82 @@ class cu_trace_checker;
         for (int j = 0; j <= i; j++) void'(live.pop_front());
         return;
       end
+    end
+  endfunction
+
+  // parcel just past a slot's branch, within the block limit
+  static function int slot_end(br_slot_t slot);
+    int last;
+    last = int'(slot.offset) + (slot.rvc ? 1 : 2);
+    return last < BlockParcels ? last : BlockParcels;
+  endfunction
+
+  function void check_shape(pred_trace_t t);
+    string where;
+    int len;
+    logic [VaddrWidth-1:0] fallthrough;
+    shapes_checked++;
+    where = $sformatf("block %0d.%0d at %h", t.ptr.wrap, t.ptr.idx, t.start);
+    len   = int'(t.len);
+    if (len == 0 || len > BlockParcels) fail($sformatf("%s: length %0d", where, len));
+
+    // each slot
+    for (int i = 0; i < NumSlots; i++) begin
+      br_slot_t slot;
+      slot = t.slots[i];
+      if (!slot.valid) continue;
+      if (!(slot.br_type inside {BrCond, BrJump, BrCall, BrRet, BrInd, BrIndCall}))
+        fail($sformatf("%s: slot %0d type code %0d", where, i, slot.br_type));
+      if (int'(slot.offset) >= len)
+        fail($sformatf("%s: slot %0d offset %0d outside length %0d", where, i, slot.offset, len));
+    end
+
+    // slot order
+    for (int i = 1; i < NumSlots; i++) begin
+      if (!t.slots[i].valid) continue;
+      if (!t.slots[i-1].valid)
+        fail($sformatf("%s: slot %0d valid without slot %0d", where, i, i - 1));
+      else if (t.slots[i].offset <= t.slots[i-1].offset)
+        fail($sformatf(
+             "%s: slot %0d offset %0d not above slot %0d offset %0d",
+             where,
+             i,
+             t.slots[i].offset,
+             i - 1,
+             t.slots[i-1].offset
+             ));
+    end
+    if (t.slots[NumSlots-1].valid && len > slot_end(t.slots[NumSlots-1]))
+      fail($sformatf(
+           "%s: length %0d runs past the second branch ending at %0d",
+           where,
+           len,
+           slot_end(
+               t.slots[NumSlots-1]
+           )
+           ));
+
+    // block end and successor
+    if (t.taken) begin
+      br_slot_t slot;
+      slot = t.slots[t.taken_slot];
+      if (!slot.valid) fail($sformatf("%s: taken slot %0d not valid", where, t.taken_slot));
+      else if (len != slot_end(slot))
+        fail($sformatf(
+             "%s: length %0d, taken slot %0d at offset %0d (rvc %0d) ends at %0d",
+             where,
+             len,
+             t.taken_slot,
+             slot.offset,
+             slot.rvc,
+             slot_end(
+                 slot
+             )
+             ));
+    end else begin
+      fallthrough = t.start + VaddrWidth'(2 * len);
+      if (t.target != fallthrough)
+        fail($sformatf("%s: not taken, target %h, expected %h", where, t.target, fallthrough));
     end
   endfunction
 
@@ -293,7 +370,7 @@ class cu_trace_checker;
     traced++;
     cov.sample_ras(got.depth);
     if (t.ptr.idx >= FtqDepth) fail($sformatf("trace pointer index %0d", t.ptr.idx));
-    if (t.len == 0 || t.len > BlockParcels) fail($sformatf("trace block length %0d", t.len));
+    check_shape(t);
 
     stack = unknown_stack(int'(t.ras_depth));
     if (expect_restart) begin

@@ -6,7 +6,9 @@ requirements. Each finding below was worked through as a concrete case. The
 table gives the case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. A second review of the plan
 added the cases marked "second review". Tests are named as in
-``dv/tests/testlist.txt``. Where the test does not exist yet, the row says so.
+``dv/tests/testlist.txt``, and every test named here passes. Where the part
+is not built yet, the row says so and the rule is in the microarchitecture
+page under "Rules for the units still to come".
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +27,9 @@ added the cases marked "second review". Tests are named as in
        and P3 confirms it. The slow path takes the final range from the P3
        record in the next cycle. An uncovered final range on the fast path
        restarts the block on the slow path (fast path not built yet).
-     - Slow path: random top-level tests with overrides in both directions.
-       Fast path: not built yet.
+     - Slow path: the random top-level tests, which override in both
+       directions, and ``unit_predecode`` (provisional blocks whose final
+       range needs another half-line). Fast path: not built yet.
    * - Steer on the micro-BTB guess. After a redirect to X, which the micro-BTB
        does not hold, P1 guesses [X, X+32). A cached chain ends at the real
        branch at X+12, so coverage fails and a micro-op cache hit takes the
@@ -40,8 +43,9 @@ added the cases marked "second review". Tests are named as in
      - medium
      - The slow path from dispatch to delivery is four cycles: cache read, way
        select and align; predecode and allocate; decode and write; deliver.
-     - ``perf_redirect`` measures the slow path's four cycles from dispatch.
-       The switch itself is not built yet.
+     - ``perf_redirect`` measures a redirect to the first micro-op on cache
+       hits (mean 6.05 cycles, dispatch two cycles after the redirect). The
+       switch itself is not built yet.
    * - Uncompressed 17-instruction loop. Seventeen 4-byte instructions need
        three 32-byte blocks, 5.67 micro-ops a cycle.
      - medium
@@ -86,7 +90,7 @@ added the cases marked "second review". Tests are named as in
        instructions up to the first one with a byte in a faulting part, then
        its fault micro-op.
      - ``fault_unreached_page``, ``fault_straddle_second_half``,
-       ``fault_page_end``.
+       ``fault_page_end`` and the same cases in ``unit_predecode``.
    * - Fill unit after fence.i. ``L: I; sw over I; fence.i; j L`` leaves the
        old I pending in the fill unit, which writes it after fence.i.
      - high
@@ -110,19 +114,23 @@ added the cases marked "second review". Tests are named as in
        a control transfer of its type at an instruction start; otherwise the
        block ends there with the same early redirect as predecode. The slow
        path already checks this.
-     - Slow path: ``early_false_slot``. Fast path: not built yet.
+     - Slow path: ``unit_predecode`` (false slot, slot at a parcel that is
+       not an instruction start, slot of the wrong kind). Fast path: not
+       built yet.
    * - Second review, case 2. A block of 15 compressed instructions whose
        last parcel starts an AMO holds 17 micro-ops, but the fast path and
        queue write were sized for 16.
      - high
      - Blocks and windows are sized for 17 micro-ops (``MaxBlockUops``).
-     - ``amo_17_uops``. Fast path: not built yet.
+     - ``amo_17_uops`` and ``unit_predecode`` (the 17-micro-op block),
+       ``unit_uopq``. Fast path: not built yet.
    * - Second review, case 3. An Sv48 512 GiB leaf installed as two 1 GiB
        entries; sfence.vma by the address of one leaves the other.
      - high
      - Entries made from a 512 GiB leaf are marked, and an address-based
        fence compares only address bits 47:39 for them.
-     - ``unit_itlb`` sfence case.
+     - ``unit_itlb`` (512 GiB leaf removed whole by a fence naming one
+       piece, and what every kind of fence must leave).
    * - Second review, case 4. A provisional fast-path dispatch whose final
        range is not covered restarts on the slow path two cycles late, two
        bubbles against one.

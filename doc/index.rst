@@ -18,4 +18,7 @@ verified.
    icache
    slow_path
    verification
+   unit_benches
+   mutants
+   synthesis
    design_review

@@ -392,10 +392,27 @@ builds and the unit benches, took 6 minutes 2 seconds in the last run.
 Not covered yet
 ---------------
 
-* ``early_false_slot`` needs a stale BTB entry, which takes self-modifying
-  code or two address spaces. Neither is modelled, so the predecode false-slot
-  redirect is exercised only by whatever aliasing the random runs produce.
+* A stale BTB entry needs self-modifying code or two address spaces at the
+  top level, and neither is modelled. The predecode checks it would trigger
+  (a slot that holds no branch, a slot of the wrong kind, a slot inside an
+  instruction) are tested in ``unit_predecode`` instead.
 * The micro-op cache, the prefetcher and the indirect table are not built,
   so the fast path, the path switch and their corner cases are not tested.
+  When they are, the plan adds these tests, from the review cases in
+  :doc:`design_review`:
+
+  - a fast-path block whose predicted-taken slot holds an ordinary
+    instruction (a BTB entry trained at the same virtual address under
+    another mapping) must end there with an early redirect and lose no code;
+  - a block of 15 compressed instructions and an AMO whose first parcel is
+    the block's last one is cached and then delivered from the micro-op
+    cache with all 17 micro-ops;
+  - a provisional fast-path dispatch whose final range is not covered, right
+    after a redirect, switches to the slow path with at most one bubble;
+  - fence.i while micro-op cache hits are in flight, an invalidation racing a
+    pending prefetch fill, and a path switch in the same cycle as a back-end
+    redirect.
 * ``cuoverrides``, ``cuitlbmiss`` and ``cuearly`` are only bounded, and
   ``cublocks`` and ``cuicmiss`` only from below.
+* The cover points are reported per test. They are not merged across the
+  list, so no figure for the whole suite is claimed.

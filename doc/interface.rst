@@ -215,7 +215,9 @@ still deliver the old bytes. ``inval_ready_o`` may be low for a few cycles
 while a fill is being written.
 
 When an invalidation and a fill of the same line meet in one cycle, the
-invalidation wins and the line is not valid afterwards.
+invalidation wins and the line is not valid afterwards. A line that is
+invalidated every time its fill is pending is requested again each time, so
+a fetch waiting on it makes no progress until the invalidations stop.
 
 Page walker
 -----------

@@ -172,7 +172,8 @@ def run(args):
     settled = ("killed", "proved")
     survivors = [r["id"] for r, o in zip(rows, outcomes) if o not in settled and r["id"] not in waived]
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
-    print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
+    skipped = sum(1 for r, o in zip(rows, outcomes) if o not in settled and r["id"] in waived)
+    print(f"{len(rows) - len(survivors) - skipped} passed, {len(survivors)} failed, {skipped} skipped")
     sys.exit(1 if survivors else 0)
 
 

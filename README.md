@@ -1,0 +1,134 @@
+# Culiacan-IFU
+
+Culiacan-IFU is the instruction fetch unit of an eight-wide RV64GC out-of-order
+server core, written in SystemVerilog. A decoupled predictor writes one fetch
+block a cycle into a 48-entry fetch target queue. The queued blocks go in order
+down the decode path (ITLB, 32 KiB 8-way instruction cache on AXI4, predecode,
+six decoders), which fills a 64-entry micro-op queue that delivers up to eight
+micro-ops a cycle to rename.
+
+```
+            back-end redirect, commit
+                     |
+  +-----------+  +---v------+  restart   +-----------------+
+  | micro-BTB |->| P0..P3   |<-----------| recovery        |<-- predecode early
+  | BTB, TAGE |  | predictor|            | (squash all     |<-- queue continuity
+  | base, RAS |  +----+-----+            |  younger work)  |
+  +-----------+       | block + translation (ITLB, walker port)
+                 +----v-----------------+
+                 | fetch target queue   |--> training of BTB, bimodal, RAS
+                 | 48 entries, steer    |
+                 +----+-----------------+
+                      | one block a cycle, in order
+          +-----------v-----------+     +---------------------------+
+          | S1 cache read, align  |<--->| I-cache 32 KiB 8-way      |<--> AXI4 to L2
+          | S2 predecode, alloc   |     | 16 MSHRs, invalidation    |<--- invalidate
+          +-----------+-----------+     +---------------------------+
+                      |
+          +-----------v-----------+     +---------------------------+
+          | six decoders          |---->| micro-op queue, 64 entries|--> 8 micro-ops
+          +-----------------------+     +---------------------------+     a cycle
+```
+
+## Features on main
+
+- P0 to P3 prediction pipeline, one block a cycle: 32-entry micro-BTB for
+  zero-bubble taken branches, 4,096-entry 4-way BTB with two branch slots per
+  block, override at P3 with two bubbles.
+- Direction predictor base: bimodal table, speculative global history with
+  folded and path histories and per-block checkpoints.
+- 32-entry return stack with a committed stack and a speculative store,
+  repaired exactly from checkpoints.
+- 48-entry fetch target queue with provisional dispatch at P2, commit-time
+  training through an update buffer with arbitration into the one-port arrays.
+- Redirect and recovery control for back-end redirects (mispredict, trap,
+  trap return, fence.i, sfence.vma, CSR writes), predecode early redirects and
+  the queue's continuity check.
+- 48-entry fully associative ITLB (Sv39, Sv48, Bare; 4 KiB, 2 MiB, 1 GiB and
+  512 GiB leaves), ASID-aware sfence.vma, one walk at a time on the walker port.
+- 32 KiB 8-way VIPT instruction cache with 16 MSHRs on a 256-bit AXI4 read
+  port, out-of-order and interleaved responses, invalidation port, fence.i.
+- Predecode and align with straddles across block, line and page boundaries,
+  per-page fault status and second-half faults.
+- Six RV64GC decoders (RV64IMAFD, C, Zicsr, Zifencei) with RVC expansion and
+  AMO cracking into the internal micro-op format.
+- 64-entry micro-op queue with in-order placeholders, out-of-order fill and
+  in-order delivery of eight micro-ops a cycle.
+- Register unit (satp shadow, control register, event counters) with the C
+  header `sw/cu_ifu_regs.h`.
+
+The build parameters `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` exist and
+each reduced build lints and passes its tests, but the three units they remove
+are not built yet, so today they change nothing.
+
+## Using it
+
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible,
+`gcc-riscv64-unknown-elf` and `qemu-user`. `.ci/run` installs the Debian
+packages and runs the test command:
+
+```
+make ci          # lint, elab, test and mutants, as CI runs them
+make lint        # Verilator -Wall and slang on each build
+make elab        # Yosys: no latch, loop, undriven or multiply driven net
+make test        # unit and top-level tests, and the measured figures
+make mutants     # the one-line mutants of dv/mutants/table.tsv
+make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)
+```
+
+The test programs are RV64GC assembly in `dv/tests/cases/`. Spike is not served
+by the package registries here, so QEMU in user mode (`qemu-riscv64`), the
+nearest served instruction-set simulator, runs each program and its
+per-instruction execution log stands in for Spike's commit log.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 5.90 | `make test` (`perf_decode`) |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 8, mean 6.05 over 401 redirects | `make test` (`perf_redirect`) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | not measured, micro-op cache not built | |
+| Micro-op cache delivery on resident loops | at least 6.0 micro-ops a cycle | not measured, micro-op cache not built | |
+| Path switch | at most one bubble (the specification's limit) | not measured, micro-op cache not built | |
+| Prefetch benefit on a 256 KiB footprint | demand-miss stall cycles down by at least 40% | not measured, prefetcher not built | |
+
+`make test` runs 55 tests (seven unit benches, the rest RV64GC programs at
+the top level under random traffic, checked against the reference model) and
+the assertion-macro check. On two cores it took about six minutes, most of it
+compiling the four builds. `make mutants` settles all 30 mutants of the table
+(27 killed, one proved equivalent, two waived).
+
+## Known issues
+
+- Not built: the micro-op cache and its fill unit with path switching, the
+  fetch-directed prefetcher, the indirect target table, the six tagged TAGE
+  tables and PMP. The rules they must follow, settled in review, are in
+  `doc/microarchitecture.rst`. Until they exist the build parameters
+  `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` change nothing, and the
+  micro-op cache, path-switch and prefetch targets are not measured.
+- The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
+  which simulates two states, and Icarus does not run concurrent assertions,
+  so their planted-violation check is reported as not run.
+- Mutant M15 is waived and M03 is waived, with reasons in `doc/mutants.rst`.
+  M17 was proved equivalent with eqy outside CI (about five minutes on eight
+  cores).
+- Coverage (line, branch and cover points against 90%) and the SymbiYosys
+  proofs of ordering and squash are not run yet. They join CI once every unit
+  runs at the top level.
+- `make synth` has not completed: abc had not mapped the flattened design
+  (about 525,000 generic gates) after an hour, so there is no cell count,
+  area or slack yet (`doc/synthesis.rst`). Place and route was not run.
+- A line that is invalidated every time its fill is pending is never
+  fetched: nothing guarantees forward progress there. The testbench races
+  each pending fill at most once.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | design sources, `cu_ifu.f` file list, `builds/` parameter sets |
+| `dv/` | testbench, reference model, unit benches, test programs, mutant table |
+| `doc/` | specification and design notes (reStructuredText) |
+| `syn/` | synthesis configuration |
+| `sw/` | register header |
+| `scripts/` | lint, elaboration, synthesis and mutant scripts |

@@ -46,9 +46,10 @@ they are read and written in the same cycle, so the configuration raises
 ``SYNTH_MEMORY_MAX_BITS`` to 36,864. With the default of 4,096 the flow
 stops at the memory check.
 
-For netlist simulation, ``syn/models`` contains a behavioural model of each
-macro, written from its pin list. Like the wrapper's own model, its output
-holds the last read and is unknown after a write. A random testbench that
+For netlist simulation, ``syn/models`` contains a model of each macro,
+written from its pin list, on top of one shared behavioural array
+(``cu_fakeram_model``). Like the wrapper's own model, its output holds the
+last read and is unknown after a write. A random testbench that
 compared the tiled wrapper against a reference array for the three shapes
 above, a 1,000-word BTB variant and a flop-sized array found no mismatch.
 

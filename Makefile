@@ -22,7 +22,7 @@ test:
 	dv/run_tests.sh
 
 mutants:
-	scripts/mutants.py run
+	python3 scripts/mutants.py run
 
 synth:
 	scripts/synth.sh

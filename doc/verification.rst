@@ -398,7 +398,7 @@ Not covered yet
   instruction) are tested in ``unit_predecode`` instead.
 * The micro-op cache, the prefetcher and the indirect table are not built,
   so the fast path, the path switch and their corner cases are not tested.
-  When they are, the plan adds these tests, from the review cases in
+  When they are, the test plan adds these tests, from the review cases in
   :doc:`design_review`:
 
   - a fast-path block whose predicted-taken slot holds an ordinary

@@ -80,25 +80,49 @@ removal checks are left for after placement.
 Results
 -------
 
-The default build was run with ``make synth`` on eight cores. Parsing,
-elaboration, coarse synthesis and the memory check pass, and the netlist
-holds all 36 macros. After coarse synthesis the flattened design
-holds about 525,000 generic gates. The final abc mapping of the flattened
-design to ASAP7 cells had not finished when we stopped it, after 60 minutes
-with the default speed script and 38 minutes with ``ABC_AREA=1``. A run with
-``SYNTH_HIERARCHICAL=1``, which maps one module at a time, had mapped the
-aligner, the BTB, the CSR block and the decoders within ten minutes and was
-working on the FTQ (about 97,000 generic gates) when it was stopped. We
-therefore have no cell count, area or slack yet.
-
-The hierarchical run is started with::
+The flattened run (``make synth``) passes parsing, elaboration, coarse
+synthesis and the memory check, but its final abc mapping of about 525,000
+generic gates had not finished after 60 minutes with the default script and
+38 minutes with ``ABC_AREA=1``, and both were stopped. The hierarchical run,
+which maps one module at a time, completed in about an hour on three cores::
 
    scripts/synth.sh SYNTH_HIERARCHICAL=1
 
-The script passes its arguments to the ORFS make call, so any flow variable
-can be overridden in the same way. Once synthesis completes, the timing
-report is written to ``build/syn/logs/asap7/cu_ifu/base/1_3_timing.log``
-and the cell statistics to ``build/syn/reports/asap7/cu_ifu/base/synth_stat.txt``.
+==========================================  =====================================
+Figure (hierarchical run, default build)    Value
+==========================================  =====================================
+cells                                       1,084,162, of which 119,142 flops
+                                            and the 36 macros
+area                                        181,704 um² (46,982 um² in macros)
+worst setup slack, ideal clock, no wires    -1,097 ps (WC and BC corners)
+total negative setup slack                  -6,890,504 ps
+worst hold slack                            15 ps
+==========================================  =====================================
+
+The design does not meet 360 MHz yet. A report of the 3,000 worst endpoints
+(``report_checks -group_path_count 3000 -endpoint_path_count 1``) groups as
+follows.
+
+======================  =========  ===========  ====================================
+Endpoints in            Endpoints  Worst slack  Path
+======================  =========  ===========  ====================================
+return stack            453        -1,097 ps    predecode early redirect, recovery's
+                                                FTQ read and restart record, then the
+                                                return stack's restart pop
+decoders                7          -833 ps      instruction buffer through the
+                                                decoders and the squash
+global history          523        -263 ps      restart record into the history fold
+                                                update
+tag arrays (both)       2,017      -183 ps      tag write and compare
+======================  =========  ===========  ====================================
+
+The endpoints beyond the worst 3,000 were not listed. The first path is the
+one the slow-path and return-stack designs named as their tightest: it runs
+from the S2 register through the early redirect, the arbitration and the
+FTQ read into the restart of the return stack in one cycle. The usual fix is
+to register the early redirect and restart a cycle later, which costs one
+cycle on every early redirect but not on back-end redirects. These paths must
+be fixed in the RTL before a release.
 
 Not run
 -------

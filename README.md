@@ -115,9 +115,13 @@ compiling the four builds. `make mutants` settles all 30 mutants of the table
 - Coverage (line, branch and cover points against 90%) and the SymbiYosys
   proofs of ordering and squash are not run yet. They join CI once every unit
   runs at the top level.
-- `make synth` has not completed: abc had not mapped the flattened design
-  (about 525,000 generic gates) after an hour, so there is no cell count,
-  area or slack yet (`doc/synthesis.rst`). Place and route was not run.
+- Timing is not met. Hierarchical synthesis on ASAP7 (`scripts/synth.sh
+  SYNTH_HIERARCHICAL=1`) gives 1,084,162 cells, 181,704 um² and a worst setup
+  slack of -1,097 ps at 2,778 ps with an ideal clock. The worst paths run
+  from the predecode early redirect through recovery into the return stack's
+  restart, then through the decoders, the history folds and the tag arrays
+  (`doc/synthesis.rst`). The flattened `make synth` did not finish its abc
+  mapping within an hour. Place and route was not run.
 - A line that is invalidated every time its fill is pending is never
   fetched: nothing guarantees forward progress there. The testbench races
   each pending fill at most once.

@@ -121,20 +121,28 @@ def draw(args):
     print(f"mutants: drew {len(new_rows)} rows")
 
 
+def mutated_text(path, row):
+    """The file's text with the row applied, or None when its line is gone."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    return "\n".join(lines)
+
+
 def run_row(row, work, keep):
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    text = mutated_text(path, row)
+    if text is None:
         return "gone"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
     with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+        handle.write(text)
     env = dict(os.environ, BUILD=os.path.join(copy, "build"), TESTS=row["test"])
     result = subprocess.run(["dv/run_tests.sh"], cwd=copy, env=env, capture_output=True, text=True)
     log = result.stdout + result.stderr
@@ -185,17 +193,13 @@ def prove(args):
     work = os.path.join(ROOT, os.environ.get("BUILD", "build"), "eqy", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    with open(os.path.join(ROOT, row["file"])) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
+    text = mutated_text(os.path.join(ROOT, row["file"]), row)
+    if text is None:
         sys.exit(f"mutants: {row['id']} line gone")
-    top = re.search(r"^module\s+(\w+)", "\n".join(lines), re.M).group(1)
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    top = re.search(r"^module\s+(\w+)", text, re.M).group(1)
     shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gold.sv"))
-    lines[index] = indent + row["new"]
     with open(os.path.join(work, "gate.sv"), "w") as handle:
-        handle.write("\n".join(lines))
+        handle.write(text)
     with open(os.path.join(ROOT, "rtl", "cu_ifu.f")) as handle:
         sources = [os.path.join(ROOT, line.strip()) for line in handle
                    if line.strip() and not line.startswith("//") and line.strip() != row["file"]]

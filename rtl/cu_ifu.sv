@@ -298,6 +298,14 @@ module cu_ifu
   assign event_inc[EvItlbMiss]    = {3'd0, ev_itlb_miss};
   assign event_inc[EvEarlyRedir]  = {3'd0, ev_early};
   assign event_inc[EvDeliverIdle] = {3'd0, ev_idle};
+  assign event_inc[EvUcBlocks]    = '0;
+  assign event_inc[EvPathSwitch]  = '0;
+  assign event_inc[EvIcacheStall] = '0;
+  assign event_inc[EvPrefetchReq] = '0;
+  assign event_inc[EvPrefetchDrop] = '0;
+  assign event_inc[EvPmpDeny]     = '0;
+  assign event_inc[EvReserved14]  = '0;
+  assign event_inc[EvReserved15]  = '0;
 
   cu_csr #(
       .UOP_CACHE_EN(UOP_CACHE_EN),

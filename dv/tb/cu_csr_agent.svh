@@ -133,13 +133,13 @@ class cu_csr_agent;
   endfunction
 
   static function bit is_counter(logic [CsrAddrWidth-1:0] addr);
-    return addr[11:3] == CsrEventBase[11:3];
+    return addr[11:4] == CsrEventBase[11:4];
   endfunction
 
   // reads whose value is checked exactly, so delivery must be quiet around them
   static function bit needs_quiet(csr_req_t r);
     return !r.write && is_counter(r.addr) &&
-        (r.addr[2:0] == 3'(EvUops) || r.addr[2:0] == 3'(EvDeliverIdle));
+        (r.addr[3:0] == 4'(EvUops) || r.addr[3:0] == 4'(EvDeliverIdle));
   endfunction
 
   function void random_access(bit satp_free);
@@ -210,7 +210,7 @@ class cu_csr_agent;
         counter_writes++;
         e.error = 1;
       end else begin
-        e.counter = int'(r.addr[2:0]);
+        e.counter = int'(r.addr[3:0]);
       end
     end else begin
       e.error = 1;

@@ -212,6 +212,8 @@ module cu_icache
     fetch_resp_o.data_hi = demand_first_q ? hit_data[HalfHi] : demand_data_q[HalfHi];
     fetch_resp_o.err_lo  = demand_q[HalfLo].err;
     fetch_resp_o.err_hi  = demand_q[HalfHi].err;
+    fetch_resp_o.way_lo  = '0;
+    fetch_resp_o.way_hi  = '0;
   end
 
   // MSHR lookup and allocation

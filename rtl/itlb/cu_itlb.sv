@@ -245,6 +245,8 @@ module cu_itlb
     answer_trans.crosses = req_crosses_q;
     answer_trans.ppn1    = second_needed ? page_ppn[1] : '0;
     answer_trans.fault1  = FaultNone;
+    answer_trans.pmp_deny0 = 1'b0;
+    answer_trans.pmp_deny1 = 1'b0;
     if (req_crosses_q) begin
       answer_trans.fault1 = second_needed ? page_fault[1] : page_fault[0];
     end

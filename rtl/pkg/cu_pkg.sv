@@ -92,7 +92,7 @@ package cu_pkg;
 
   // register unit
   localparam int unsigned CsrAddrWidth = 12;
-  localparam int unsigned NumEvents = 8;
+  localparam int unsigned NumEvents = 16;
   localparam int unsigned CounterWidth = 64;
 
   // ---------------------------------------------------------------------------
@@ -284,6 +284,9 @@ package cu_pkg;
     logic                crosses;
     logic [PpnWidth-1:0] ppn1;
     fault_e              fault1;
+    // PMP denies the line holding the start, and the line after it
+    logic                pmp_deny0;
+    logic                pmp_deny1;
   } trans_t;
 
   // block as the P2 stage enqueues it, with the micro-BTB's guess of its range
@@ -451,6 +454,8 @@ package cu_pkg;
     logic                        block_end;
     fault_e                      fault;
     logic                        fault_second;
+    // written by the micro-op cache rather than the decoders
+    logic                        from_uc;
   } uop_t;
 
   // instruction handed from predecode to the decoders
@@ -547,15 +552,27 @@ package cu_pkg;
     logic prefetch_en;
   } ctrl_t;
 
-  typedef enum logic [2:0] {
-    EvBlocks      = 3'd0,
-    EvOverrides   = 3'd1,
-    EvRedirects   = 3'd2,
-    EvIcacheMiss  = 3'd3,
-    EvUops        = 3'd4,
-    EvItlbMiss    = 3'd5,
-    EvEarlyRedir  = 3'd6,
-    EvDeliverIdle = 3'd7
+  typedef enum logic [3:0] {
+    EvBlocks       = 4'd0,
+    EvOverrides    = 4'd1,
+    EvRedirects    = 4'd2,
+    EvIcacheMiss   = 4'd3,
+    EvUops         = 4'd4,
+    EvItlbMiss     = 4'd5,
+    EvEarlyRedir   = 4'd6,
+    EvDeliverIdle  = 4'd7,
+    // blocks steered to the micro-op cache and confirmed there
+    EvUcBlocks     = 4'd8,
+    // steered blocks whose path differs from the previous steered block's
+    EvPathSwitch   = 4'd9,
+    // cycles the slow path waits on a demand miss
+    EvIcacheStall  = 4'd10,
+    EvPrefetchReq  = 4'd11,
+    // prefetch candidates dropped by the probe, MSHR or queue filter
+    EvPrefetchDrop = 4'd12,
+    EvPmpDeny      = 4'd13,
+    EvReserved14   = 4'd14,
+    EvReserved15   = 4'd15
   } event_e;
 
   // ---------------------------------------------------------------------------
@@ -594,10 +611,13 @@ package cu_pkg;
   } ic_req_t;
 
   typedef struct packed {
-    logic [HalfLineBits-1:0] data_lo;
-    logic [HalfLineBits-1:0] data_hi;
-    logic                    err_lo;
-    logic                    err_hi;
+    logic [HalfLineBits-1:0]   data_lo;
+    logic [HalfLineBits-1:0]   data_hi;
+    logic                      err_lo;
+    logic                      err_hi;
+    // way that held each half-line, for the micro-op cache's inclusion
+    logic [IcacheWayWidth-1:0] way_lo;
+    logic [IcacheWayWidth-1:0] way_hi;
   } ic_resp_t;
 
   // ---------------------------------------------------------------------------

@@ -377,6 +377,10 @@ module cu_align
   logic unused_final;
   assign unused_final = ^{final_i.override, final_i.meta, final_i.ras};
 
+  // the ways are for the micro-op cache's fill unit
+  logic unused_resp_way;
+  assign unused_resp_way = ^{ic_resp_i.way_lo, ic_resp_i.way_hi};
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------

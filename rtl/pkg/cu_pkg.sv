@@ -487,6 +487,26 @@ package cu_pkg;
     uop_t      uop;
   } uopq_write_t;
 
+  // slow-path block as predecode allocates it, for the micro-op cache's fill unit
+  typedef struct packed {
+    ftq_ptr_t                    ptr;
+    logic [VaddrWidth-1:0]       start;
+    // physical address of the block start, and page of the line after it
+    logic [PaddrWidth-1:0]       paddr;
+    logic [PpnWidth-1:0]         ppn_next;
+    // first instruction starts at parcel 1 (the previous block's straddle)
+    logic                        entry_parcel;
+    // parcels owned up to the exit, counted from the block start
+    logic [BlockLenWidth:0]      exit_parcels;
+    logic [BlockUopCntWidth-1:0] count;
+    // I-cache ways of the half-lines read; hi is valid only when hi_used
+    logic [IcacheWayWidth-1:0]   way_lo;
+    logic [IcacheWayWidth-1:0]   way_hi;
+    logic                        hi_used;
+    // any fault, or an instruction that crosses a page, keeps the block out
+    logic                        cacheable;
+  } pd_fill_t;
+
   // ---------------------------------------------------------------------------
   // Translation and protection
   // ---------------------------------------------------------------------------

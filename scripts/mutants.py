@@ -185,6 +185,34 @@ def run(args):
     sys.exit(1 if survivors else 0)
 
 
+def relocate(args):
+    """Follow rows whose line moved: the same text found exactly once elsewhere in the file."""
+    with open(TABLE) as handle:
+        text = handle.read().split("\n")
+    moved = gone = 0
+    for number, line in enumerate(text):
+        if line.startswith("#") or not line.strip():
+            continue
+        row = dict(zip(COLUMNS, line.split("\t")))
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = [entry.strip() for entry in handle.read().split("\n")]
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index] == row["old"]:
+            continue
+        hits = [i + 1 for i, entry in enumerate(lines) if entry == row["old"]]
+        if len(hits) == 1:
+            row["line"] = str(hits[0])
+            text[number] = "\t".join(row[c] for c in COLUMNS)
+            moved += 1
+            print(f"{row['id']} moved to line {hits[0]}")
+        else:
+            gone += 1
+            print(f"{row['id']} line gone ({len(hits)} matches)")
+    with open(TABLE, "w") as handle:
+        handle.write("\n".join(text))
+    print(f"mutants: {moved} rows moved, {gone} gone")
+
+
 def prove(args):
     """Equivalence proof of one row with eqy, for a mutant no test can tell apart."""
     row = next((r for r in read_table() if r["id"] == args.id), None)
@@ -233,8 +261,9 @@ def main():
     run_parser.add_argument("only", nargs="*")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
+    sub.add_parser("relocate")
     args = parser.parse_args()
-    {"draw": draw, "run": run, "prove": prove}[args.command](args)
+    {"draw": draw, "run": run, "prove": prove, "relocate": relocate}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -49,11 +49,13 @@ def read_table():
 
 
 def candidates(unit_dir):
+    """Candidate lines of a unit: a folder under rtl/, or some files of one (folder/prefix*)."""
     found = []
-    for name in sorted(os.listdir(os.path.join(ROOT, "rtl", unit_dir))):
-        if not name.endswith(".sv") or name.endswith("_pkg.sv"):
+    folder, _, prefix = unit_dir.partition("/")
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl", folder))):
+        if not name.endswith(".sv") or name.endswith("_pkg.sv") or not name.startswith(prefix):
             continue
-        rel = os.path.join("rtl", unit_dir, name)
+        rel = os.path.join("rtl", folder, name)
         with open(os.path.join(ROOT, rel)) as handle:
             lines = handle.read().split("\n")
         depth = 0
@@ -101,6 +103,7 @@ def draw(args):
     for spec in args.units:
         unit, count, test = spec.split(":")
         pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        unit = unit.split("/")[-1]
         control = [c for c in pool if c[2] == "control"]
         data = [c for c in pool if c[2] == "data"]
         half = int(count) // 2
@@ -253,7 +256,8 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("units", nargs="+", help="unit_dir:count:test")
+    draw_parser.add_argument("units", nargs="+",
+                             help="unit:count:test, where unit is a folder of rtl/ or folder/file-prefix")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--all", action="store_true", help="rows not yet in CI too")
     run_parser.add_argument("--keep", action="store_true")

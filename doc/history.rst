@@ -1,12 +1,262 @@
-History and return stack
-========================
+Direction predictor, history and return stack
+=============================================
 
-The direction predictor ``cu_tage`` holds the bimodal base (``cu_bim``) and the
-speculative global history with its folded and path forms (``cu_ghist``). The
-six tagged TAGE tables are not built yet. Their indices and tags will come from
-the folds described here, so adding them adds tables and nothing else. The
-return stack ``cu_ras`` is a separate unit driven by the P3 stage, by restarts
-and by commit.
+The direction predictor ``cu_tage`` is a TAGE predictor. It holds the bimodal
+base (``cu_bim``), six tagged tables (``cu_tage_table``) and the speculative
+global history with its folded and path forms (``cu_ghist``). Every block
+start reads all seven tables when P1 fires. At P2 the tags are compared, the
+longest hit gives the prediction and the next longest hit, or the base, is the
+alternate. The result is registered and handed to P3 with the metadata that
+training needs at commit. The return stack ``cu_ras`` is a separate unit driven
+by the P3 stage, by restarts and by commit.
+
+Tagged tables
+-------------
+
+Each table has 1,024 entries and uses a geometric history length.
+
+=====  =======  ==============  =====================================
+Table  History  Provider value  Storage
+=====  =======  ==============  =====================================
+T0     8        1               RAM 1,024 x 17, valid and useful flops
+T1     16       2               same
+T2     32       3               same
+T3     64       4               same
+T4     128      5               same
+T5     256      6               same
+=====  =======  ==============  =====================================
+
+The tag and counters of an entry sit in one ``cu_ram_1p`` per table, which the
+synthesis flow builds from six ``fakeram_512x8`` macros. The valid bit and the
+useful counter are flops (3,072 bits per table), so reset empties the tables,
+aging reaches every entry in one cycle and the P1 read of the allocation state
+needs no RAM port. The RAMs are not reset.
+
+==========  ====  =====  =========================================================
+Field       Bits  Where  Meaning
+==========  ====  =====  =========================================================
+``tag``     11    RAM    partial tag of the block start and history
+``ctr[0]``  3     RAM    direction counter of slot 0, taken when 4 or more
+``ctr[1]``  3     RAM    direction counter of slot 1
+valid       1     flops  entry was allocated since reset
+useful      2     flops  usefulness, 0 to 3
+==========  ====  =====  =========================================================
+
+Index and tag
+~~~~~~~~~~~~~
+
+Table ``t`` is indexed and tagged with the block start ``pc`` and the
+checkpoint ``h`` of the history before the block::
+
+   index(t) = pc[10:1] ^ pc[20:11] ^ h.folds[t].idx ^ rotl(h.path[9:0], t)
+   tag(t)   = pc[11:1] ^ h.folds[t].tag0 ^ {h.folds[t].tag1, 1'b0}
+
+``rotl(x, t)`` rotates the 10-bit value left by ``t`` places, so table 0 uses
+the path bits as they are. The folds are those of the history section below.
+A committed block carries its checkpoint, so training recomputes the same
+index and tag from the FTQ entry and needs no stored index.
+
+Two branch slots
+~~~~~~~~~~~~~~~~
+
+A block's two conditional slots share one entry per table: one tag for the
+block, one counter per slot, and one valid bit and useful counter. Slot 1 runs
+only when slot 0 falls through, so its real history is always the block's
+history plus a 0, and indexing both slots by the block's history loses
+nothing. Provider and alternate are chosen per block, and each slot then takes
+its own counter in those entries. When one slot's misprediction allocates an
+entry, the other slot's counter starts weak in the direction it was predicted,
+so it keeps following its alternate through the use-alternate policy until its
+own training moves it.
+
+Prediction
+----------
+
+The RAMs are read in the cycle P1 fires and return at P2, where the output is
+used at once and also captured, because P2 may wait over a training write that
+leaves the RAM output unknown. The valid bits and useful counters are read from
+the flops at P1 and registered. The tags for P2 are computed at P1 and
+registered. At P2:
+
+#. A table hits when its entry is valid and its tag equals the block's tag.
+#. The provider is the hitting table with the longest history, and the
+   alternate is the next longest hit. Without a hit the bimodal base provides,
+   and without a second hit the base is the alternate.
+#. For each slot, the provider's counter is *new* when it is weak (3 or 4) and
+   the entry's useful counter is 0. A new provider gives way to the alternate
+   while the use-alternate counter is 8 or more. Otherwise the provider's
+   upper counter bit is the prediction.
+
+The use-alternate counter is one 4-bit saturating counter for the whole
+predictor, reset to 8. The prediction (``p3_taken_o``), the base counters
+(``p3_ctr_o``) and the metadata (``p3_meta_o``) are registered when P2 fires
+and stay until the next block fires from P2. ``cu_pred`` writes them into the
+FTQ final record as ``meta.cond_pred``, ``meta.bim_ctr`` and ``meta.tage``.
+
+=====================  ====  =========================================================
+``tage_meta_t`` field  Bits  Value at prediction
+=====================  ====  =========================================================
+``provider``           3     0 for the base, ``t + 1`` for table ``t``
+``provider_ctr``       6     the provider's counters for both slots, 0 for the base
+``provider_useful``    2     the provider's useful counter, 0 for the base
+``alt_taken``          2     the alternate's direction for each slot
+``free``               6     per table, the indexed entry was invalid or had useful 0
+=====================  ====  =========================================================
+
+Training
+--------
+
+Training works on a committed FTQ entry, the same way for the check and the
+write. ``chk_change_o`` tells the update buffer combinationally whether the
+entry changes anything, and only such entries are buffered. A granted record
+takes the port of each RAM it changes for one cycle. Every value is computed
+from what the block read at prediction time, so no read is needed before a
+write.
+
+A slot is *trained* when it holds a conditional branch that the block executed,
+and its direction is the resolved one at the resolve record's offset and the
+predicted one elsewhere (see the table of the bimodal base below). A trained
+slot is *mispredicted* when its direction differs from ``meta.cond_pred``. At
+most one slot of a block is mispredicted, because the resolve record ends the
+block there. A committed block is trained as follows:
+
+======================================================  ==============================================
+Condition                                               Update
+======================================================  ==============================================
+provider is the base                                    bimodal counter of each trained slot moves
+                                                        towards its direction
+provider is a table                                     provider counter of each trained slot moves
+                                                        towards its direction (saturating at 0 and 7)
+provider and alternate differ on a trained slot         provider useful counter: minus 1 if the
+                                                        provider was wrong on such a slot, else plus 1
+                                                        (saturating at 0 and 3)
+provider new and differing from the alternate on a      use-alternate counter plus 1 if the alternate
+trained slot                                            was right, minus 1 if not, for each such slot
+                                                        in slot order (saturating at 0 and 15)
+a slot mispredicted, the provider (or the base) wrong   allocation attempt
+on it, and the provider below table 5
+======================================================  ==============================================
+
+An allocation attempt takes the shortest table ``t`` at or above the provider
+value (so above the provider table) whose ``free`` bit is set. It writes the
+entry at ``index(t)`` with ``tag(t)``, sets its valid bit and clears its
+useful counter. The mispredicted slot's counter becomes weak towards its
+direction (4 for taken, 3 for not taken), and the other slot's counter weak
+towards its direction if it was trained and towards its prediction if not. When
+no table is free, the useful counter of the indexed entry in every table above
+the provider is decremented from its current value instead.
+
+The provider entry is written back to the RAM only when a counter changed, with
+the recomputed tag, which equals the stored one because the entry hit. The
+useful counter is written only when it changed, and the bimodal word likewise.
+A record whose only change is a useful counter or the use-alternate counter
+still takes a write cycle in the buffer, but no RAM port.
+
+Aging
+~~~~~
+
+Every allocation attempt counts in a 13-bit counter, and the attempt that wraps
+it (every 8,192 attempts) halves the useful counter of every entry of every
+table in its own cycle. An entry that the same record writes takes the written
+value, and a decremented one is decremented from its value before halving.
+Because attempts come only from mispredictions, a program that predicts
+correctly never ages its entries.
+
+Steady loops
+~~~~~~~~~~~~
+
+After warm-up a loop whose outcomes repeat exactly causes no training write.
+Its provider counters saturate in the direction they predict, its useful
+counters stop changing once provider and alternate agree or the counter has
+reached 3, nothing mispredicts, so nothing is allocated and nothing ages, and
+a new provider is never met once its counter has left the weak values. The
+micro-op cache delivery figure therefore does not lose cycles to training.
+
+Timing
+~~~~~~
+
+At P1 the index is three XORs of registered values, the block start, the
+folds and the path, so the RAM address is early. At P2 the registered RAM
+output (about 220 ps after the clock) goes through an 11-bit compare, a
+six-way priority select, a counter multiplexer and the use-alternate choice
+into the P3 registers. The checkpoint's folds are restored on a restart with
+only the source multiplexer and at most two fold steps whose leaving bits come
+from the checkpoint itself (see the history section). The training check and
+write start from registers in the update buffer. The timing of the new logic
+has not been synthesized yet.
+
+Direction-accuracy bounds
+-------------------------
+
+Verification checks the tagged tables with three kinds of kernel on which the
+bimodal base alone cannot reach the bound. The bound is in mispredicted
+conditional branches per thousand committed instructions (MPKI), counted by the
+back-end model after a warm-up of at least 4,000 instructions, over at least
+15,000 instructions, with no injected redirects, invalidations or resets. The figures come from counting mispredictions per iteration in each
+kernel, not from measurements.
+
+Note that the base is indexed by block start and slot, so a branch whose block
+starts at an address that depends on an earlier branch is already told apart
+by the base. Each kernel must therefore place the branch under test in a block
+whose start does not depend on the branches it correlates with, for example
+behind an unconditional ``j`` that every path passes through, or in a loop
+whose iterations all start at the same address.
+
+Correlated branch
+~~~~~~~~~~~~~~~~~
+
+Each iteration steps a 16-bit LFSR (as in ``branchy.S``) and branches with
+``X`` on one of its bits over one instruction. Every path then passes through
+an unconditional ``j``, after which one or more branches ``Y`` test the same
+bit again, either way round. ``X`` is random, so every predictor mispredicts
+it half the time. The base holds one counter per ``Y`` and mispredicts each one
+half the time too. TAGE finds ``X``'s direction among the newest history bits of
+each ``Y``'s block and, after warm-up, mispredicts only ``X``. With ``I``
+instructions per iteration and one ``Y``:
+
+* base: 0.5 + 0.5 mispredictions per iteration, ``1000 / I`` MPKI
+* TAGE expected: 0.5 per iteration, ``500 / I`` MPKI
+* bound: at most 0.6 per iteration, ``600 / I`` MPKI (37.5 MPKI for ``I`` = 16)
+
+Loop exit
+~~~~~~~~~
+
+An inner loop of at most 8 instructions runs ``N`` times, with ``N`` from 20
+to 30, inside an outer loop of a few instructions and one conditional branch.
+The base predicts the inner branch taken and mispredicts every exit, once per
+outer iteration. At the exit the newest ``N`` history bits are ones and the
+previous exit's 0 lies within 32 bits, so table T2 tells the exit apart from
+every other trip. For example, with 3 instructions in the inner loop, ``N`` =
+24 and 3 in the outer loop (75 instructions an outer iteration), the base
+gives about 13 MPKI.
+
+* base: one misprediction per outer iteration, at least 4 MPKI for the largest
+  loop allowed (30 trips of 8 instructions)
+* TAGE expected: near 0
+* bound: at most 1 MPKI
+
+Long history
+~~~~~~~~~~~~
+
+A loop of about 5 instructions adds two history bits an iteration (a branch
+``A`` and the loop branch) and ``A`` is not taken once every 40 iterations.
+Between two turns of ``A`` the history holds 78 ones, so only a history of
+at least 80 bits (tables T4 and T5) tells the turn from the other iterations.
+The path history cannot help, because the same taken branches repeat every
+iteration.
+
+* base: one misprediction per 40 iterations, about 5 MPKI with 201
+  instructions per turn
+* TAGE expected: near 0
+* bound: at most 1 MPKI
+
+=====================  ======================  ===============  ===============
+Kernel                 Bound (TAGE must meet)  TAGE expected    Base expected
+=====================  ======================  ===============  ===============
+correlated branch      ``600 / I`` MPKI        ``500 / I``      ``1000 / I``
+loop exit, 20 to 30    at most 1 MPKI          near 0           at least 4
+long history, 80 bits  at most 1 MPKI          near 0           about 5
+=====================  ======================  ===============  ===============
 
 Global history
 --------------
@@ -21,7 +271,10 @@ so the newest bit sits at ``ptr - 1``. Nothing is ever copied out of the buffer
 for a checkpoint. A block that follows a wrong path writes at positions from
 ``ptr`` upwards, and the FTQ bounds that path to 96 bits. The 256 bits behind
 any live checkpoint's ``ptr``, which are all that the folds read, are therefore
-intact, and restoring ``ptr`` restores the history.
+intact, and restoring ``ptr`` restores the history. The buffer write of a
+cycle's new bits is registered and lands one cycle later, which is safe because
+every buffer read lies at least seven bits behind ``ptr`` and the bits still
+waiting are the newest two.
 
 For example, with ``ptr`` = 510 and a block adding ``bits`` = ``2'b10`` with
 ``count`` = 2, position 510 receives 0, position 511 receives 1, ``ptr`` becomes
@@ -36,8 +289,15 @@ With ``h0`` the newest bit, a fold of width ``W`` equals the XOR of ``hi`` place
 at bit ``i mod W`` for every ``i`` below ``L``. It is kept up to date one bit at
 a time: the fold rotates left by one, the new bit is XORed into bit 0, and the
 bit that leaves the window (the one at ``ptr - L`` before the shift) is XORed
-into bit ``L mod W``. With two new bits the second step reads its leaving bit at
-``ptr + 1 - L``.
+into bit ``L mod W``. With two new bits the second step takes its leaving bit
+from ``ptr + 1 - L``.
+
+The two leaving bits of each table travel in the checkpoint (``leaving``), so
+an update never reads the buffer behind a late count. The current state's
+leaving bits are read from the buffer at the registered ``ptr`` and put into
+``ckpt_o``, and a restart or repair uses the ones in its checkpoint. The path
+from a restart record into the folds is then the source multiplexer, at most
+two XOR steps per fold bit and the multiplexer on ``count``.
 
 =====  =====  ==========================  ==========================
 Table  L      ``L mod 10`` (idx, tag1)    ``L mod 11`` (tag0)
@@ -66,14 +326,16 @@ Checkpoint
 ``ckpt_o`` is the state before the block in P1. The predictor stores it with
 the block in the FTQ, and recovery hands it back on a restart.
 
-==========  ====  =====================================================
-Field       Bits  Contents
-==========  ====  =====================================================
-``ptr``     9     bits since reset, modulo 512
-``recent``  16    the newest 16 bits, newest in bit 0
-``path``    16    path history
-``folds``   186   index fold and two tag folds for each of six tables
-==========  ====  =====================================================
+============  ====  =====================================================
+Field         Bits  Contents
+============  ====  =====================================================
+``ptr``       9     bits since reset, modulo 512
+``recent``    16    the newest 16 bits, newest in bit 0
+``path``      16    path history
+``folds``     186   index fold and two tag folds for each of six tables
+``leaving``   12    per table, the bits at ``ptr - L`` (bit 0) and
+                    ``ptr + 1 - L`` (bit 1)
+============  ====  =====================================================
 
 Updates and restart rule
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -99,18 +361,15 @@ Bimodal base
 The bimodal table has 2,048 words of two 2-bit counters, one for each branch
 slot of a block, in one ``cu_ram_1p`` of 2,048 x 4 bits. It is indexed by bits
 11:1 of the block start. The read is issued in the cycle P1 fires and returns in
-P2, where it is captured at once. A training write in a later cycle makes the
-RAM output unknown, and P2 can stall. The captured word moves to P3 when P2
-fires. ``p3_taken_o[i]`` is the upper bit of slot ``i``'s counter. A flush drops
-the blocks in P1 and P2. The RAM is not reset because the counters are data.
+P2, where it is captured at once, as for the tagged tables. The upper bit of
+slot ``i``'s counter is the base prediction and the base alternate. The RAM is
+not reset because the counters are data.
 
-Training works on a committed FTQ entry. ``chk_change_o`` tells the update
-buffer combinationally whether the entry changes any counter, and only such
-entries are written. A write takes the RAM port for one cycle, and no
-prediction read happens in that cycle. The new word is computed from the
-counters read at prediction time (``meta.bim_ctr``), so no read is needed
-before the write. A counter is trained when its slot holds a conditional branch
-that the block executed, as follows.
+The base is trained only by blocks that no tagged entry predicted
+(``meta.tage.provider`` 0), and written only when a counter changes. The new
+word is computed from the counters read at prediction time (``meta.bim_ctr``).
+A slot is trained when it holds a conditional branch that the block executed,
+as follows, and the same rule decides which slots train the tagged tables.
 
 ==============================================  ====================================
 Case                                            Update

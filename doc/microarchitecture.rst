@@ -11,8 +11,8 @@ all units and restores the predictor from the checkpoint of the named block.
 
 This page describes the units, their timing and the contracts between them.
 What is seen at the top-level ports is specified in :doc:`interface`. The
-micro-op cache, the fetch-directed prefetcher, the indirect target table, the
-tagged TAGE tables and PMP are not built yet (see the known issues in the
+micro-op cache, the fetch-directed prefetcher, the indirect target table and
+PMP are not built yet (see the known issues in the
 README), and the parts below that mention them describe where they attach.
 
 Terms
@@ -52,8 +52,8 @@ Module            Job
                   mux, override, training update buffer and arbitration
 ``cu_ubtb``       32-entry fully associative micro-BTB in flops
 ``cu_btb``        4,096-entry 4-way main BTB in four one-port RAMs
-``cu_tage``       bimodal base, speculative global history, folded and path
-                  histories, checkpoint and restore
+``cu_tage``       TAGE: bimodal base, six tagged tables, speculative global
+                  history, folded and path histories, checkpoint and restore
 ``cu_ras``        32-entry committed return stack and 32-entry speculative store
 ``cu_ftq``        48 entries, enqueue, final write, steer stage with
                   provisional dispatch, redirect read port, resolve write,
@@ -86,7 +86,7 @@ cycle 1.
 Cycle  Stage           Work
 =====  ==============  ==========================================================
 0      P0              next-PC mux: restart, override, micro-BTB target, sequential
-1      P1              micro-BTB lookup, BTB and bimodal RAM read, ITLB search,
+1      P1              micro-BTB lookup, BTB and TAGE RAM read, ITLB search,
                        speculative history update from the micro-BTB's guess
 2      P2              BTB data, translation, FTQ enqueue, provisional dispatch
                        to the slow path and instruction cache RAM read issued
@@ -114,7 +114,7 @@ and the block pushes.
 The micro-BTB gives, at P1, the block's length, slots, taken slot and target.
 On a micro-BTB miss the block is 16 parcels long with no slots and falls
 through. The history is updated at P1 from this guess (``tage_spec_o``). At
-P3 the final prediction is formed from the BTB entry, the bimodal counters
+P3 the final prediction is formed from the BTB entry, the TAGE directions
 and the return stack. The BTB's block length is its recorded fallthrough; a
 taken slot cuts the block after the branch. If the final block differs from
 the guess in length, slots, taken slot or target, the FTQ entry is corrected
@@ -151,7 +151,7 @@ is trained at P3 from the final prediction.
 
 Training settles a steady loop. Once a loop whose blocks all fit in the
 micro-BTB has run a few iterations with the same branch outcomes, the
-micro-BTB, the BTB and the bimodal counters agree with the code. From then
+micro-BTB, the BTB and the direction counters agree with the code. From then
 on every block is predicted without an override, an early redirect or a
 back-end redirect, so ``cuoverrides``, ``cuearly`` and ``curedirects`` stay
 where they are.

@@ -34,11 +34,24 @@ operation, so the expected stack after any restart is exact. Live store
 entries are the uncommitted pushes on the path, which gives the expected
 ``full_o``.
 
+A restart is applied in the cycle after it is driven, so the model marks it
+pending and expects ``hold_o`` high from then on. A pending push waits while
+the uncommitted pushes before its block number 32, and each commit of one of
+them counts down. The model clears the restart in the first cycle that
+starts with room, and ``hold_o`` must fall in the cycle after. Outputs other
+than ``hold_o`` are compared only while no restart is pending.
+
 Random traffic mixes P3 operations, restarts to any uncommitted block and
 commits that trail the path by 0 to 80 blocks. P3 never pushes while
-``full_o`` is high, as the predictor holds such a block. A restart may push
-into a full store, but only while no earlier entry dropped that way is still
-uncommitted, because the unit keeps just one such entry.
+``full_o`` is high and drives nothing while ``hold_o`` is high, as the
+predictor holds such a block. In a restart cycle a squashed P3 operation is
+often driven as well. When the store is full, half of the restarts name the
+youngest block and push into it, and the bench fails unless some restart
+pushed into a full store. Directed cases cover a restart push into a full
+store that waits five cycles for a commit, and a wrong path that overflows
+past depth 32, pushes from a restart into the full store and is then
+repaired to an older block, after which every pop down to the committed stack
+is checked.
 
 Micro-op queue
 --------------
@@ -106,15 +119,16 @@ entry is looked up again and must answer in the next cycle while
 page. Pages whose walk faulted are left out, since a walker fault installs
 nothing.
 
-Direction predictor base
-------------------------
+Direction predictor
+-------------------
 
 The history model keeps the whole bit string of the current path since reset
 and every state along it, so a restart or repair truncates the string back to
 the named state and appends the new bits. The expected checkpoint is computed
 from scratch each time: ``recent`` from the newest 16 bits, ``ptr`` from the
-length, and each fold as the XOR of the newest ``L`` bits, bit ``i`` placed at
-``i mod W``. It is therefore independent of the incremental update that the
+length, each fold as the XOR of the newest ``L`` bits, bit ``i`` placed at
+``i mod W``, and the leaving bits as the bits ``L`` and ``L - 1`` places behind
+the newest one. It is therefore independent of the incremental update that the
 design uses, and a wrong leaving bit or a stale buffer position shows up as a
 fold mismatch. ``ckpt_o`` is compared in every cycle from the first one after
 reset.
@@ -126,17 +140,32 @@ since, as the FTQ guarantees. Restart, repair and speculative update are
 often driven in the same cycle to check their priority. The history wraps
 the 512-bit buffer about a dozen times during the run.
 
-The bimodal model holds the words that training has written, and the bench
-only checks P3 words read from such positions, because the RAM is not reset. A
-word is read at ``p1_fire_i``, captured for P2 and moved to P3 at
-``p2_fire_i``. A directed case writes a word, reads it back through a start
-with other upper address bits, and then stalls P2 over two writes to the same
-word, after which P3 must show the word as it was read. Training records
-follow the FTQ's rules (slot offsets in order, a resolve record no later than
-the predicted taken slot, ``false_slot`` never at the resolving offset), and
-most of the counters are already saturated, so ``chk_change_o`` is checked
-both ways. Writes only carry entries that change a counter and never come in a
-cycle where P1 fires.
+The predictor model holds the bimodal words and, for each of the six tables,
+every entry's tag, counters, valid bit and useful counter, plus the
+use-alternate and aging counters. It computes indices and tags, provider,
+alternate, the use-alternate choice and every training rule from the
+specification, independently of the design's package. RAM words are known only
+once training wrote them, and the valid bits are reset, so the tagged part of
+every P3 block is checked, and the base part wherever its word is known. A
+table read is taken when ``p1_fire_i`` is driven and decided when ``p2_fire_i``
+is, with the use-alternate counter of that cycle. A directed case writes a
+base word, reads it back through a start with other upper address bits, and
+then stalls P2 over two writes to the same word, after which P3 must show the
+word as it was read.
+
+Training records follow the FTQ's rules (slot offsets in order, a resolve
+record no later than the predicted taken slot, ``false_slot`` never at the
+resolving offset), and most of the counters are already saturated or weak, so
+``chk_change_o`` is checked both ways. Random records carry random metadata,
+with a provider only where the model knows the entry was written. In the
+focused phases the history moves slowly over four starts, and most records are
+blocks that P3 actually predicted, resolved at random, so entries are
+allocated, hit, trained, replaced and decremented. A directed case sends
+allocation attempts back to back until the useful counters age once. Writes
+only carry entries that change something and never come in a cycle where P1
+fires. The bench ends with a failure unless it saw at least 1,000 P3 blocks
+with a tagged provider, allocations, failed allocations, an aging, a slot
+taken from the alternate and a move of the use-alternate counter.
 
 Slow-path predecode
 -------------------
@@ -191,15 +220,17 @@ Checks
    * - Bench
      - What it checks
    * - ``unit_ras``
-     - top address, depth, full flag and the checkpoint's ``top_ptr`` against
-       the model every cycle; push in the first cycle after reset; depth
+     - hold flag every cycle, and top address, depth, full flag and the
+       checkpoint's ``top_ptr`` against the model in every cycle without a
+       pending restart; push in the first cycle after reset; depth
        rules (40 committed pushes stay at depth 32, pops stop at 0 with top
        0); function ``g`` calling a leaf 40 times with commits trailing by 0
        to 4 blocks, then ``g``'s return predicted from the committed stack; a
        wrong path that fills the store and saturates the depth, then a
        restart to an older block and pops down through the committed part;
        restarts with push, pop and no operation; a restart push into a full
-       store whose dropped entry is popped before its call commits
+       store that waits for a commit; overflow past depth 32 on a wrong path,
+       a restart push into the full store and a repair to an older block
    * - ``unit_uopq``
      - allocation slot and order; overflow and refusal of a block that fits;
        out-of-order fills with delivery stopping at the first unfilled
@@ -241,14 +272,16 @@ Checks
        after every kind of fence, each entry it does not name hits in the
        next cycle with no walk request, and each entry it names walks again
    * - ``unit_tage``
-     - ``ckpt_o`` (``ptr``, ``recent``, ``path`` and all 18 folds) against
+     - ``ckpt_o`` (``ptr``, ``recent``, ``path``, all 18 folds and the leaving bits) against
        the bit-string model in every cycle, from the first cycle after reset;
        speculative updates, repairs and restarts to earlier states with 0 to
        2 new bits and a path update; restart over repair over speculative
-       update in one cycle; the wrap from ``ptr`` 510; a reset in the middle
-       of traffic; ``p3_ctr_o`` and ``p3_taken_o`` for words written by
-       training, with aliasing starts, flushes and P2 stalls over writes;
-       ``chk_change_o`` for every training rule and for saturated counters
+       update in one cycle; back-to-back restarts and repairs; the wrap from
+       ``ptr`` 510; a reset in the middle of traffic; ``p3_taken_o``,
+       ``p3_ctr_o`` and ``p3_meta_o`` against the table model, with aliasing
+       starts, flushes and P2 stalls over writes; allocation, failed
+       allocation with decrements, aging; ``chk_change_o`` for every training
+       rule and for saturated counters
    * - ``unit_predecode``
      - the cache request's halves and page numbers, and the re-request when
        the final range needs the second half-line; S2 timing against the

@@ -1,5 +1,6 @@
 // Culiacan-IFU sources, paths relative to the repository root
 rtl/pkg/cu_pkg.sv
+rtl/hist/cu_tage_pkg.sv
 rtl/icache/cu_icache_pkg.sv
 rtl/pred/cu_pred_pkg.sv
 rtl/mem/cu_ram_1p.sv
@@ -9,6 +10,7 @@ rtl/pred/cu_pred_update.sv
 rtl/pred/cu_pred.sv
 rtl/hist/cu_ghist.sv
 rtl/hist/cu_bim.sv
+rtl/hist/cu_tage_table.sv
 rtl/hist/cu_tage.sv
 rtl/hist/cu_ras.sv
 rtl/ftq/cu_ftq.sv

@@ -98,6 +98,7 @@ module cu_ifu
   hist_ckpt_t                                           tage_ckpt;
   logic            [        NumSlots-1:0]               tage_p3_taken;
   logic            [        NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr;
+  tage_meta_t                                           tage_p3_meta;
   train_t                                               tage_chk;
   logic                                                 tage_chk_change;
   logic                                                 tage_wr_valid;
@@ -199,6 +200,7 @@ module cu_ifu
       .tage_ckpt_i        (tage_ckpt),
       .tage_p3_taken_i    (tage_p3_taken),
       .tage_p3_ctr_i      (tage_p3_ctr),
+      .tage_p3_meta_i     (tage_p3_meta),
       .tage_chk_o         (tage_chk),
       .tage_chk_change_i  (tage_chk_change),
       .tage_wr_valid_o    (tage_wr_valid),
@@ -243,6 +245,7 @@ module cu_ifu
       .ckpt_o         (tage_ckpt),
       .p3_taken_o     (tage_p3_taken),
       .p3_ctr_o       (tage_p3_ctr),
+      .p3_meta_o      (tage_p3_meta),
       .chk_i          (tage_chk),
       .chk_change_o   (tage_chk_change),
       .wr_valid_i     (tage_wr_valid),

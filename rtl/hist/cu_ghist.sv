@@ -2,11 +2,13 @@
 
 // Speculative global history with its folded and path forms. The last 512
 // history bits sit in a circular buffer indexed by the bit count, and the
-// checkpoint carries only the count, the newest bits, the path and the folds.
-// A restore only reloads the checkpoint, because the wrong path writes past the
-// restored count and never into the 256 bits behind it that the folds read.
+// checkpoint carries the count, the newest bits, the path, the folds and the
+// next two bits to leave each fold. A restart or repair therefore updates the
+// folds from the checkpoint alone, with no buffer read behind the late record,
+// and the buffer write of the new bits is registered and lands a cycle later.
 module cu_ghist
   import cu_pkg::*;
+  import cu_tage_pkg::*;
 (
     input logic clk_i,
     // The assertions sample the reset synchronously in their disable clause,
@@ -29,13 +31,12 @@ module cu_ghist
     output hist_ckpt_t ckpt_o
 );
 
-  localparam int unsigned HistLen[TageTables] = '{8, 16, 32, 64, 128, 256};
   localparam int unsigned IdxFoldWidth = TageIdxWidth;
   localparam int unsigned Tag0FoldWidth = TageTagWidth;
   localparam int unsigned Tag1FoldWidth = TageTagWidth - 1;
   localparam int unsigned FoldMaxWidth = TageTagWidth;
   localparam int unsigned FoldPosWidth = $clog2(FoldMaxWidth);
-  localparam int unsigned UpdBits = 2;
+  localparam int unsigned UpdBits = HistUpdBits;
   localparam int unsigned MaxUpdCount = 2;
 
   // one step of the usual TAGE folding
@@ -71,6 +72,7 @@ module cu_ghist
   logic       [GhistBufLen-1:0] hist_q;
   hist_ckpt_t                   state_q;
   hist_ckpt_t                   state_d;
+  hist_ckpt_t                   current;
 
   // Source and update
   hist_ckpt_t                   base;
@@ -85,34 +87,17 @@ module cu_ghist
       base = repair_ckpt_i;
       upd  = repair_upd_i;
     end else begin
-      base = state_q;
+      base = current;
       upd  = spec_valid_i ? spec_i : '0;
-    end
-  end
-
-  // Buffer positions of the incoming bits
-  logic [UpdBits-1:0][GhistPtrWidth-1:0] write_pos;
-
-  always_comb begin
-    for (int unsigned b = 0; b < UpdBits; b++) begin
-      write_pos[b] = base.ptr + GhistPtrWidth'(b);
     end
   end
 
   // Folds
   for (genvar t = 0; t < TageTables; t++) begin : g_fold
-    localparam int unsigned Len = HistLen[t];
+    localparam int unsigned Len = TageHistLen[t];
     localparam int unsigned IdxOutPos = Len % IdxFoldWidth;
     localparam int unsigned Tag0OutPos = Len % Tag0FoldWidth;
     localparam int unsigned Tag1OutPos = Len % Tag1FoldWidth;
-
-    logic [UpdBits-1:0] old_bits;
-
-    always_comb begin
-      for (int unsigned b = 0; b < UpdBits; b++) begin
-        old_bits[b] = hist_q[write_pos[b]-GhistPtrWidth'(Len)];
-      end
-    end
 
     assign folds_d[t].idx = IdxFoldWidth'(fold_update(
         FoldMaxWidth'(base.folds[t].idx),
@@ -120,7 +105,7 @@ module cu_ghist
         FoldPosWidth'(IdxOutPos),
         upd.count,
         upd.bits,
-        old_bits
+        base.leaving[t]
     ));
     assign folds_d[t].tag0 = Tag0FoldWidth'(fold_update(
         FoldMaxWidth'(base.folds[t].tag0),
@@ -128,7 +113,7 @@ module cu_ghist
         FoldPosWidth'(Tag0OutPos),
         upd.count,
         upd.bits,
-        old_bits
+        base.leaving[t]
     ));
     assign folds_d[t].tag1 = Tag1FoldWidth'(fold_update(
         FoldMaxWidth'(base.folds[t].tag1),
@@ -136,15 +121,31 @@ module cu_ghist
         FoldPosWidth'(Tag1OutPos),
         upd.count,
         upd.bits,
-        old_bits
+        base.leaving[t]
     ));
+
+    // leaving bits of the current state, read from the buffer behind the
+    // registered count
+    always_comb begin
+      for (int unsigned b = 0; b < UpdBits; b++) begin
+        current.leaving[t][b] = hist_q[state_q.ptr+GhistPtrWidth'(b)-GhistPtrWidth'(Len)];
+      end
+    end
+  end
+
+  always_comb begin
+    current.ptr    = state_q.ptr;
+    current.recent = state_q.recent;
+    current.path   = state_q.path;
+    current.folds  = state_q.folds;
   end
 
   // Count, newest bits and path
   always_comb begin
-    state_d.ptr    = base.ptr + GhistPtrWidth'(upd.count);
-    state_d.folds  = folds_d;
-    state_d.recent = base.recent;
+    state_d.ptr     = base.ptr + GhistPtrWidth'(upd.count);
+    state_d.folds   = folds_d;
+    state_d.leaving = '0;
+    state_d.recent  = base.recent;
     for (int unsigned b = 0; b < UpdBits; b++) begin
       if (b < 32'(upd.count)) begin
         state_d.recent = {state_d.recent[GhistRecentWidth-2:0], upd.bits[b]};
@@ -165,6 +166,25 @@ module cu_ghist
     end
   end
 
+  // Buffer write, one cycle late. The leaving bits lie at least seven bits
+  // behind the count and the bits still waiting here are the newest two, so a
+  // read never needs them.
+  logic [GhistPtrWidth-1:0] pend_pos_q;
+  logic [              1:0] pend_count_q;
+  logic [      UpdBits-1:0] pend_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_pos_q   <= '0;
+      pend_count_q <= '0;
+      pend_bits_q  <= '0;
+    end else begin
+      pend_pos_q   <= base.ptr;
+      pend_count_q <= upd.count;
+      pend_bits_q  <= upd.bits;
+    end
+  end
+
   // The buffer is reset so that the bits leaving a fold window are known from
   // the start, matching the all-zero folds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,14 +192,14 @@ module cu_ghist
       hist_q <= '0;
     end else begin
       for (int unsigned b = 0; b < UpdBits; b++) begin
-        if (b < 32'(upd.count)) begin
-          hist_q[write_pos[b]] <= upd.bits[b];
+        if (b < 32'(pend_count_q)) begin
+          hist_q[pend_pos_q+GhistPtrWidth'(b)] <= pend_bits_q[b];
         end
       end
     end
   end
 
-  assign ckpt_o = state_q;
+  assign ckpt_o = current;
 
   // Assertions
   `CU_ASSERT_KNOWN(SpecValidKnown, spec_valid_i)

@@ -1,11 +1,14 @@
 `include "cu_assert.svh"
 
-// Direction predictor: the bimodal base and the speculative history that the
-// tagged TAGE tables will index with. The history keeps the checkpoint of the
-// block in P1 and is moved by restarts, P3 repairs and the P1 guess, in that
-// order of priority. The bimodal counters are read at P1 and handed out at P3.
+// TAGE direction predictor: the bimodal base, six tagged tables and the
+// speculative history that indexes them. All tables are read when P1 fires,
+// with indices and tags hashed from the block start and the history before the
+// block. At P2 the tags are compared on the RAM output, the longest hit becomes
+// the provider and the next one the alternate, and the result is registered
+// for P3. Training from committed blocks writes only the values that change.
 module cu_tage
   import cu_pkg::*;
+  import cu_tage_pkg::*;
 (
     input logic clk_i,
     // The assertions sample the reset synchronously in their disable clause,
@@ -33,14 +36,22 @@ module cu_tage
 
     output hist_ckpt_t ckpt_o,
 
-    output logic [NumSlots-1:0]               p3_taken_o,
-    output logic [NumSlots-1:0][CtrWidth-1:0] p3_ctr_o,
+    output logic       [NumSlots-1:0]               p3_taken_o,
+    output logic       [NumSlots-1:0][CtrWidth-1:0] p3_ctr_o,
+    output tage_meta_t                              p3_meta_o,
 
     input  train_t chk_i,
     output logic   chk_change_o,
     input  logic   wr_valid_i,
     input  train_t wr_i
 );
+
+  // ---------------------------------------------------------------------------
+  // History and base
+  // ---------------------------------------------------------------------------
+  hist_ckpt_t                              hist;
+  logic       [NumSlots-1:0][CtrWidth-1:0] bim_p2_ctr;
+  logic                                    bim_chk_change;
 
   cu_ghist u_ghist (
       .clk_i          (clk_i),
@@ -53,28 +64,237 @@ module cu_tage
       .restart_valid_i(restart_valid_i),
       .restart_ckpt_i (restart_ckpt_i),
       .restart_upd_i  (restart_upd_i),
-      .ckpt_o         (ckpt_o)
+      .ckpt_o         (hist)
   );
+
+  assign ckpt_o = hist;
 
   cu_bim u_bim (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .p1_valid_i  (p1_valid_i),
       .p1_pc_i     (p1_pc_i),
       .p1_fire_i   (p1_fire_i),
-      .p2_fire_i   (p2_fire_i),
-      .flush_i     (flush_i),
-      .p3_taken_o  (p3_taken_o),
-      .p3_ctr_o    (p3_ctr_o),
+      .p2_ctr_o    (bim_p2_ctr),
       .chk_i       (chk_i),
-      .chk_change_o(chk_change_o),
+      .chk_change_o(bim_chk_change),
       .wr_valid_i  (wr_valid_i),
       .wr_i        (wr_i)
   );
 
-  // The history moves with the P1 block, so the P1 guess and the bimodal
-  // read fire together.
+  // ---------------------------------------------------------------------------
+  // Training decisions
+  // ---------------------------------------------------------------------------
+  logic        [ TageTables-1:0][TageTagWidth-1:0] chk_tags;
+  logic        [ TageTables-1:0][TageTagWidth-1:0] wr_tags;
+  logic        [ TageTables-1:0][TageIdxWidth-1:0] wr_idx;
+  // the check reads only what tells whether anything changes
+  /* verilator lint_off UNUSEDSIGNAL */
+  tage_train_t                                     chk_train;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tage_train_t                                     wr_train;
+  logic        [UseAltWidth-1:0]                   use_alt_q;
+  logic        [UseAltWidth-1:0]                   chk_use_alt;
+  logic        [   AgeWidth-1:0]                   age_count_q;
+  logic                                            age;
+
+  for (genvar t = 0; t < TageTables; t++) begin : g_train_hash
+    assign chk_tags[t] = tage_tag(t, chk_i.entry.start, chk_i.entry.hist);
+    assign wr_tags[t]  = tage_tag(t, wr_i.entry.start, wr_i.entry.hist);
+    assign wr_idx[t]   = tage_index(t, wr_i.entry.start, wr_i.entry.hist);
+  end
+
+  assign chk_train = tage_train(chk_i.entry, chk_tags);
+  assign wr_train = tage_train(wr_i.entry, wr_tags);
+
+  assign chk_use_alt = use_alt_update(use_alt_q, chk_train.use_alt_move, chk_train.use_alt_up);
+  assign chk_change_o = bim_chk_change || chk_train.provider_ram_we ||
+      chk_train.provider_useful_we || chk_train.alloc_attempt || (chk_use_alt != use_alt_q);
+
+  assign age = wr_valid_i && wr_train.alloc_attempt && (age_count_q == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_alt_q   <= UseAltReset;
+      age_count_q <= '0;
+    end else if (wr_valid_i) begin
+      use_alt_q <= use_alt_update(use_alt_q, wr_train.use_alt_move, wr_train.use_alt_up);
+      if (wr_train.alloc_attempt) begin
+        age_count_q <= age_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tagged tables
+  // ---------------------------------------------------------------------------
+  tage_entry_t    [TageTables-1:0]                      p2_entry;
+  logic           [TageTables-1:0]                      p2_valid;
+  logic           [TageTables-1:0][TageUsefulWidth-1:0] p2_useful;
+  logic           [TageTables-1:0][   TageTagWidth-1:0] p2_tag_q;
+  logic           [TageTables-1:0]                      wr_ram;
+  tage_entry_t    [TageTables-1:0]                      wr_entry;
+  tage_state_op_e [TageTables-1:0]                      wr_state_op;
+  logic           [TageTables-1:0][TageUsefulWidth-1:0] wr_useful;
+
+  for (genvar t = 0; t < TageTables; t++) begin : g_table
+    logic is_provider;
+    logic is_alloc;
+    logic is_longer;
+
+    assign is_provider = (32'(wr_i.entry.meta.tage.provider) == t + 1);
+    assign is_alloc = wr_train.alloc && (32'(wr_train.alloc_table) == t);
+    assign is_longer = (32'(wr_i.entry.meta.tage.provider) <= t);
+
+    always_comb begin
+      wr_ram[t] = wr_valid_i && ((is_provider && wr_train.provider_ram_we) || is_alloc);
+      wr_entry[t] = is_alloc ? wr_train.alloc_entry : wr_train.provider_entry;
+      wr_state_op[t] = StateKeep;
+      wr_useful[t] = '0;
+      if (wr_valid_i) begin
+        if (is_alloc) begin
+          wr_state_op[t] = StateWrite;
+        end else if (is_provider && wr_train.provider_useful_we) begin
+          wr_state_op[t] = StateWrite;
+          wr_useful[t]   = wr_train.provider_useful;
+        end else if (wr_train.alloc_attempt && !wr_train.alloc && is_longer) begin
+          wr_state_op[t] = StateDec;
+        end
+      end
+    end
+
+    cu_tage_table u_table (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .rd_req_i     (p1_valid_i),
+        .rd_fire_i    (p1_fire_i),
+        .rd_idx_i     (tage_index(t, p1_pc_i, hist)),
+        .p2_entry_o   (p2_entry[t]),
+        .p2_valid_o   (p2_valid[t]),
+        .p2_useful_o  (p2_useful[t]),
+        .wr_ram_i     (wr_ram[t]),
+        .wr_state_op_i(wr_state_op[t]),
+        .wr_idx_i     (wr_idx[t]),
+        .wr_entry_i   (wr_entry[t]),
+        .wr_useful_i  (wr_useful[t]),
+        .age_i        (age)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (p1_fire_i) begin
+        p2_tag_q[t] <= tage_tag(t, p1_pc_i, hist);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P2: tag compare, provider and alternate
+  // ---------------------------------------------------------------------------
+  logic       [    TageTables-1:0] hit;
+  logic                            provider_found;
+  logic                            alt_found;
+  logic       [TageTableWidth-1:0] provider_table;
+  logic       [TageTableWidth-1:0] alt_table;
+  logic       [      NumSlots-1:0] p2_taken;
+  logic       [      NumSlots-1:0] p2_alt_used;
+  tage_meta_t                      p2_meta;
+
+  always_comb begin
+    provider_found = 1'b0;
+    alt_found      = 1'b0;
+    provider_table = '0;
+    alt_table      = '0;
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      hit[t] = p2_valid[t] && (p2_entry[t].tag == p2_tag_q[t]);
+      if (hit[t]) begin
+        alt_found      = provider_found;
+        alt_table      = provider_table;
+        provider_found = 1'b1;
+        provider_table = TageTableWidth'(t);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [TageCtrWidth-1:0] provider_ctr;
+    logic                    provider_new;
+    logic                    base_taken;
+
+    p2_meta.provider        = provider_found ? TageProviderWidth'(provider_table) + 1'b1 : '0;
+    p2_meta.provider_useful = provider_found ? p2_useful[provider_table] : '0;
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      p2_meta.free[t] = !p2_valid[t] || (p2_useful[t] == '0);
+    end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      base_taken = bim_p2_ctr[s][CtrWidth-1];
+      provider_ctr = p2_entry[provider_table].ctr[s];
+      provider_new = ctr_weak(provider_ctr) && (p2_useful[provider_table] == '0);
+      p2_meta.alt_taken[s] = alt_found ? p2_entry[alt_table].ctr[s][TageCtrWidth-1] : base_taken;
+      p2_meta.provider_ctr[s] = provider_found ? provider_ctr : '0;
+      p2_alt_used[s] = provider_found && provider_new && use_alt_q[UseAltWidth-1];
+      if (!provider_found) begin
+        p2_taken[s] = base_taken;
+      end else if (p2_alt_used[s]) begin
+        p2_taken[s] = p2_meta.alt_taken[s];
+      end else begin
+        p2_taken[s] = provider_ctr[TageCtrWidth-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P3
+  // ---------------------------------------------------------------------------
+  logic                                    p2_valid_q;
+  logic       [NumSlots-1:0]               p3_taken_q;
+  logic       [NumSlots-1:0][CtrWidth-1:0] p3_ctr_q;
+  tage_meta_t                              p3_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+      p3_taken_q <= '0;
+      p3_ctr_q   <= '0;
+      p3_meta_q  <= '0;
+    end else begin
+      if (flush_i) begin
+        p2_valid_q <= 1'b0;
+      end else if (p1_fire_i) begin
+        p2_valid_q <= 1'b1;
+      end else if (p2_fire_i) begin
+        p2_valid_q <= 1'b0;
+      end
+      if (p2_fire_i) begin
+        p3_taken_q <= p2_taken;
+        p3_ctr_q   <= bim_p2_ctr;
+        p3_meta_q  <= p2_meta;
+      end
+    end
+  end
+
+  assign p3_taken_o = p3_taken_q;
+  assign p3_ctr_o   = p3_ctr_q;
+  assign p3_meta_o  = p3_meta_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // The history moves with the P1 block, so the P1 guess and the table reads
+  // fire together.
   `CU_ASSERT(SpecWithP1Fire, spec_valid_i |-> p1_fire_i)
   `CU_ASSERT_KNOWN(P1ValidKnown, p1_valid_i)
+  `CU_ASSERT_KNOWN(P2FireKnown, p2_fire_i)
+  `CU_ASSERT_KNOWN(FlushKnown, flush_i)
+  `CU_ASSERT(FireNeedsBlock, p1_fire_i |-> p1_valid_i)
+  `CU_ASSERT(P2FireNeedsBlock, p2_fire_i |-> p2_valid_q)
+  `CU_ASSERT(NoReadDuringWrite, !(p1_fire_i && wr_valid_i))
+  `CU_ASSERT(
+      AllocAboveProvider,
+      wr_valid_i && wr_train.alloc |-> (32'(wr_train.alloc_table) >= 32'(wr_i.entry.meta.tage.provider)))
+  `CU_ASSERT(ProviderBelowAlt, p2_valid_q && alt_found |-> (alt_table < provider_table))
+  `CU_COVER(CoverAllocate, wr_valid_i && wr_train.alloc)
+  `CU_COVER(CoverAllocFail, wr_valid_i && wr_train.alloc_attempt && !wr_train.alloc)
+  `CU_COVER(CoverAge, age)
+  `CU_COVER(CoverUseAlt, p2_fire_i && (p2_alt_used != '0))
+  `CU_COVER(CoverP2Stall, p2_valid_q && !p2_fire_i && !flush_i)
 
 endmodule

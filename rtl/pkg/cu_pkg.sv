@@ -48,6 +48,12 @@ package cu_pkg;
   localparam int unsigned TageTableEntries = 1024;
   localparam int unsigned TageIdxWidth = $clog2(TageTableEntries);
   localparam int unsigned TageTagWidth = 11;
+  localparam int unsigned TageCtrWidth = 3;
+  localparam int unsigned TageUsefulWidth = 2;
+  // provider and alternate numbers: 0 is the bimodal base, t + 1 is tagged table t
+  localparam int unsigned TageProviderWidth = $clog2(TageTables + 1);
+  // a history update adds at most two bits
+  localparam int unsigned HistUpdBits = 2;
   localparam int unsigned GhistBufLen = 512;
   localparam int unsigned GhistPtrWidth = $clog2(GhistBufLen);
   localparam int unsigned GhistRecentWidth = 16;
@@ -259,6 +265,8 @@ package cu_pkg;
     logic [GhistRecentWidth-1:0] recent;
     logic [PathHistWidth-1:0]    path;
     tage_fold_t [TageTables-1:0] folds;
+    // per table, the bits at ptr - L and ptr + 1 - L, which leave the fold next
+    logic [TageTables-1:0][HistUpdBits-1:0] leaving;
   } hist_ckpt_t;
 
   // return-stack state before a block
@@ -268,6 +276,16 @@ package cu_pkg;
     logic [VaddrWidth-1:0]    top_addr;
   } ras_ckpt_t;
 
+  // TAGE state read at prediction time
+  typedef struct packed {
+    logic [TageProviderWidth-1:0]          provider;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] provider_ctr;
+    logic [TageUsefulWidth-1:0]            provider_useful;
+    logic [NumSlots-1:0]                   alt_taken;
+    // tables whose indexed entry was free to allocate (invalid or useful 0)
+    logic [TageTables-1:0]                 free;
+  } tage_meta_t;
+
   // metadata read at prediction time and used for training at commit
   typedef struct packed {
     logic                              ubtb_hit;
@@ -275,6 +293,7 @@ package cu_pkg;
     logic [BtbWayWidth-1:0]            btb_way;
     logic [NumSlots-1:0][CtrWidth-1:0] bim_ctr;
     logic [NumSlots-1:0]               cond_pred;
+    tage_meta_t                        tage;
   } pred_meta_t;
 
   // translation of a block: page 0 holds the start, page 1 the following page
@@ -406,7 +425,7 @@ package cu_pkg;
   // control transfer for the path history
   typedef struct packed {
     logic [1:0]            count;
-    logic [1:0]            bits;
+    logic [HistUpdBits-1:0] bits;
     logic                  path_valid;
     logic [VaddrWidth-1:0] path_pc;
   } hist_upd_t;

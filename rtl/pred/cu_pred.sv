@@ -44,8 +44,9 @@ module cu_pred
     output hist_upd_t                   tage_repair_upd_o,
     input  hist_ckpt_t                  tage_ckpt_i,
 
-    input logic [NumSlots-1:0]               tage_p3_taken_i,
-    input logic [NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr_i,
+    input logic       [NumSlots-1:0]               tage_p3_taken_i,
+    input logic       [NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr_i,
+    input tage_meta_t                              tage_p3_meta_i,
 
     output train_t tage_chk_o,
     input  logic   tage_chk_change_i,
@@ -442,6 +443,7 @@ module cu_pred
   assign ftq_final_o.meta.btb_way = p3_btb_way_q;
   assign ftq_final_o.meta.bim_ctr = tage_p3_ctr_i;
   assign ftq_final_o.meta.cond_pred = tage_p3_taken_i;
+  assign ftq_final_o.meta.tage = tage_p3_meta_i;
   assign ftq_final_o.ras = ras_ckpt_i;
 
   // micro-BTB training

@@ -1,4 +1,4 @@
-// Unit testbench of the bimodal base and the speculative global history
+// Unit testbench of the TAGE direction predictor and the speculative global history
 module cu_tb_tage;
   import cu_pkg::*;
 
@@ -8,6 +8,8 @@ module cu_tb_tage;
   localparam int unsigned WrongPathBits = 96;
   localparam int unsigned StartPool = 24;
   localparam int FoldLength[TageTables] = '{8, 16, 32, 64, 128, 256};
+  localparam int TagPool = 6;
+  localparam int AgePeriod = 8192;
 
   typedef logic [NumSlots-1:0][CtrWidth-1:0] bim_word_t;
 
@@ -31,6 +33,7 @@ module cu_tb_tage;
   hist_ckpt_t ckpt_o;
   logic [NumSlots-1:0] p3_taken_o;
   logic [NumSlots-1:0][CtrWidth-1:0] p3_ctr_o;
+  tage_meta_t p3_meta_o;
   train_t chk_i;
   logic chk_change_o;
   logic wr_valid_i;
@@ -85,6 +88,8 @@ module cu_tb_tage;
     c.path = path;
     for (int i = 0; i < GhistRecentWidth; i++) c.recent[i] = newest_bit(len, i);
     for (int t = 0; t < TageTables; t++)
+    for (int b = 0; b < 2; b++) c.leaving[t][b] = newest_bit(len, FoldLength[t] - 1 - b);
+    for (int t = 0; t < TageTables; t++)
     for (int i = 0; i < FoldLength[t]; i++)
     if (newest_bit(len, i)) begin
       c.folds[t].idx[i%TageIdxWidth]      = ~c.folds[t].idx[i%TageIdxWidth];
@@ -138,49 +143,291 @@ module cu_tb_tage;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Bimodal model
+  // Predictor model
   // ---------------------------------------------------------------------------
-  // the RAM is not reset, so what was written stays known across a reset
+  // The RAMs are not reset, so what was written stays known across a reset.
+  // Valid bits and useful counters are reset.
+  typedef struct {
+    bit valid;
+    int useful;
+    bit known;
+    logic [TageTagWidth-1:0] tag;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
+  } tagged_t;
+
+  // what a P1 read returns, as P2 holds it
+  typedef struct {
+    logic [VaddrWidth-1:0] start;
+    hist_ckpt_t hist;
+    bit bim_known;
+    bim_word_t bim;
+    tagged_t read[TageTables];
+    logic [TageTagWidth-1:0] tag[TageTables];
+  } lookup_t;
+
+  // the P3 outputs, with the parts that depend on an unwritten base word marked
+  typedef struct {
+    logic [VaddrWidth-1:0] start;
+    hist_ckpt_t hist;
+    bit bim_known;
+    bim_word_t bim;
+    logic [NumSlots-1:0] taken;
+    logic [NumSlots-1:0] taken_known;
+    logic [NumSlots-1:0] alt_known;
+    tage_meta_t meta;
+  } pred_t;
+
+  // the effect of training one committed block
+  typedef struct {
+    bim_word_t bim;
+    bit bim_change;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
+    bit ctr_change;
+    int useful;
+    bit useful_change;
+    bit alloc_attempt;
+    int alloc_table;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] alloc_ctr;
+    int use_alt;
+    bit change;
+  } plan_t;
+
   bim_word_t bim_word[BimEntries];
   bit bim_known[BimEntries];
+  tagged_t entries[TageTables][TageTableEntries];
+  int use_alt;
+  int age_count;
   logic [VaddrWidth-1:0] start_pool[StartPool];
 
-  bit p2_valid, p2_known, p3_valid, p3_known;
-  bim_word_t p2_word, p3_word;
-  logic [BimIdxWidth-1:0] p2_idx, p3_idx;
-  int unsigned p3_checked = 0, writes = 0, change_seen = 0, change_clear = 0;
+  bit p2_valid, p3_valid;
+  lookup_t p2_look;
+  pred_t p3_pred;
+  pred_t predicted[$];
+  int unsigned p3_checked = 0, p3_tagged = 0, p3_alt_used = 0;
+  int unsigned writes = 0, change_seen = 0, change_clear = 0;
+  int unsigned allocs = 0, alloc_fails = 0, provider_writes = 0, useful_writes = 0, agings = 0;
+  int unsigned use_alt_moves = 0;
 
   function automatic logic [BimIdxWidth-1:0] bim_idx(logic [VaddrWidth-1:0] start);
     return start[BimIdxWidth:1];
   endfunction
 
-  // Training rules per slot, in table order
-  function automatic bim_word_t bim_train(ftq_entry_t e);
-    bim_word_t w = e.meta.bim_ctr;
+  // Index: start bits 10:1 and 20:11, the index fold and the low ten path bits
+  // rotated left by the table number
+  function automatic int tagged_idx(int t, logic [VaddrWidth-1:0] start, hist_ckpt_t h);
+    logic [TageIdxWidth-1:0] rot = h.path[TageIdxWidth-1:0];
+    for (int i = 0; i < t; i++) rot = {rot[TageIdxWidth-2:0], rot[TageIdxWidth-1]};
+    return int'(start[10:1] ^ start[20:11] ^ h.folds[t].idx ^ rot);
+  endfunction
+
+  function automatic logic [TageTagWidth-1:0] tagged_tag(int t, logic [VaddrWidth-1:0] start,
+                                                         hist_ckpt_t h);
+    return start[11:1] ^ h.folds[t].tag0 ^ {h.folds[t].tag1, 1'b0};
+  endfunction
+
+  function automatic void model_reset();
+    for (int t = 0; t < TageTables; t++)
+    for (int i = 0; i < TageTableEntries; i++) begin
+      entries[t][i].valid  = 0;
+      entries[t][i].useful = 0;
+    end
+    use_alt   = 8;
+    age_count = 0;
+  endfunction
+
+  function automatic lookup_t model_lookup(logic [VaddrWidth-1:0] start, hist_ckpt_t h);
+    lookup_t l;
+    l.start = start;
+    l.hist = h;
+    l.bim_known = bim_known[bim_idx(start)];
+    l.bim = bim_word[bim_idx(start)];
+    for (int t = 0; t < TageTables; t++) begin
+      l.read[t] = entries[t][tagged_idx(t, start, h)];
+      l.tag[t]  = tagged_tag(t, start, h);
+    end
+    return l;
+  endfunction
+
+  function automatic bit is_weak(logic [TageCtrWidth-1:0] c);
+    return c == 3'd3 || c == 3'd4;
+  endfunction
+
+  // Longest hit provides, the next one is the alternate, the base stands in
+  // for a missing one. A provider with a weak counter and useful 0 gives way
+  // to the alternate while the use-alternate counter is 8 or more.
+  function automatic pred_t model_predict(lookup_t l);
+    pred_t p;
+    int prov = -1, alt = -1;
+    for (int t = 0; t < TageTables; t++)
+    if (l.read[t].valid && l.read[t].tag == l.tag[t]) begin
+      alt  = prov;
+      prov = t;
+    end
+    p.start = l.start;
+    p.hist = l.hist;
+    p.bim_known = l.bim_known;
+    p.bim = l.bim;
+    p.meta = '0;
+    p.meta.provider = TageProviderWidth'(prov + 1);
+    for (int t = 0; t < TageTables; t++)
+    p.meta.free[t] = !l.read[t].valid || l.read[t].useful == 0;
+    if (prov >= 0) p.meta.provider_useful = TageUsefulWidth'(l.read[prov].useful);
+    for (int s = 0; s < NumSlots; s++) begin
+      bit base = l.bim[s][1];
+      p.meta.alt_taken[s] = alt >= 0 ? l.read[alt].ctr[s][2] : base;
+      p.alt_known[s] = alt >= 0 || l.bim_known;
+      if (prov < 0) begin
+        p.taken[s] = base;
+        p.taken_known[s] = l.bim_known;
+      end else begin
+        p.meta.provider_ctr[s] = l.read[prov].ctr[s];
+        if (is_weak(l.read[prov].ctr[s]) && l.read[prov].useful == 0 && use_alt >= 8) begin
+          p.taken[s] = p.meta.alt_taken[s];
+          p.taken_known[s] = p.alt_known[s];
+          p3_alt_used++;
+        end else begin
+          p.taken[s] = l.read[prov].ctr[s][2];
+          p.taken_known[s] = 1;
+        end
+      end
+    end
+    return p;
+  endfunction
+
+  // Slots trained by a committed block and their directions
+  function automatic void outcome(ftq_entry_t e, output bit trained[NumSlots],
+                                  output bit dir[NumSlots]);
     for (int i = 0; i < NumSlots; i++) begin
-      bit dir;
+      trained[i] = 0;
+      dir[i] = e.meta.cond_pred[i];
       if (!e.slots[i].valid || e.slots[i].br_type != BrCond) continue;
       if (e.resolve.valid && e.resolve.offset == e.slots[i].offset) begin
-        if (e.resolve.br_type != BrCond) continue;
-        dir = e.resolve.taken;
+        if (e.resolve.br_type != BrCond || e.resolve.false_slot[i]) continue;
+        dir[i] = e.resolve.taken;
       end else if (e.resolve.valid && e.resolve.offset < e.slots[i].offset) begin
         continue;
       end else if (e.taken && i > int'(e.taken_slot)) begin
         continue;
-      end else if (e.resolve.false_slot[i]) begin
+      end else if (e.resolve.valid && e.resolve.false_slot[i]) begin
         continue;
-      end else begin
-        dir = e.taken && int'(e.taken_slot) == i;
       end
-      if (dir && w[i] != 2'd3) w[i] = w[i] + 1'b1;
-      if (!dir && w[i] != 2'd0) w[i] = w[i] - 1'b1;
+      trained[i] = 1;
     end
-    return w;
+  endfunction
+
+  function automatic int sat(int v, int lo, int hi);
+    return v < lo ? lo : (v > hi ? hi : v);
+  endfunction
+
+  function automatic plan_t model_plan(ftq_entry_t e);
+    plan_t p;
+    bit trained[NumSlots], dir[NumSlots];
+    tage_meta_t m = e.meta.tage;
+    int prov = int'(m.provider);
+    bit good = 0, bad = 0, mispredicted = 0, provider_wrong = 0;
+    outcome(e, trained, dir);
+
+    p.bim = e.meta.bim_ctr;
+    p.ctr = m.provider_ctr;
+    p.use_alt = use_alt;
+    for (int i = 0; i < NumSlots; i++) begin
+      bit ptaken = m.provider_ctr[i][2];
+      if (!trained[i]) continue;
+      if (prov == 0) p.bim[i] = 2'(sat(int'(p.bim[i]) + (dir[i] ? 1 : -1), 0, 3));
+      if (dir[i] != e.meta.cond_pred[i]) begin
+        mispredicted = 1;
+        provider_wrong = prov == 0 || ptaken != dir[i];
+      end
+      if (prov == 0) continue;
+      p.ctr[i] = 3'(sat(int'(p.ctr[i]) + (dir[i] ? 1 : -1), 0, 7));
+      if (ptaken != m.alt_taken[i]) begin
+        if (ptaken == dir[i]) good = 1;
+        else bad = 1;
+        if (is_weak(m.provider_ctr[i]) && m.provider_useful == 0)
+          p.use_alt = sat(p.use_alt + (m.alt_taken[i] == dir[i] ? 1 : -1), 0, 15);
+      end
+    end
+    p.bim_change = p.bim != e.meta.bim_ctr;
+    p.ctr_change = prov != 0 && p.ctr != m.provider_ctr;
+    p.useful = int'(m.provider_useful);
+    if (bad) p.useful = sat(p.useful - 1, 0, 3);
+    else if (good) p.useful = sat(p.useful + 1, 0, 3);
+    p.useful_change = prov != 0 && p.useful != int'(m.provider_useful);
+    p.alloc_attempt = mispredicted && provider_wrong && prov < TageTables;
+    p.alloc_table = -1;
+    if (p.alloc_attempt)
+    for (int t = prov; t < TageTables; t++)
+    if (m.free[t]) begin
+      p.alloc_table = t;
+      break;
+    end
+    for (int i = 0; i < NumSlots; i++)
+    p.alloc_ctr[i] = (trained[i] ? dir[i] : e.meta.cond_pred[i]) ? 3'd4 : 3'd3;
+    p.change = p.bim_change || p.ctr_change || p.useful_change || p.alloc_attempt ||
+        p.use_alt != use_alt;
+    return p;
+  endfunction
+
+  function automatic void model_write(ftq_entry_t e);
+    plan_t p = model_plan(e);
+    int prov = int'(e.meta.tage.provider);
+    int prior[TageTables];
+    int idx;
+    if (p.bim_change) begin
+      bim_word[bim_idx(e.start)]  = p.bim;
+      bim_known[bim_idx(e.start)] = 1;
+    end
+    for (int t = 0; t < TageTables; t++) prior[t] = entries[t][tagged_idx(t, e.start, e.hist)].useful;
+    if (p.alloc_attempt) begin
+      age_count++;
+      if (age_count == AgePeriod) begin
+        age_count = 0;
+        agings++;
+        for (int t = 0; t < TageTables; t++)
+        for (int i = 0; i < TageTableEntries; i++) entries[t][i].useful /= 2;
+      end
+    end
+    if (prov != 0) begin
+      idx = tagged_idx(prov - 1, e.start, e.hist);
+      if (p.ctr_change) begin
+        entries[prov-1][idx].tag = tagged_tag(prov - 1, e.start, e.hist);
+        entries[prov-1][idx].ctr = p.ctr;
+        entries[prov-1][idx].known = 1;
+        provider_writes++;
+      end
+      if (p.useful_change) begin
+        entries[prov-1][idx].valid  = 1;
+        entries[prov-1][idx].useful = p.useful;
+        useful_writes++;
+      end
+    end
+    if (p.alloc_table >= 0) begin
+      idx = tagged_idx(p.alloc_table, e.start, e.hist);
+      entries[p.alloc_table][idx].valid = 1;
+      entries[p.alloc_table][idx].useful = 0;
+      entries[p.alloc_table][idx].known = 1;
+      entries[p.alloc_table][idx].tag = tagged_tag(p.alloc_table, e.start, e.hist);
+      entries[p.alloc_table][idx].ctr = p.alloc_ctr;
+      allocs++;
+    end else if (p.alloc_attempt) begin
+      for (int t = prov; t < TageTables; t++) begin
+        idx = tagged_idx(t, e.start, e.hist);
+        entries[t][idx].useful = sat(prior[t] - 1, 0, 3);
+      end
+      alloc_fails++;
+    end
+    if (p.use_alt != use_alt) use_alt_moves++;
+    use_alt = p.use_alt;
+  endfunction
+
+  function automatic bit train_changes(train_t r);
+    plan_t p = model_plan(r.entry);
+    return p.change;
   endfunction
 
   function automatic logic [VaddrWidth-1:0] rand_start();
     logic [VaddrWidth-1:0] s = start_pool[$urandom()%StartPool];
-    // upper bits do not take part in the index
+    // upper bits do not take part in the bimodal index
     if (($urandom() % 4) == 0) s[VaddrWidth-1:12] = 36'({$urandom(), $urandom()});
     return s;
   endfunction
@@ -195,6 +442,32 @@ module cu_tb_tage;
     endcase
   endfunction
 
+  // The history of a recent state, so that trained entries are read again
+  function automatic hist_ckpt_t recent_hist();
+    int back = int'($urandom() % 4);
+    if (back > states.size() - 1) back = states.size() - 1;
+    return states[states.size()-1-back].ckpt;
+  endfunction
+
+  function automatic tage_meta_t rand_meta();
+    tage_meta_t m;
+    m.provider = ($urandom() % 5) < 2 ? '0 : TageProviderWidth'(1 + $urandom() % TageTables);
+    for (int i = 0; i < NumSlots; i++) begin
+      // saturated and weak counters often
+      case ($urandom() % 4)
+        0: m.provider_ctr[i] = 3'd0;
+        1: m.provider_ctr[i] = 3'd7;
+        2: m.provider_ctr[i] = 3'd3 + 3'($urandom() % 2);
+        default: m.provider_ctr[i] = 3'($urandom());
+      endcase
+    end
+    if (m.provider == '0) m.provider_ctr = '0;
+    m.provider_useful = ($urandom() % 2) == 0 ? '0 : 2'($urandom());
+    m.alt_taken = 2'($urandom());
+    m.free = 6'($urandom() & $urandom());
+    return m;
+  endfunction
+
   // A committed entry as the FTQ would hand it over
   function automatic train_t rand_train();
     train_t r;
@@ -205,6 +478,7 @@ module cu_tb_tage;
     e = '0;
     e.start = rand_start();
     e.start[0] = 1'b0;
+    e.hist = recent_hist();
     len = 2 + $urandom() % (BlockParcels - 1);
     e.len = BlockLenWidth'(len);
     e.slots[0].offset = BlockOffsetWidth'($urandom() % (len - 1));
@@ -222,13 +496,20 @@ module cu_tb_tage;
     e.target = {$urandom(), $urandom()};
     last_offset = e.taken ? int'(e.slots[e.taken_slot].offset) : len - 1;
     for (int i = 0; i < NumSlots; i++) begin
-      // saturated counters often, so entries that change nothing come up
       case ($urandom() % 4)
         0: e.meta.bim_ctr[i] = 2'd0;
         1: e.meta.bim_ctr[i] = 2'd3;
         default: e.meta.bim_ctr[i] = 2'($urandom());
       endcase
       e.meta.cond_pred[i] = e.taken && int'(e.taken_slot) == i;
+    end
+    e.meta.tage = rand_meta();
+    // a provider always hit, so it names an entry that training wrote
+    if (e.meta.tage.provider != '0 && !entries[e.meta.tage.provider-1][tagged_idx(
+            int'(e.meta.tage.provider) - 1, e.start, e.hist
+        )].known) begin
+      e.meta.tage.provider = '0;
+      e.meta.tage.provider_ctr = '0;
     end
     if (($urandom() % 5) < 2) begin
       e.resolve.valid  = 1'b1;
@@ -250,8 +531,30 @@ module cu_tb_tage;
     return r;
   endfunction
 
-  function automatic bit train_changes(train_t r);
-    return bim_train(r.entry) != r.entry.meta.bim_ctr;
+  // A committed block that P3 predicted, resolved now and then against its prediction
+  function automatic train_t train_from(pred_t p);
+    train_t r = rand_train();
+    r.entry.start = p.start;
+    r.entry.hist = p.hist;
+    r.entry.meta.bim_ctr = p.bim;
+    r.entry.meta.cond_pred = p.taken;
+    r.entry.meta.tage = p.meta;
+    for (int i = 0; i < NumSlots; i++) r.entry.slots[i].br_type = ($urandom() % 6) == 0 ? BrJump : BrCond;
+    r.entry.taken = 0;
+    for (int i = NumSlots - 1; i >= 0; i--)
+    if (r.entry.slots[i].valid && p.taken[i]) begin
+      r.entry.taken = 1;
+      r.entry.taken_slot = 1'(i);
+    end
+    r.entry.resolve = '0;
+    if (($urandom() % 3) != 0) begin
+      int i = int'($urandom() % NumSlots);
+      r.entry.resolve.valid = 1;
+      r.entry.resolve.offset = r.entry.slots[i].offset;
+      r.entry.resolve.br_type = r.entry.slots[i].br_type;
+      r.entry.resolve.taken = ($urandom() % 2) == 0;
+    end
+    return r;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -316,9 +619,42 @@ module cu_tb_tage;
     wr_i = '0;
   endtask
 
+  task automatic check_p3();
+    for (int i = 0; i < NumSlots; i++) begin
+      if (p3_pred.taken_known[i] && p3_taken_o[i] !== p3_pred.taken[i])
+        $fatal(1, "P3 slot %0d taken %b, want %b (start %h provider %0d, cycle %0d)", i,
+               p3_taken_o[i], p3_pred.taken[i], p3_pred.start, p3_pred.meta.provider, cycle);
+      if (p3_pred.alt_known[i] && p3_meta_o.alt_taken[i] !== p3_pred.meta.alt_taken[i])
+        $fatal(1, "P3 slot %0d alternate %b, want %b (start %h, cycle %0d)", i,
+               p3_meta_o.alt_taken[i], p3_pred.meta.alt_taken[i], p3_pred.start, cycle);
+    end
+    if (p3_pred.bim_known && p3_ctr_o !== p3_pred.bim)
+      $fatal(1, "P3 base counters %h, want %h (start %h, cycle %0d)", p3_ctr_o, p3_pred.bim,
+             p3_pred.start, cycle);
+    if (p3_meta_o.provider !== p3_pred.meta.provider ||
+        p3_meta_o.provider_ctr !== p3_pred.meta.provider_ctr ||
+        p3_meta_o.provider_useful !== p3_pred.meta.provider_useful ||
+        p3_meta_o.free !== p3_pred.meta.free)
+      $fatal(
+          1,
+          "P3 provider %0d ctr %h useful %0d free %b, want %0d ctr %h useful %0d free %b (start %h, cycle %0d)",
+          p3_meta_o.provider,
+          p3_meta_o.provider_ctr,
+          p3_meta_o.provider_useful,
+          p3_meta_o.free,
+          p3_pred.meta.provider,
+          p3_pred.meta.provider_ctr,
+          p3_pred.meta.provider_useful,
+          p3_pred.meta.free,
+          p3_pred.start,
+          cycle
+      );
+    p3_checked++;
+    if (p3_pred.meta.provider != 0) p3_tagged++;
+  endtask
+
   // Drive at the falling edge, check 1 ns later, update the model at the rising edge
   task automatic step(stim_t s);
-    bim_word_t expect_word;
     p1_valid_i = s.p1_valid;
     p1_pc_i = s.p1_pc;
     p1_fire_i = s.p1_fire;
@@ -340,15 +676,17 @@ module cu_tb_tage;
     if (ckpt_o !== states[$].ckpt)
       $fatal(
           1,
-          "ckpt: got ptr %0d recent %h path %h folds %h, want ptr %0d recent %h path %h folds %h (%0d bits, cycle %0d)",
+          "ckpt: got ptr %0d recent %h path %h folds %h leaving %h, want ptr %0d recent %h path %h folds %h leaving %h (%0d bits, cycle %0d)",
           ckpt_o.ptr,
           ckpt_o.recent,
           ckpt_o.path,
           ckpt_o.folds,
+          ckpt_o.leaving,
           states[$].ckpt.ptr,
           states[$].ckpt.recent,
           states[$].ckpt.path,
           states[$].ckpt.folds,
+          states[$].ckpt.leaving,
           states[$].len,
           cycle
       );
@@ -356,36 +694,43 @@ module cu_tb_tage;
     if (chk_change_o !== train_changes(s.chk))
       $fatal(
           1,
-          "chk_change_o %b for entry start %h slots %p taken %b/%0d ctr %h resolve %p (cycle %0d)",
+          "chk_change_o %b for entry start %h slots %p taken %b/%0d ctr %h tage %p resolve %p use_alt %0d (cycle %0d)",
           chk_change_o,
           s.chk.entry.start,
           s.chk.entry.slots,
           s.chk.entry.taken,
           s.chk.entry.taken_slot,
           s.chk.entry.meta.bim_ctr,
+          s.chk.entry.meta.tage,
           s.chk.entry.resolve,
+          use_alt,
           cycle
       );
     if (train_changes(s.chk)) change_seen++;
     else change_clear++;
 
-    if (p3_valid && p3_known) begin
-      for (int i = 0; i < NumSlots; i++)
-      if (p3_ctr_o[i] !== p3_word[i] || p3_taken_o[i] !== p3_word[i][1])
-        $fatal(
-            1,
-            "P3 counters %h taken %b, want %h for index %h (cycle %0d)",
-            p3_ctr_o,
-            p3_taken_o,
-            p3_word,
-            p3_idx,
-            cycle
-        );
-      p3_checked++;
-    end
+    if (p3_valid) check_p3();
 
     @(posedge clk_i);
     if (rst_ni) begin
+      if (s.p2_fire) begin
+        p3_valid = 1;
+        p3_pred  = model_predict(p2_look);
+        if (p3_pred.taken_known == '1 && p3_pred.alt_known == '1) begin
+          predicted.push_back(p3_pred);
+          if (predicted.size() > 32) void'(predicted.pop_front());
+        end
+      end
+      if (s.flush) p2_valid = 0;
+      else if (s.p1_fire) begin
+        p2_valid = 1;
+        p2_look  = model_lookup(s.p1_pc, states[$].ckpt);
+      end else if (s.p2_fire) p2_valid = 0;
+      if (s.wr) begin
+        model_write(s.wr_rec.entry);
+        writes++;
+      end
+
       if (s.restart) begin
         hist_apply(s.restart_base, s.restart_upd);
         restart_count++;
@@ -396,25 +741,6 @@ module cu_tb_tage;
         hist_apply(states.size() - 1, s.spec_upd);
         spec_count++;
       end
-
-      if (s.p2_fire) begin
-        p3_valid = 1;
-        p3_known = p2_known;
-        p3_word  = p2_word;
-        p3_idx   = p2_idx;
-      end
-      if (s.flush) p2_valid = 0;
-      else if (s.p1_fire) begin
-        p2_valid = 1;
-        p2_idx   = bim_idx(s.p1_pc);
-        p2_known = bim_known[p2_idx];
-        p2_word  = bim_word[p2_idx];
-      end else if (s.p2_fire) p2_valid = 0;
-      if (s.wr) begin
-        bim_word[bim_idx(s.wr_rec.entry.start)]  = bim_train(s.wr_rec.entry);
-        bim_known[bim_idx(s.wr_rec.entry.start)] = 1;
-        writes++;
-      end
     end
     @(negedge clk_i);
   endtask
@@ -423,16 +749,31 @@ module cu_tb_tage;
     idle();
     #1 rst_ni = 1'b0;
     hist_reset();
+    model_reset();
     p2_valid = 0;
     p3_valid = 0;
+    predicted.delete();
     repeat (cycles) @(negedge clk_i);
     rst_ni = 1'b1;
   endtask
 
-  // A training write for an entry that changes a counter
+  // A training write for an entry that changes something
   function automatic train_t rand_write();
     train_t r;
     do r = rand_train(); while (!train_changes(r));
+    return r;
+  endfunction
+
+  // A training write that changes the base word
+  function automatic train_t rand_base_write();
+    train_t r;
+    plan_t  p;
+    do begin
+      r = rand_train();
+      r.entry.meta.tage.provider = '0;
+      r.entry.meta.tage.provider_ctr = '0;
+      p = model_plan(r.entry);
+    end while (!p.bim_change);
     return r;
   endfunction
 
@@ -486,6 +827,24 @@ module cu_tb_tage;
     end
   endtask
 
+  // Restarts and repairs back to back, each from a checkpoint taken several
+  // updates earlier, so the folds come only from the checkpoint's leaving bits
+  task automatic case_back_to_back_restarts();
+    stim_t s;
+    for (int i = 0; i < 200; i++) begin
+      s = quiet();
+      s.restart = (i % 2) == 0;
+      s.restart_base = pick_base(12);
+      s.restart_upd = rand_upd();
+      s.restart_upd.count = 2'd1 + 2'(i % 2);
+      s.repair = !s.restart;
+      s.repair_base = pick_base(2);
+      s.repair_upd = rand_upd();
+      step(s);
+      if ((i % 5) == 0) repeat (3) step(spec_stim(rand_upd()));
+    end
+  endtask
+
   // Write then read, a write while P2 holds an older read of the same word, aliasing starts
   task automatic case_bimodal();
     stim_t s;
@@ -494,13 +853,13 @@ module cu_tb_tage;
       start = start_pool[n%StartPool];
       s = quiet();
       s.wr = 1;
-      s.wr_rec = rand_write();
+      s.wr_rec = rand_base_write();
       s.wr_rec.entry.start = start;
       step(s);
       // read it back through P1, P2 and P3, with the start's upper bits changed
       s = quiet();
       s.p1_valid = 1;
-      s.p1_pc = start ^ (48'(n) << 20);
+      s.p1_pc = start ^ (48'(n) << 24);
       s.p1_fire = 1;
       step(s);
       s = quiet();
@@ -508,7 +867,7 @@ module cu_tb_tage;
       step(s);
       s = quiet();
       step(s);
-      if (!p3_valid || !p3_known || p3_idx != bim_idx(start))
+      if (!p3_valid || !p3_pred.bim_known || bim_idx(p3_pred.start) != bim_idx(start))
         $fatal(1, "bench: P3 does not hold the word just written");
       // read, stall P2 over a write to the same word, then move on
       s = quiet();
@@ -518,7 +877,7 @@ module cu_tb_tage;
       step(s);
       s = quiet();
       s.wr = 1;
-      s.wr_rec = rand_write();
+      s.wr_rec = rand_base_write();
       s.wr_rec.entry.start = start;
       step(s);
       s = quiet();
@@ -534,24 +893,68 @@ module cu_tb_tage;
     end
   endtask
 
+  // Allocation attempts back to back past the aging period, on a few contexts
+  // that are read again afterwards
+  task automatic case_aging();
+    stim_t s;
+    train_t r;
+    int target = agings + 1;
+    while (agings < target) begin
+      s = quiet();
+      r = rand_train();
+      r.entry.start = start_pool[$urandom()%4];
+      r.entry.slots[0].valid = 1;
+      r.entry.slots[0].br_type = BrCond;
+      r.entry.resolve = '0;
+      r.entry.resolve.valid = 1;
+      r.entry.resolve.offset = r.entry.slots[0].offset;
+      r.entry.resolve.br_type = BrCond;
+      r.entry.resolve.taken = !r.entry.meta.cond_pred[0];
+      r.entry.meta.tage.provider = TageProviderWidth'($urandom() % TageTables);
+      r.entry.meta.tage.provider_ctr[0][2] = r.entry.meta.cond_pred[0];
+      if (r.entry.meta.tage.provider == '0) r.entry.meta.tage.provider_ctr = '0;
+      else if (!entries[r.entry.meta.tage.provider-1][tagged_idx(
+              int'(r.entry.meta.tage.provider) - 1, r.entry.start, r.entry.hist
+          )].known)
+        r.entry.meta.tage.provider = '0;
+      s.wr = 1;
+      s.wr_rec = r;
+      s.chk = rand_train();
+      step(s);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
-  task automatic random_phase(int unsigned cycles);
+  // focus: 0 random records and starts, 1 records of predicted blocks on a
+  // small set of starts with a slowly moving history
+  task automatic random_phase(int unsigned cycles, int focus = 0);
     stim_t s;
     for (int unsigned n = 0; n < cycles; n++) begin
       s = quiet();
-      s.chk = rand_train();
+      s.chk = (focus != 0 && predicted.size() > 0 && ($urandom() % 2) == 0) ?
+          train_from(predicted[$urandom()%predicted.size()]) : rand_train();
       s.flush = ($urandom() % 30) == 0;
-      s.wr = !s.flush && ($urandom() % 5) == 0;
-      if (s.wr) s.wr_rec = rand_write();
+      s.wr = !s.flush && ($urandom() % (focus != 0 ? 3 : 5)) == 0;
+      if (s.wr) begin
+        if (focus != 0 && predicted.size() > 0) begin
+          s.wr_rec = train_from(predicted[$urandom()%predicted.size()]);
+        end else begin
+          s.wr_rec = rand_write();
+        end
+      end
       s.p2_fire = p2_valid && !s.flush && ($urandom() % 10) < 7;
       s.p1_valid = ($urandom() % 10) < 8;
-      s.p1_pc = rand_start();
+      s.p1_pc = focus != 0 ? start_pool[$urandom()%4] : rand_start();
       s.p1_fire = s.p1_valid && !s.flush && !s.wr && (!p2_valid || s.p2_fire) &&
           ($urandom() % 10) < 8;
-      s.spec = s.p1_fire && ($urandom() % 10) != 0;
+      s.spec = s.p1_fire && ($urandom() % (focus != 0 ? 40 : 10)) != 0;
       s.spec_upd = rand_upd();
+      if (focus != 0) begin
+        s.spec_upd.count = ($urandom() % 8) == 0 ? 2'd1 : 2'd0;
+        s.spec_upd.path_valid = 0;
+      end
       s.repair = ($urandom() % 12) == 0;
       s.repair_base = pick_base(3);
       s.repair_upd = rand_upd();
@@ -559,6 +962,12 @@ module cu_tb_tage;
       s.restart = ($urandom() % 20) == 0;
       s.restart_base = pick_base(($urandom() % 8) == 0 ? WrongPathBits : 4);
       s.restart_upd = rand_upd();
+      if (focus != 0) begin
+        s.repair_upd.count = 0;
+        s.restart_upd.count = 0;
+        s.repair_upd.path_valid = 0;
+        s.restart_upd.path_valid = 0;
+      end
       step(s);
     end
   endtask
@@ -570,22 +979,37 @@ module cu_tb_tage;
       start_pool[i][0] = 1'b0;
     end
     foreach (bim_known[i]) bim_known[i] = 0;
+    for (int t = 0; t < TageTables; t++)
+    for (int i = 0; i < TageTableEntries; i++) entries[t][i].known = 0;
     idle();
     hist_reset();
+    model_reset();
     @(negedge clk_i);
     do_reset();
     case_first_cycle_and_wrap();
     case_priority();
+    case_back_to_back_restarts();
     case_bimodal();
     random_phase(RandomCycles / 2);
+    random_phase(RandomCycles, 1);
+    case_aging();
+    random_phase(RandomCycles / 2, 1);
     // reset in the middle of traffic, then an update in the first cycle after it
     do_reset(2);
     random_phase(RandomCycles / 2);
+    random_phase(RandomCycles / 2, 1);
     $display("updates %0d speculative, %0d repairs, %0d restarts, %0d buffer wraps, %0d bits",
              spec_count, repair_count, restart_count, wraps, states[$].len);
+    $display("training %0d writes, chk_change_o %0d checked, %0d set and %0d clear", writes,
+             change_seen + change_clear, change_seen, change_clear);
     $display(
-        "bimodal %0d writes, %0d P3 words checked, chk_change_o %0d checked, %0d set and %0d clear",
-        writes, p3_checked, change_seen + change_clear, change_seen, change_clear);
+        "tagged %0d allocations, %0d failed, %0d counter writes, %0d useful writes, %0d agings, %0d use-alternate moves",
+        allocs, alloc_fails, provider_writes, useful_writes, agings, use_alt_moves);
+    $display("P3 %0d blocks checked, %0d with a tagged provider, %0d slots on the alternate",
+             p3_checked, p3_tagged, p3_alt_used);
+    if (p3_tagged < 1000 || allocs == 0 || alloc_fails == 0 || agings == 0 ||
+        p3_alt_used == 0 || use_alt_moves == 0)
+      $fatal(1, "bench: a tagged-table case was not reached");
     $display("TEST PASSED");
     $finish;
   end

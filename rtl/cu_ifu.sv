@@ -110,6 +110,7 @@ module cu_ifu
   logic            [      VaddrWidth-1:0]               ras_top_addr;
   ras_ckpt_t                                            ras_ckpt;
   logic                                                 ras_full;
+  logic                                                 ras_hold;
   logic                                                 ras_commit_valid;
   ras_op_e                                              ras_commit_op;
   logic            [      VaddrWidth-1:0]               ras_commit_addr;
@@ -211,6 +212,7 @@ module cu_ifu
       .ras_top_addr_i     (ras_top_addr),
       .ras_ckpt_i         (ras_ckpt),
       .ras_full_i         (ras_full),
+      .ras_hold_i         (ras_hold),
       .ftq_enq_valid_o    (ftq_enq_valid),
       .ftq_enq_o          (ftq_enq),
       .ftq_enq_ready_i    (ftq_enq_ready),
@@ -261,6 +263,7 @@ module cu_ifu
       .top_addr_o         (ras_top_addr),
       .ckpt_o             (ras_ckpt),
       .full_o             (ras_full),
+      .hold_o             (ras_hold),
       .restart_valid_i    (restart_valid),
       .restart_ckpt_i     (restart.ras),
       .restart_op_i       (restart.ras_op),

@@ -59,6 +59,7 @@ module cu_pred
     input  logic      [VaddrWidth-1:0] ras_top_addr_i,
     input  ras_ckpt_t                  ras_ckpt_i,
     input  logic                       ras_full_i,
+    input  logic                       ras_hold_i,
 
     output logic       ftq_enq_valid_o,
     output ftq_enq_t   ftq_enq_o,
@@ -416,10 +417,14 @@ module cu_pred
               (final_pred.target != p3_guess_q.target);
   end
 
-  assign p3_stall = (final_ras_op == RasPush) && ras_full_i;
+  // P3 waits while the return stack applies a restart, and a push also waits
+  // for a free entry
+  assign p3_stall = ras_hold_i || ((final_ras_op == RasPush) && ras_full_i);
   assign p3_override = p3_done && differs;
 
-  assign ras_p3_valid_o = p3_done && (final_ras_op != RasNop);
+  // The return stack registers a restart and applies it a cycle later over
+  // whatever P3 did, so P3's operation is not gated by the late restart.
+  assign ras_p3_valid_o = p3_valid_q && !p3_stall && (final_ras_op != RasNop);
   assign ras_p3_op_o = final_ras_op;
   assign ras_p3_push_addr_o = p3_return_pc_q[final_slot];
 
@@ -522,7 +527,8 @@ module cu_pred
   `CU_ASSERT(
       FinalLength,
       ftq_final_valid_o |-> (ftq_final_o.len != '0) && (ftq_final_o.len <= BlockLenWidth'(BlockParcels)))
-  `CU_ASSERT(P3WaitsOnlyForRas, p3_valid_q && !p3_done && !restart_valid_i |-> ras_full_i)
+  `CU_ASSERT(P3WaitsOnlyForRas,
+             p3_valid_q && !p3_done && !restart_valid_i |-> ras_full_i || ras_hold_i)
   `CU_ASSERT(ItlbOneOutstanding, itlb_req_valid_o |-> !p2_valid_q || p2_fire)
   `CU_COVER(OverrideSeen, p3_override)
   `CU_COVER(UbtbChain, p1_fire && ubtb_hit && p1_guess.taken)

@@ -18,6 +18,7 @@ module cu_tb_ras;
   addr_t top_addr_o;
   ras_ckpt_t ckpt_o;
   logic full_o;
+  logic hold_o;
   logic restart_valid_i;
   ras_ckpt_t restart_ckpt_i;
   ras_op_e restart_op_i;
@@ -33,7 +34,6 @@ module cu_tb_ras;
     ras_op_e op;
     addr_t addr;
     ras_ckpt_t ckpt;
-    bit prefreed;
     addr_t snapshot[$];
   endclass
 
@@ -42,11 +42,19 @@ module cu_tb_ras;
     cu_ras_block path[$];
     logic [RasPtrWidth-1:0] top_ptr;
     bit top_ptr_known;
+    // A restart is applied the cycle after it is driven, and a push waits
+    // there while the pushes live before its block fill the store.
+    bit pending;
+    bit arriving;
+    bit pending_push;
+    int pending_live;
+    bit apply_now;
 
     function void reset();
       stack.delete();
       path.delete();
       top_ptr_known = 0;
+      pending = 0;
     endfunction
 
     function void apply(ras_op_e op, addr_t addr);
@@ -66,13 +74,20 @@ module cu_tb_ras;
     function int live(int upto = -1);
       int n = 0;
       if (upto < 0) upto = path.size();
-      for (int i = 0; i < upto; i++) if (path[i].op == RasPush && !path[i].prefreed) n++;
+      for (int i = 0; i < upto; i++) if (path[i].op == RasPush) n++;
       return n;
     endfunction
 
-    function bit any_prefreed(int upto);
-      for (int i = 0; i < upto; i++) if (path[i].prefreed) return 1;
-      return 0;
+    // called at the start of each cycle, before its commit is taken
+    function void begin_cycle();
+      apply_now = pending && !arriving && !(pending_push && pending_live == RasSpecEntries);
+    endfunction
+
+    // called after each rising edge
+    function void end_cycle(bit committed_push);
+      if (apply_now) pending = 0;
+      arriving = 0;
+      if (committed_push) pending_live--;
     endfunction
 
     function void p3(ras_op_e op, addr_t addr, ras_ckpt_t ckpt);
@@ -92,15 +107,10 @@ module cu_tb_ras;
       b.op   = op;
       b.addr = addr;
       while (path.size() > index + 1) void'(path.pop_back());
-      // A push into a full store drops the oldest live entry ahead of its commit.
-      if (op == RasPush && live(index) == RasSpecEntries) begin
-        for (int i = 0; i < index; i++) begin
-          if (path[i].op == RasPush && !path[i].prefreed) begin
-            path[i].prefreed = 1;
-            break;
-          end
-        end
-      end
+      pending = 1;
+      arriving = 1;
+      pending_push = op == RasPush;
+      pending_live = live(index);
       apply(op, addr);
       top_ptr = b.ckpt.top_ptr + RasPtrWidth'(op == RasPush);
     endfunction
@@ -112,7 +122,9 @@ module cu_tb_ras;
   int unsigned seen_full = 0;
   int unsigned seen_deep = 0;
   int unsigned seen_restarts = 0;
-  int unsigned seen_prefree = 0;
+  int unsigned seen_waits = 0;
+  int unsigned wait_cycles = 0;
+  bit committed_push = 0;
 
   // Watchdog
   always @(posedge clk_i) begin
@@ -123,8 +135,11 @@ module cu_tb_ras;
   // Bench-side rules of the port
   NoPushWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(full_o && p3_valid_i && p3_op_i == RasPush && !restart_valid_i))
+      !(full_o && p3_valid_i && p3_op_i == RasPush))
   else $fatal(1, "bench pushed at P3 into a full store");
+  NoP3WhenHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hold_o && p3_valid_i))
+  else $fatal(1, "bench drove P3 while the stack was held");
   DepthInRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_o.depth <= RasEntries)
   else $fatal(1, "depth above %0d", RasEntries);
@@ -145,6 +160,10 @@ module cu_tb_ras;
   // Outputs against the model, sampled before the inputs of the cycle change
   task automatic check(string where);
     checks++;
+    if (hold_o !== model.pending)
+      $fatal(1, "%s: hold %b, expected %b (cycle %0d)", where, hold_o, model.pending, cycle);
+    // the state is not defined for P3 while a restart is pending
+    if (model.pending) return;
     if (ckpt_o.depth != RasDepthWidth'(model.stack.size()))
       $fatal(
           1,
@@ -181,8 +200,21 @@ module cu_tb_ras;
 
   // One cycle: inputs are driven at the falling edge and take effect at the rising edge
   task automatic step();
+    model.begin_cycle();
+    wait_cycles += model.pending && !model.arriving && !model.apply_now;
     @(posedge clk_i);
+    model.end_cycle(committed_push);
+    committed_push = 0;
     @(negedge clk_i);
+  endtask
+
+  // cycles until a pending restart has been applied, with no traffic
+  task automatic settle(string where);
+    while (model.pending) begin
+      check(where);
+      idle();
+      step();
+    end
   endtask
 
   task automatic do_reset(int unsigned cycles = 3);
@@ -216,12 +248,15 @@ module cu_tb_ras;
       commit_valid_i = 1'b1;
       commit_op_i = b.op;
       commit_push_addr_i = b.addr;
+      committed_push = b.op == RasPush;
     end
     step();
     idle();
   endtask
 
-  task automatic restart(int index, ras_op_e op, addr_t addr = '0, string where = "restart");
+  // drive a restart, then wait until it has been applied unless told not to
+  task automatic restart(int index, ras_op_e op, addr_t addr = '0, string where = "restart",
+                         bit wait_applied = 1);
     check(where);
     idle();
     restart_valid_i = 1'b1;
@@ -231,6 +266,7 @@ module cu_tb_ras;
     model.restart(index, op, addr);
     step();
     idle();
+    if (wait_applied) settle({where, ", applying"});
   endtask
 
   function automatic addr_t rand_addr();
@@ -333,7 +369,8 @@ module cu_tb_ras;
     check("drained");
   endtask
 
-  // A restart pushes into a full store while the oldest live entry is still on the stack
+  // A restart pushes into a full store while the oldest live entry is still on
+  // the stack. The push waits, with the stack held, until a commit frees an entry.
   task automatic case_restart_into_full();
     int x;
     do_reset();
@@ -346,12 +383,54 @@ module cu_tb_ras;
     check("store full at depth 1");
     x = model.path.size();
     p3(RasNop, '0, "block X");
-    restart(x, RasPush, 48'h5200_0000, "restart push into a full store");
+    restart(x, RasPush, 48'h5200_0000, "restart push into a full store", 0);
+    repeat (5) begin
+      check("restart push waiting");
+      step();
+    end
+    if (!hold_o) $fatal(1, "restart push into a full store did not wait");
+    commit_oldest("commit that frees an entry");
+    settle("restart push after the commit");
     check("after the restart push");
     p3(RasPop, '0, "pop of the restart push");
-    check("dropped entry on top");
-    p3(RasPop, '0, "pop of the dropped entry");
+    check("bottom entry on top");
+    p3(RasPop, '0, "pop of the bottom entry");
     check("empty again");
+    while (model.path.size() > 0) commit_oldest();
+    check("drained");
+  endtask
+
+  // Overflow on a wrong path, a restart push into the full store, and then a
+  // repair to an older block. Every pop afterwards must return exactly what
+  // that block saw, down to the committed stack.
+  task automatic case_overflow_then_repair();
+    int x;
+    int y;
+    do_reset();
+    @(negedge clk_i);
+    for (int i = 0; i < 4; i++) p3(RasPush, 48'h6000_0000 + 48'(i * 4), "committed push");
+    while (model.path.size() > 0) commit_oldest();
+    for (int i = 0; i < 5; i++) p3(RasPush, 48'h6100_0000 + 48'(i * 4), "older live push");
+    x = model.path.size();
+    p3(RasNop, '0, "block X");
+    for (int i = 0; i < 3; i++) p3(RasPop, '0, "pop after X");
+    while (!full_o) p3(RasPush, 48'h6200_0000 + 48'(model.path.size() * 4), "wrong path push");
+    if (ckpt_o.depth != RasEntries) $fatal(1, "wrong path depth %0d", ckpt_o.depth);
+    y = model.path.size() - 1;
+    p3(RasNop, '0, "block after the overflow");
+    restart(y, RasPush, 48'h6300_0000, "restart push at depth 32 into a full store", 0);
+    repeat (3) begin
+      check("waiting");
+      step();
+    end
+    commit_oldest("free one entry");
+    settle("restart push applied");
+    check("after the wrong-path restart push");
+    p3(RasPush, 48'h6400_0000, "push behind the restart");
+    restart(x, RasPop, '0, "repair to X with a pop");
+    check("after the repair");
+    while (model.stack.size() > 0) p3(RasPop, '0, "pop after the repair");
+    check("empty after the repair");
     while (model.path.size() > 0) commit_oldest();
     check("drained");
   endtask
@@ -383,25 +462,31 @@ module cu_tb_ras;
 
       check("random");
       idle();
-      seen_full += full_o;
-      seen_deep += ckpt_o.depth == RasEntries;
+      seen_full += full_o && !hold_o;
+      seen_deep += ckpt_o.depth == RasEntries && !hold_o;
 
       do_commit = model.path.size() > commit_lag && ($urandom() % 100) < 60;
+      // a waiting push is freed only by commits
+      if (model.pending && model.pending_push && model.pending_live == RasSpecEntries)
+        do_commit = do_commit || ($urandom() % 100) < 30;
+      // the block of a pending restart, always the youngest, is not yet committed
+      if (model.pending && model.path.size() == 1) do_commit = 0;
       do_restart = model.path.size() > 0 && ($urandom() % 100) < restart_pct;
       index = 0;
       if (do_restart) begin
         index = $urandom() % model.path.size();
         if (do_commit && index == 0) do_commit = 0;
       end
-      do_p3 = ($urandom() % 100) < 75;
+      do_p3 = !hold_o && ($urandom() % 100) < 75;
 
-      if (do_commit) begin
+      if (do_commit && model.path.size() > 0) begin
         cu_ras_block b = model.path.pop_front();
         if (do_restart) index--;
         if (b.op != RasNop) begin
           commit_valid_i = 1'b1;
           commit_op_i = b.op;
           commit_push_addr_i = b.addr;
+          committed_push = b.op == RasPush;
         end
       end
 
@@ -409,19 +494,22 @@ module cu_tb_ras;
       r = $urandom() % 100;
       op = r < push_pct ? RasPush : (r < push_pct + 30 ? RasPop : RasNop);
 
+      // aim some restarts at the youngest block of a full store, pushing
+      if (do_restart && model.live() == RasSpecEntries && ($urandom() % 2) == 0) begin
+        index = model.path.size() - 1;
+        op = RasPush;
+      end
+
       if (do_restart) begin
-        // Only one entry dropped by a restart push is kept, so a second such push becomes a pop.
-        if (op == RasPush && model.live(index) >= RasSpecEntries && model.any_prefreed(index))
-          op = RasPop;
-        seen_prefree += op == RasPush && model.live(index) >= RasSpecEntries;
+        seen_waits += op == RasPush && model.live(index) >= RasSpecEntries;
         restart_valid_i = 1'b1;
         restart_ckpt_i = model.path[index].ckpt;
         restart_op_i = op;
         restart_push_addr_i = addr;
-        // a P3 block in the restart cycle is dropped
+        // a P3 block in the restart cycle is squashed but still reaches the stack
         if (do_p3) begin
           p3_valid_i = 1'b1;
-          p3_op_i = RasPush;
+          p3_op_i = full_o ? RasPop : RasPush;
           p3_push_addr_i = rand_addr();
         end
         model.restart(index, op, addr);
@@ -447,10 +535,12 @@ module cu_tb_ras;
     case_deep_wrong_path();
     case_restart_ops();
     case_restart_into_full();
+    case_overflow_then_repair();
     random_traffic();
     $display(
-        "checks %0d, random cycles full %0d, at depth 32 %0d, restarts %0d, restart pushes into a full store %0d",
-        checks, seen_full, seen_deep, seen_restarts, seen_prefree);
+        "checks %0d, random cycles full %0d, at depth 32 %0d, restarts %0d, restart pushes into a full store %0d, cycles waited %0d",
+        checks, seen_full, seen_deep, seen_restarts, seen_waits, wait_cycles);
+    if (seen_waits == 0) $fatal(1, "no random restart pushed into a full store");
     $display("TEST PASSED");
     $finish;
   end

@@ -6,6 +6,7 @@ rtl/pred/cu_pred_pkg.sv
 rtl/mem/cu_ram_1p.sv
 rtl/pred/cu_ubtb.sv
 rtl/pred/cu_btb.sv
+rtl/pred/cu_ind.sv
 rtl/pred/cu_pred_update.sv
 rtl/pred/cu_pred.sv
 rtl/hist/cu_ghist.sv

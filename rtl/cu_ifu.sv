@@ -177,7 +177,9 @@ module cu_ifu
   // ---------------------------------------------------------------------------
   // Prediction
   // ---------------------------------------------------------------------------
-  cu_pred u_pred (
+  cu_pred #(
+      .INDIRECT_EN(INDIRECT_EN)
+  ) u_pred (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .reset_pc_i         (reset_pc_i),
@@ -501,6 +503,6 @@ module cu_ifu
 
   // the build options for units not yet present are accepted and have no effect
   logic unused_build;
-  assign unused_build = PREFETCH_EN ^ INDIRECT_EN ^ ctrl.uop_cache_en ^ ctrl.prefetch_en;
+  assign unused_build = PREFETCH_EN ^ ctrl.uop_cache_en ^ ctrl.prefetch_en;
 
 endmodule

@@ -71,6 +71,13 @@ package cu_pkg;
   localparam int unsigned BtbTargetLowWidth = 20;
   localparam int unsigned BtbCarryWidth = 2;
 
+  // indirect target table
+  localparam int unsigned IndEntries = 512;
+  localparam int unsigned IndWays = 4;
+  localparam int unsigned IndSets = IndEntries / IndWays;
+  localparam int unsigned IndWayWidth = $clog2(IndWays);
+  localparam int unsigned IndTagWidth = 10;
+
   // return stack
   localparam int unsigned RasEntries = 32;
   localparam int unsigned RasSpecEntries = 32;
@@ -286,6 +293,12 @@ package cu_pkg;
     logic [TageTables-1:0]                 free;
   } tage_meta_t;
 
+  // indirect table hit that supplied the target of an indirect slot
+  typedef struct packed {
+    logic                   hit;
+    logic [IndWayWidth-1:0] way;
+  } ind_meta_t;
+
   // metadata read at prediction time and used for training at commit
   typedef struct packed {
     logic                              ubtb_hit;
@@ -294,6 +307,7 @@ package cu_pkg;
     logic [NumSlots-1:0][CtrWidth-1:0] bim_ctr;
     logic [NumSlots-1:0]               cond_pred;
     tage_meta_t                        tage;
+    ind_meta_t                         ind;
   } pred_meta_t;
 
   // translation of a block: page 0 holds the start, page 1 the following page

@@ -9,7 +9,9 @@
 module cu_pred
   import cu_pkg::*;
   import cu_pred_pkg::*;
-(
+#(
+    parameter bit INDIRECT_EN = 1'b1
+) (
     input logic clk_i,
     // The assertions sample the reset synchronously in their disable clause,
     // which Verilator reports against the asynchronous flops.
@@ -271,6 +273,54 @@ module cu_pred
       .vld_o           (vld)
   );
 
+  // indirect table, read with the path history before the P1 block
+  logic                            ind_hit;
+  logic       [   IndWayWidth-1:0] ind_way;
+  logic                            ind_fall;
+  logic       [IndTargetWidth-1:0] ind_target;
+  ind_chk_t                        ind_chk;
+  logic                            ind_chk_apply;
+  logic                            ind_chk_write;
+  logic       [   IndWayWidth-1:0] ind_chk_way;
+  logic                            ind_wr_valid;
+  logic       [   IndSetWidth-1:0] ind_wr_set;
+  logic       [   IndWayWidth-1:0] ind_wr_way;
+  ind_entry_t                      ind_wr_entry;
+
+  if (INDIRECT_EN) begin : g_ind
+    cu_ind u_ind (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rd_req_i    (p1_valid_q && !grant),
+        .rd_fire_i   (p1_fire),
+        .rd_set_i    (ind_set(p1_pc_q, tage_ckpt_i.path)),
+        .cmp_tag_i   (ind_tag(p2_pc_q, p2_hist_q.path)),
+        .hit_o       (ind_hit),
+        .hit_way_o   (ind_way),
+        .hit_fall_o  (ind_fall),
+        .hit_target_o(ind_target),
+        .chk_i       (ind_chk),
+        .chk_apply_i (ind_chk_apply),
+        .chk_write_o (ind_chk_write),
+        .chk_way_o   (ind_chk_way),
+        .wr_valid_i  (ind_wr_valid),
+        .wr_set_i    (ind_wr_set),
+        .wr_way_i    (ind_wr_way),
+        .wr_entry_i  (ind_wr_entry)
+    );
+  end else begin : g_no_ind
+    // Without the table indirect jumps take the BTB target.
+    assign ind_hit       = 1'b0;
+    assign ind_way       = '0;
+    assign ind_fall      = 1'b0;
+    assign ind_target    = '0;
+    assign ind_chk_write = 1'b0;
+    assign ind_chk_way   = '0;
+
+    logic unused_ind;
+    assign unused_ind = ^{ind_chk, ind_chk_apply, ind_wr_valid, ind_wr_set, ind_wr_way, ind_wr_entry};
+  end
+
   assign ftq_enq_valid_o      = p2_valid_q && trans_ready && !(p3_valid_q && p3_stall) && !flush;
   assign ftq_enq_o.start      = p2_pc_q;
   assign ftq_enq_o.len        = p2_guess_q.len;
@@ -293,6 +343,9 @@ module cu_pred
   logic      [       NumSlots-1:0][VaddrWidth-1:0] p2_return_pc;
   logic      [       NumSlots-1:0][VaddrWidth-1:0] p2_slot_target;
   logic      [     VaddrWidth-1:0]                 p2_fall_pc;
+  logic      [       NumSlots-1:0]                 p2_target_ok;
+  logic      [       NumSlots-1:0]                 p2_ind_slot;
+  ind_meta_t                                       p2_ind_meta;
 
   assign p2_high_inc        = p2_pc_q[VaddrWidth-1:NearLsb] + 1'b1;
   assign p2_target_high     = p2_pc_q[VaddrWidth-1:TargetHighLsb];
@@ -311,8 +364,19 @@ module cu_pred
         default:  p2_slot_target[s][VaddrWidth-1:TargetHighLsb] = p2_target_high;
       endcase
       p2_slot_target[s][TargetHighLsb-1:0] = {p2_btb.slots[s].target_low, 1'b0};
+      p2_target_ok[s] = p2_btb.slots[s].carry != CarryNone;
+
+      // an indirect slot takes the table's target on a hit, or falls through
+      p2_ind_slot[s] = p2_btb.slots[s].valid && is_indirect(p2_btb.slots[s].br_type);
+      if (ind_hit && p2_ind_slot[s]) begin
+        p2_slot_target[s] = {ind_target, 1'b0};
+        p2_target_ok[s]   = !ind_fall;
+      end
     end
   end
+
+  assign p2_ind_meta.hit = ind_hit && (|p2_ind_slot);
+  assign p2_ind_meta.way = ind_way;
 
   assign p2_fall_pc = near_add(p2_pc_q, p2_high_inc, parcel_bytes(p2_btb.fall_len));
 
@@ -332,6 +396,8 @@ module cu_pred
   logic        [    NumSlots-1:0][VaddrWidth-1:0] p3_return_pc_q;
   logic        [    NumSlots-1:0][VaddrWidth-1:0] p3_slot_target_q;
   logic        [  VaddrWidth-1:0]                 p3_fall_pc_q;
+  logic        [    NumSlots-1:0]                 p3_target_ok_q;
+  ind_meta_t                                      p3_ind_meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,6 +424,8 @@ module cu_pred
       p3_return_pc_q   <= p2_return_pc;
       p3_slot_target_q <= p2_slot_target;
       p3_fall_pc_q     <= p2_fall_pc;
+      p3_target_ok_q   <= p2_target_ok;
+      p3_ind_meta_q    <= p2_ind_meta;
     end
   end
 
@@ -377,7 +445,7 @@ module cu_pred
         BrCond:  slot_taken[s] = tage_p3_taken_i[s] && (p3_btb_q.slots[s].carry != CarryNone);
         BrRet:   slot_taken[s] = 1'b1;
         BrNone:  slot_taken[s] = 1'b0;
-        default: slot_taken[s] = p3_btb_q.slots[s].carry != CarryNone;
+        default: slot_taken[s] = p3_target_ok_q[s];
       endcase
       slot_taken[s] = slot_taken[s] && p3_btb_q.slots[s].valid;
     end
@@ -448,6 +516,7 @@ module cu_pred
   assign ftq_final_o.meta.btb_way = p3_btb_way_q;
   assign ftq_final_o.meta.bim_ctr = tage_p3_ctr_i;
   assign ftq_final_o.meta.cond_pred = tage_p3_taken_i;
+  assign ftq_final_o.meta.ind = p3_ind_meta_q;
   assign ftq_final_o.meta.tage = tage_p3_meta_i;
   assign ftq_final_o.ras = ras_ckpt_i;
 
@@ -485,7 +554,9 @@ module cu_pred
   // ---------------------------------------------------------------------------
   // Training
   // ---------------------------------------------------------------------------
-  cu_pred_update u_update (
+  cu_pred_update #(
+      .INDIRECT_EN(INDIRECT_EN)
+  ) u_update (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .snap_valid_i        (p2_fire),
@@ -506,7 +577,15 @@ module cu_pred
       .vld_set_o           (vld_set),
       .vld_i               (vld),
       .tage_wr_valid_o     (tage_wr_valid_o),
-      .tage_wr_o           (tage_wr_o)
+      .tage_wr_o           (tage_wr_o),
+      .ind_chk_o           (ind_chk),
+      .ind_chk_apply_o     (ind_chk_apply),
+      .ind_chk_write_i     (ind_chk_write),
+      .ind_chk_way_i       (ind_chk_way),
+      .ind_wr_valid_o      (ind_wr_valid),
+      .ind_wr_set_o        (ind_wr_set),
+      .ind_wr_way_o        (ind_wr_way),
+      .ind_wr_entry_o      (ind_wr_entry)
   );
 
   // ---------------------------------------------------------------------------

@@ -20,6 +20,13 @@ package cu_pred_pkg;
   localparam int unsigned UbtbIdxWidth = $clog2(UbtbEntries);
   localparam int unsigned UbtbTagWidth = VaddrWidth - 1;
 
+  // indirect table: set and tag hash the block start with the path history
+  localparam int unsigned IndSetWidth = $clog2(IndSets);
+  localparam int unsigned IndTargetWidth = VaddrWidth - 1;
+  localparam int unsigned IndCtrWidth = 2;
+  localparam int unsigned IndTagPcLsb = 8;
+  localparam int unsigned IndTagPathLsb = PathHistWidth - IndTagWidth;
+
   localparam int unsigned UpdEntries = 8;
   localparam int unsigned UpdIdxWidth = $clog2(UpdEntries);
   localparam int unsigned UpdCountWidth = $clog2(UpdEntries + 1);
@@ -56,6 +63,27 @@ package cu_pred_pkg;
     btb_data_t              data;
   } btb_entry_t;
 
+  typedef struct packed {
+    logic [IndTagWidth-1:0]    tag;
+    // the jump went to the instruction after it, which the back end reports
+    // as not taken, so the slot is predicted to fall through
+    logic                      fall;
+    logic [IndTargetWidth-1:0] target;
+  } ind_entry_t;
+
+  // indirect exit of a committed block, checked against the table's counters
+  typedef struct packed {
+    logic                   valid;
+    logic [IndSetWidth-1:0] set;
+    // the table supplied the prediction, from this way
+    logic                   hit;
+    logic [IndWayWidth-1:0] way;
+    // no redirect named the jump
+    logic                   correct;
+    // ways of the set that waiting records are about to write
+    logic [IndWays-1:0]     claimed;
+  } ind_chk_t;
+
   // block range and successor, as guessed by the micro-BTB or finally predicted
   typedef struct packed {
     logic [BlockLenWidth-1:0] len;
@@ -73,6 +101,14 @@ package cu_pred_pkg;
     logic [BtbWayWidth-1:0] way;
     btb_entry_t             entry;
   } btb_upd_t;
+
+  // indirect-table part of an update record
+  typedef struct packed {
+    logic                   we;
+    logic [IndSetWidth-1:0] set;
+    logic [IndWayWidth-1:0] way;
+    ind_entry_t             entry;
+  } ind_upd_t;
 
   // direction-predictor half of an update record, without translation and return stack
   typedef struct packed {
@@ -100,6 +136,22 @@ package cu_pred_pkg;
 
   function automatic logic [BtbTagWidth-1:0] btb_tag(logic [VaddrWidth-1:0] pc);
     return pc[BtbTagLsb+:BtbTagWidth];
+  endfunction
+
+  // The tag holds the upper ten path bits and the set the lower seven folded
+  // with the upper ones, so for one start no two paths share a set and tag.
+  function automatic logic [IndSetWidth-1:0] ind_set(logic [VaddrWidth-1:0] pc,
+                                                     logic [PathHistWidth-1:0] path);
+    return pc[1+:IndSetWidth] ^ path[0+:IndSetWidth] ^ path[IndSetWidth+:IndSetWidth];
+  endfunction
+
+  function automatic logic [IndTagWidth-1:0] ind_tag(logic [VaddrWidth-1:0] pc,
+                                                     logic [PathHistWidth-1:0] path);
+    return pc[IndTagPcLsb+:IndTagWidth] ^ path[IndTagPathLsb+:IndTagWidth];
+  endfunction
+
+  function automatic logic is_indirect(br_type_e br_type);
+    return (br_type == BrInd) || (br_type == BrIndCall);
   endfunction
 
   // base + bytes for bytes below 2**NearLsb, with base's upper part already incremented

@@ -10,7 +10,9 @@
 module cu_pred_update
   import cu_pkg::*;
   import cu_pred_pkg::*;
-(
+#(
+    parameter bit INDIRECT_EN = 1'b1
+) (
     input logic clk_i,
     // The assertions sample the reset synchronously in their disable clause,
     // which Verilator reports against the asynchronous flops.
@@ -46,7 +48,17 @@ module cu_pred_update
     input  logic [    BtbWays-1:0] vld_i,
 
     output logic   tage_wr_valid_o,
-    output train_t tage_wr_o
+    output train_t tage_wr_o,
+
+    // indirect table: counter check of the block in training, and target write
+    output ind_chk_t                     ind_chk_o,
+    output logic                         ind_chk_apply_o,
+    input  logic                         ind_chk_write_i,
+    input  logic       [IndWayWidth-1:0] ind_chk_way_i,
+    output logic                         ind_wr_valid_o,
+    output logic       [IndSetWidth-1:0] ind_wr_set_o,
+    output logic       [IndWayWidth-1:0] ind_wr_way_o,
+    output ind_entry_t                   ind_wr_entry_o
 );
 
   // ---------------------------------------------------------------------------
@@ -108,6 +120,7 @@ module cu_pred_update
   // already written, kept only as the base for later training.
   btb_upd_t  [   UpdEntries-1:0] btb_buf_q;
   tage_upd_t [   UpdEntries-1:0] tage_buf_q;
+  ind_upd_t  [   UpdEntries-1:0] ind_buf_q;
   logic      [   UpdEntries-1:0] filled_q;
   logic      [  UpdIdxWidth-1:0] head_q;
   logic      [  UpdIdxWidth-1:0] tail_q;
@@ -289,35 +302,91 @@ module cu_pred_update
   end
 
   // ---------------------------------------------------------------------------
+  // Indirect exit
+  // ---------------------------------------------------------------------------
+  // A redirect at an indirect jump means its target was wrong. Without one,
+  // the predicted exit was right. A jump to the instruction after it comes
+  // back from the back end as not taken and is kept as a fall-through.
+  logic                      ind_exit;
+  logic                      ind_exit_fall;
+  logic [IndTargetWidth-1:0] ind_exit_target;
+  logic [   IndSetWidth-1:0] ind_exit_set;
+  logic                      ind_write;
+
+  always_comb begin
+    br_type_e exit_type;
+    exit_type = entry.slots[entry.taken_slot].valid ? entry.slots[entry.taken_slot].br_type : BrNone;
+    ind_exit_fall = 1'b0;
+    if (resolve.valid) begin
+      ind_exit        = is_indirect(resolve.br_type);
+      ind_exit_fall   = !resolve.taken;
+      ind_exit_target = resolve.target[1+:IndTargetWidth];
+    end else begin
+      ind_exit        = entry.taken && is_indirect(exit_type);
+      ind_exit_target = entry.target[1+:IndTargetWidth];
+    end
+  end
+
+  assign ind_exit_set = ind_set(entry.start, entry.hist.path);
+
+  always_comb begin
+    logic [UpdIdxWidth-1:0] idx;
+    ind_chk_o.valid   = INDIRECT_EN && t1_valid_q && ind_exit;
+    ind_chk_o.set     = ind_exit_set;
+    ind_chk_o.hit     = entry.meta.ind.hit;
+    ind_chk_o.way     = entry.meta.ind.way;
+    ind_chk_o.correct = !resolve.valid;
+    ind_chk_o.claimed = '0;
+    for (int age = 0; age < UpdEntries; age++) begin
+      idx = head_q + UpdIdxWidth'(age);
+      if ((UpdCountWidth'(age) < count_q) && ind_buf_q[idx].we &&
+          (ind_buf_q[idx].set == ind_exit_set)) begin
+        ind_chk_o.claimed[ind_buf_q[idx].way] = 1'b1;
+      end
+    end
+  end
+
+  assign ind_write       = ind_chk_o.valid && ind_chk_write_i;
+  assign ind_chk_apply_o = t1_valid_q && t1_leave;
+
+  // ---------------------------------------------------------------------------
   // Buffer write and read
   // ---------------------------------------------------------------------------
   btb_upd_t  push_btb;
   tage_upd_t push_tage;
+  ind_upd_t  push_ind;
   logic      pop;
 
   always_comb begin
-    push_btb.we          = btb_change;
-    push_btb.valid       = next_valid;
-    push_btb.set         = t1_set;
-    push_btb.way         = way;
-    push_btb.entry.tag   = t1_tag;
-    push_btb.entry.data  = next;
+    push_btb.we           = btb_change;
+    push_btb.valid        = next_valid;
+    push_btb.set          = t1_set;
+    push_btb.way          = way;
+    push_btb.entry.tag    = t1_tag;
+    push_btb.entry.data   = next;
 
-    push_tage.we         = tage_chk_change_i;
-    push_tage.ptr        = t1_q.ptr;
-    push_tage.start      = entry.start;
-    push_tage.len        = entry.len;
-    push_tage.slots      = entry.slots;
-    push_tage.taken      = entry.taken;
-    push_tage.taken_slot = entry.taken_slot;
-    push_tage.target     = entry.target;
-    push_tage.hist       = entry.hist;
-    push_tage.meta       = entry.meta;
-    push_tage.resolve    = entry.resolve;
+    push_tage.we          = tage_chk_change_i;
+    push_tage.ptr         = t1_q.ptr;
+    push_tage.start       = entry.start;
+    push_tage.len         = entry.len;
+    push_tage.slots       = entry.slots;
+    push_tage.taken       = entry.taken;
+    push_tage.taken_slot  = entry.taken_slot;
+    push_tage.target      = entry.target;
+    push_tage.hist        = entry.hist;
+    push_tage.meta        = entry.meta;
+    push_tage.resolve     = entry.resolve;
+
+    push_ind.we           = ind_write;
+    push_ind.set          = ind_exit_set;
+    push_ind.way          = ind_chk_way_i;
+    push_ind.entry.tag    = ind_tag(entry.start, entry.hist.path);
+    push_ind.entry.fall   = ind_exit_fall;
+    push_ind.entry.target = ind_exit_target;
   end
 
-  assign t1_leave = !(btb_change || tage_chk_change_i) || !buf_full;
-  assign t1_push  = t1_valid_q && (btb_change || tage_chk_change_i) && !buf_full;
+  assign t1_leave = !(btb_change || tage_chk_change_i || ind_write) || !buf_full;
+  assign t1_push  = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
 
   assign grant_o  = !buf_empty && (p1_idle_i || (count_q > UpdCountWidth'(UpdStealAbove)));
   assign pop      = grant_o;
@@ -348,14 +417,17 @@ module cu_pred_update
     if (t1_push) begin
       btb_buf_q[tail_q]  <= push_btb;
       tage_buf_q[tail_q] <= push_tage;
+      ind_buf_q[tail_q]  <= push_ind;
     end
   end
 
   btb_upd_t  head_btb;
   tage_upd_t head_tage;
+  ind_upd_t  head_ind;
 
   assign head_btb             = btb_buf_q[head_q];
   assign head_tage            = tage_buf_q[head_q];
+  assign head_ind             = ind_buf_q[head_q];
 
   assign btb_wr_valid_o       = grant_o && head_btb.we;
   assign btb_wr_set_o         = head_btb.set;
@@ -379,6 +451,11 @@ module cu_pred_update
 
   assign tage_wr_valid_o = grant_o && head_tage.we;
 
+  assign ind_wr_valid_o  = grant_o && head_ind.we;
+  assign ind_wr_set_o    = head_ind.set;
+  assign ind_wr_way_o    = head_ind.way;
+  assign ind_wr_entry_o  = head_ind.entry;
+
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
@@ -386,10 +463,13 @@ module cu_pred_update
   `CU_ASSERT_KNOWN(TrainReadyKnown, train_ready_o)
   `CU_ASSERT(UpdCountRange, count_q <= UpdCountWidth'(UpdEntries))
   `CU_ASSERT(UpdNoPushWhenFull, buf_full |-> !t1_push)
-  `CU_ASSERT(UpdGrantHasWork, grant_o |-> (head_btb.we || head_tage.we))
+  `CU_ASSERT(UpdGrantHasWork, grant_o |-> (head_btb.we || head_tage.we || head_ind.we))
+  `CU_ASSERT(UpdNoIndWithoutTable, !INDIRECT_EN |-> !t1_push || !push_ind.we)
   `CU_ASSERT(UpdPointers, UpdIdxWidth'(tail_q - head_q) == UpdIdxWidth'(count_q))
   `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
   `CU_COVER(UpdFull, buf_full && t1_valid_q)
   `CU_COVER(UpdForward, t1_push && fwd_hit)
+  `CU_COVER(UpdIndWrite, ind_wr_valid_o)
+  `CU_COVER(UpdIndWithBtb, ind_wr_valid_o && btb_wr_valid_o)
 
 endmodule

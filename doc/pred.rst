@@ -3,11 +3,11 @@ Next-fetch predictor
 
 The predictor (``cu_pred``) names one fetch block a cycle. A fast guess from
 the micro-BTB keeps the pipeline running without bubbles, and two cycles later
-the main BTB, the direction predictor and the return stack give the final
-prediction. When the two disagree we override: the FTQ entry is corrected,
-the two younger blocks are dropped and fetch restarts at the final target.
-Training runs off committed blocks and shares the array ports with
-prediction.
+the main BTB, the direction predictor, the indirect target table (``cu_ind``)
+and the return stack (``cu_ras``) give the final prediction. When the two
+disagree we override: the FTQ entry is corrected, the two younger blocks are
+dropped and fetch restarts at the final target. Training runs off committed
+blocks and shares the array ports with prediction.
 
 Pipeline
 --------
@@ -23,21 +23,23 @@ P0     Next-PC mux, in priority order: recovery restart, override target,
        register stage, since it loads P1 in the cycle it decides.
 P1     Micro-BTB lookup on the block start. A hit gives the length, slots,
        taken slot and successor, a miss gives 16 parcels falling through.
-       The BTB RAMs, the direction predictor and the ITLB are read, and the
-       history is advanced with the guess (``tage_spec_o``).
-P2     BTB tags are compared, the translation arrives, and the block is
-       enqueued with the guess, its translation and the history checkpoint
-       taken at P1.
+       The BTB and indirect table RAMs, the direction predictor and the ITLB
+       are read, and the history is advanced with the guess
+       (``tage_spec_o``).
+P2     BTB and indirect table tags are compared, the translation arrives,
+       and the block is enqueued with the guess, its translation and the
+       history checkpoint taken at P1.
 P3     Final prediction, FTQ final record, trace, return-stack push or pop,
        micro-BTB training and, when needed, the override.
 =====  ======================================================================
 
 P1 moves on when P2 is free or leaving, no override or restart is raised and
 no training write holds the arrays. P2 leaves when the ITLB has answered and
-the FTQ has room. P3 takes one cycle unless the block pushes onto a full
-return stack, in which case it waits. A restart from recovery loads P0 in its
-own cycle and empties P1 to P3, so the new block is in P1 one cycle later and
-is enqueued the cycle after. The block dropped from P3 gets no final record
+the FTQ has room. P3 takes one cycle unless the return stack holds it
+(``ras_hold_i``, see below) or the block pushes onto a full speculative store
+(``ras_full_i``). A restart from recovery loads P0 in its own cycle and
+empties P1 to P3, so the new block is in P1 one cycle later and is enqueued
+the cycle after. The block dropped from P3 gets no final record
 and no trace, because it is younger than the entry the restart names and the
 FTQ squashes it in the same cycle.
 
@@ -57,19 +59,19 @@ Final prediction
 On a BTB hit the slots are walked in offset order and the first taken one ends
 the block.
 
-============  ==================  ===========================================
-Slot type     Taken when          Target
-============  ==================  ===========================================
-BrCond        direction says so   BTB target
-BrJump,       always              BTB target
-BrCall,
-BrInd,
-BrIndCall
-BrRet         always              ``ras_top_addr_i``
-============  ==================  ===========================================
+============  ====================  =========================================
+Slot type     Taken when            Target
+============  ====================  =========================================
+BrCond        direction says so     BTB target
+BrJump,       always                BTB target
+BrCall
+BrInd,        always                indirect table target on a hit, else BTB
+BrIndCall                           target
+BrRet         always                ``ras_top_addr_i``
+============  ====================  =========================================
 
 A slot whose target the BTB could not store (carry code 3) never counts as
-taken. A taken slot sets the length to its offset plus its size in parcels,
+taken, except an indirect slot that hits in the indirect table. A taken slot sets the length to its offset plus its size in parcels,
 capped at 16, and drops any later slot. Without a taken slot the block runs to
 the recorded fallthrough. On a miss it is 16 parcels with no slots. A call
 pushes the address after it, and a return pops.
@@ -115,6 +117,177 @@ Any conditional branch or ``jal`` target fits. An indirect target outside the
 range is stored as carry 3 and predicts fallthrough. Returns ignore the
 target.
 
+Indirect target table
+---------------------
+
+Indirect jumps and calls that are not returns (``BrInd`` and ``BrIndCall``
+slots) often change target with the path that led to them, which a BTB that
+remembers the last target cannot follow. The indirect table keys a target on
+the block start and the 16-bit path history before the block. It has 512
+entries in 128 sets of four ways, one ``cu_ram_1p`` of 128 x 58 bits per way
+(a PDK macro in synthesis). Valid bits and the confidence counters are flops,
+so reset empties the table at once and training changes a counter without a
+RAM write.
+
+=============  =====  ===================================================
+Field          Bits   Meaning
+=============  =====  ===================================================
+tag            10     ``start[17:8] ^ path[15:6]`` (RAM)
+fall           1      the jump went to the instruction after it (RAM)
+target         47     target bits 47 to 1 (RAM)
+valid          1      entry written since reset (flop)
+confidence     2      saturating counter, 0 to 3 (flop)
+=============  =====  ===================================================
+
+The set is ``start[7:1] ^ path[6:0] ^ path[13:7]``. The tag carries the upper
+ten path bits, so for one block start two different paths never share both
+set and tag. ``path`` is the history checkpoint of the block
+(``hist_ckpt_t.path``), the same value at P1, in the FTQ entry and at
+training.
+
+The RAMs are read in the cycle P1 asks for the BTB and compared in P2, where
+the result is held in flops while P2 waits. On a hit, every indirect slot of
+the BTB entry takes the table's target, and at P3 the block ends at the first
+taken slot as usual. An entry with ``fall`` set makes its slot fall through
+instead, because the back end reports a jump to the next instruction as not
+taken. The lowest matching way wins. A lookup that finds the
+same tag in two ways clears the higher one, which can only come from two
+records trained before either write landed. The P3 record carries
+``meta.ind``: ``hit`` when the table supplied the target of an indirect slot
+of the block, and the way.
+
+With ``INDIRECT_EN`` = 0 (build ``no_indirect``) the table is not built,
+``meta.ind`` is zero and indirect slots use the BTB target.
+
+Return stack
+------------
+
+The return stack has two parts. The committed stack holds 32 return addresses
+and is written only by commit. The speculative store holds 32 entries, each
+written by one speculative push (at P3 or by a restart) and never changed until
+it is freed. Nothing is popped from the store. A pop only moves the speculative
+top down.
+
+We number stack positions around the committed stack's 32 entries. The element
+at depth ``d`` of a stack with base ``b`` is at position ``b + d`` modulo 32.
+A push at depth 32 keeps the depth and moves the base up by one, which drops
+the oldest element because its position is reused. The speculative state and
+the committed stack follow the same rule, so a position means the same slot in
+both.
+
+==================  =====  ===================================================
+Register            Bits   Meaning
+==================  =====  ===================================================
+``alloc_q``         8      store allocations so far (index in bits 4:0)
+``free_q``          8      oldest allocation whose push is not committed
+``base_q``          5      base of the speculative stack
+``depth_q``         6      speculative depth, 0 to 32
+``top_addr_q``      48     address on top of the speculative stack
+``commit_base_q``   5      base of the committed stack
+``commit_depth_q``  6      committed depth, 0 to 32
+``restart_*_q``     113    registered restart record and its valid bit
+==================  =====  ===================================================
+
+Each store entry holds the pushed address, its position and the base after the
+push. Entries from ``free_q`` up to ``alloc_q - 1`` are live, and the others
+are free and never read. The counts are 8 bits wide so that a pointer that has
+fallen behind ``free_q`` can be told from a live one.
+
+A push writes the entry at ``alloc_q`` and advances ``alloc_q``, the depth
+(saturating at 32) and the top address. A pop at depth ``d`` above 0 finds the
+element at position ``base + d - 1``. That is the youngest live entry written
+at this position, if there is one. Otherwise no uncommitted push wrote it and
+the committed stack holds it at the same position. The search runs over the
+32 flop entries in parallel. At depth 0 a pop does nothing, and the top
+address at depth 0 is zero.
+
+Commit applies the committed call or return to the committed stack. A committed
+call also advances ``free_q`` by one, since the oldest live entry is always the
+one that call allocated. ``full_o`` is high when 32 entries are live, and the
+predictor then holds a pushing block in P3.
+
+Checkpoint and restart
+~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint ``ras_ckpt_t`` is taken before the P3 block's operation. Its
+``top_ptr`` names the youngest allocation (``alloc_q - 1``), not the entry on
+top, so a restart knows exactly which entries the squashed blocks allocated.
+``depth`` and ``top_addr`` are the speculative depth and top.
+
+The restart record reaches the stack late in its cycle, so it is only
+registered there, and ``hold_o`` is high from the next cycle until the record
+has been applied. P3 completes nothing while ``hold_o`` is high. A restart
+empties P1 to P3, and its own block cannot reach P3 before the third cycle
+after the restart, so applying the record one cycle late changes nothing that
+P3 sees. A P3 operation in the restart cycle itself still reaches the stack.
+It belongs to a squashed block and is undone by the restart.
+
+Applying the record sets ``alloc_q`` to ``top_ptr + 1``, which frees every
+entry allocated by younger blocks, and takes depth and top address from the
+checkpoint. The base comes from the entry that ``top_ptr`` names, or from the
+committed stack when that entry is already free, because in that case every
+operation between it and the block was a pop and pops do not move the base.
+Then the restart's own push or pop is applied as at P3. A newer restart
+replaces a record that has not been applied, because it names the same block
+or an older one. Commits apply in every cycle.
+
+The repair is exact. After any restart the stack equals the checkpoint of the
+named block plus its resolved operation, and every later pop returns what the
+same pops would return on a stack that had only ever seen the correct path,
+down to the committed stack. Two rules make this hold:
+
+#. Entries that an older checkpoint can reach are never overwritten, because
+   allocation only takes free entries and a restart frees only entries
+   younger than its checkpoint.
+#. A restart that pushes while the 32 entries live before its block fill the
+   store waits. The record stays registered, ``hold_o`` stays high and the
+   stack does not change until a commit frees the oldest entry. The push is
+   applied in the cycle after ``free_q`` moves, and ``hold_o`` falls in the
+   cycle after that. Since P3 is held, nothing younger can allocate in the
+   meantime. The 32 live entries belong to blocks older than the restarted
+   one, and those blocks commit whatever the predictor does, so the wait
+   always ends.
+
+============================================  ==================================
+Restart in cycle ``R``                        Stack state visible to P3
+============================================  ==================================
+no push, or a push with a free entry          from ``R + 2`` (``hold_o`` high
+                                              in ``R + 1``)
+push into a full store, first commit of a     from ``C + 2`` (``hold_o`` high
+call older than the block in cycle ``C``      from ``R + 1`` to ``C + 1``)
+============================================  ==================================
+
+For example, a block X has its checkpoint taken at depth 6 with allocation 100
+youngest and ``free_q`` at 95. A wrong path then pushes until the store is full
+(allocations 101 to 126) and on to depth 32, and a further push waits in P3.
+A restart to X sets ``alloc_q`` to 101 and the depth to 6. Entries 95 to 100
+still hold what they held at the checkpoint, and the committed stack is
+unchanged, so every later pop returns the addresses X saw. If X itself
+resolves as a call while the 32 calls before it are all uncommitted (at most
+47 blocks can be in flight), the restart push waits until the oldest of those
+calls commits, then takes the entry that call freed.
+
+Forty leaf calls
+~~~~~~~~~~~~~~~~
+
+Function ``g`` is entered with return address ``R`` at depth 3, and the call
+into ``g`` has committed, so ``R`` sits at position 3 of the committed stack.
+``g`` calls a leaf 40 times.
+
+* Each call pushes at P3. The entry taken is the next in allocation order, say
+  allocation ``n``, at position 4 and depth 4.
+* The leaf's return is predicted from the top address. Its pop looks for the
+  youngest live entry at position 3, finds none, and reads ``R`` from the
+  committed stack. The depth goes back to 3 with ``R`` on top.
+* When the call commits, the committed stack writes the leaf's return address
+  at position 4 and ``free_q`` passes allocation ``n``. When the return
+  commits, the committed depth goes back to 3.
+
+After 40 calls the store has been allocated 40 times, wrapping its 32 entries,
+but every entry written was freed before it was reused, and position 3 of the
+committed stack was never written. ``g``'s own return therefore sees ``R`` on
+top and is predicted correctly.
+
 Training
 --------
 
@@ -135,12 +308,92 @@ The entry is written only if it changed, and cleared if no slot is left.
 Blocks that missed take a free way, else a round-robin way that no waiting
 record is about to fill. ``cu_tage`` is asked through ``tage_chk_o`` whether
 its counters change. Records that change anything enter an eight-entry
-buffer. A record takes the BTB way and the ``cu_tage`` port for one cycle,
-granted when P1 would not move anyway, and it holds P1 for a cycle only when
-more than six records wait. Written records stay in the buffer as history,
+buffer. A record takes the BTB way, the indirect table way and the
+``cu_tage`` port for one cycle, granted when P1 would not move anyway, and it
+holds P1 for a cycle only when more than six records wait. Written records stay in the buffer as history,
 so a block trained soon after another with the same start builds on that
 update rather than on what it read at prediction. Duplicates that still get
 through are cleared when a lookup finds two ways with one tag.
+
+Indirect table training
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A committed block trains the indirect table when it leaves through a
+``BrInd`` or ``BrIndCall``. With a resolve record at that jump the target was
+wrong and the resolved target is the new one, with ``fall`` set when the
+record says not taken. Without a resolve record the
+predicted target was right. Set and tag are recomputed from the entry's start
+and path. Counter changes are written into the flops when the block leaves
+the training stage. Only a new target takes the RAM, through the update
+buffer, and that write sets the way valid with confidence 0.
+
+==================================  ==========================================
+Case                                Update
+==================================  ==========================================
+``meta.ind.hit``, right             confidence of that way plus one (up to 3)
+``meta.ind.hit``, wrong,            confidence minus one
+confidence above 0
+``meta.ind.hit``, wrong,            new target written into that way
+confidence 0
+no hit, right                       none (the BTB target served)
+no hit, wrong, a victim exists      new entry written into the victim
+no hit, wrong, no victim            confidence of every way of the set minus
+                                    one (down to 0)
+==================================  ==========================================
+
+The victim is the lowest invalid way, else the lowest way with confidence 0,
+skipping ways that a waiting record of the same set is about to write. So the
+table only takes jumps whose target the BTB got wrong, and an entry that keeps
+predicting right survives three conflicting misses.
+
+Dispatch loop bound
+~~~~~~~~~~~~~~~~~~~
+
+The table is specified by the misprediction rate of an indirect dispatch
+loop whose target follows the path. The loop is:
+
+* one dispatch block with a ``jr`` or ``jalr`` (not a return) at a fixed
+  address, which jumps to one of at most four handlers,
+* handler ``i`` starting at ``H + 64 * i`` with ``H`` 256-byte aligned, each
+  handler ending in a ``j`` back to the dispatch block at the same offset
+  within its handler,
+* a next handler that depends only on the previous five handlers, with no
+  handler appearing more than four times in one period of the sequence (for
+  example the period-8 sequence 0, 1, 2, 3, 1, 0, 3, 2, where the previous
+  two handlers decide the next), and
+* no other taken branch in the loop, and conditional branches whose outcome
+  never changes inside the window.
+
+With ``INDIRECT_EN`` = 1, after the first 200 dispatches the loop must show at
+most 1 back-end misprediction per 1,000 committed instructions, over a window
+of at least 4,000 instructions that ends before the loop exits.
+
+This follows from the design. Each iteration adds two path updates, the
+handler's ``j`` and the dispatch jump. With the handlers placed as above, bits
+16 to 1 of the ``j`` addresses differ only in bits 6 and 5, which hold the
+handler number. The dispatch jump is the same every time. So the handler
+``k`` iterations back sits alone in path bits ``2k + 6`` and ``2k + 5``, for
+the newest five handlers, and the path at the dispatch block is a function of
+those handlers. Different contexts therefore give different paths, and for
+one start two paths never share set and tag, so each context keeps its own
+way. Set bits 1 and 0 are path bits 8 and 7 (the handler two back) XOR a
+constant, so contexts that share a set share that handler. No handler appears
+more than four times in a period, so at most four contexts meet in a set, and
+four ways hold them. Each context misses in its first few dispatches, while
+its first allocation is still in the update buffer, and after that it hits
+and is right every time, so no dispatch mispredicts after warm-up. The BTB,
+the micro-BTB and the direction predictor see one fixed block sequence per
+context, so they settle too. The allowance of 1 per 1,000 covers nothing in
+the design. It leaves room for one stray misprediction of the test's own
+code in the window.
+
+The micro-BTB keeps one successor per block, so the dispatch block is
+overridden at P3 whenever the handler changes, at two bubbles each. That is
+not a misprediction and is not counted.
+
+With ``INDIRECT_EN`` = 0 the same loop must deliver exactly the reference
+model's instruction stream. Its dispatches mispredict whenever the handler
+differs from the last one, and no rate is specified.
 
 Known limits
 ------------
@@ -150,3 +403,14 @@ cycle. When nearly every block does, the buffer stays above six records and
 prediction runs at about one block every two cycles. ``tage_wr_o`` carries
 the block without its translation and return-stack checkpoint, which the
 buffer does not keep.
+
+The path keeps about five iterations of a dispatch loop. Paths that alias in
+16 bits, or more than four live paths in one set, can keep missing, and no
+bound is given for such loops. The table's hit at training is
+the one seen at prediction, so a way replaced in between still has its
+counter changed.
+
+A restart push into a full store holds P3 until the oldest uncommitted call
+commits, which can take as long as the back end needs for that block. This
+needs 32 uncommitted calls before the restarted block, which only deep
+recursion with a slow back end produces.

@@ -299,8 +299,11 @@ one. The rules are applied in order:
 #. A slot flagged in ``false_slot``, or a slot at the offset of a resolved
    instruction that is not a control transfer, is removed.
 #. The slot at the resolved offset is fixed, or added in offset order. An
-   added not-taken conditional branch has no target yet (carry 3). With two
-   slots already present, the later one is pushed out.
+   added not-taken conditional branch has no target yet (carry 3). The two
+   lowest offsets are kept. With two slots already present, an added slot
+   below the second one pushes the second out, and an added slot past both
+   is dropped, because the block now ends after its second slot and that
+   branch belongs to the next block.
 #. The fallthrough is the end of the second slot, capped at 16, or 16 with
    fewer than two slots.
 

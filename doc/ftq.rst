@@ -27,7 +27,8 @@ Field                          Written by   Content
                                             crosses, of the next page
 ``hist``                       enqueue      history checkpoint before the block
 ``meta``                       final        micro-BTB and BTB hit, BTB way,
-                                            bimodal counters and directions
+                                            bimodal counters, directions and
+                                            the TAGE state read (``tage``)
 ``ras``                        final        return-stack checkpoint before the
                                             block
 ``resolve``                    enqueue      resolved outcome from the last redirect

@@ -172,6 +172,33 @@ reached 3, nothing mispredicts, so nothing is allocated and nothing ages, and
 a new provider is never met once its counter has left the weak values. The
 micro-op cache delivery figure therefore does not lose cycles to training.
 
+Prediction bandwidth under training
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A granted record holds P1 for its cycle, and the update buffer asks for a
+cycle in which P1 would move only when more than six records wait (see the
+next-fetch predictor document, section "Training"). We measured the cost on
+``branchy.S``, in which three branches of each loop iteration follow an LFSR,
+with the test ``perf_train`` (``make test``). A monitor bound into ``cu_pred`` counts
+the cycles in which P1 holds a block and nothing but the buffer could stop it,
+and of those the cycles a training write took.
+
+=============================================  ========================
+Figure (``perf_train``, seed 41)               Value
+=============================================  ========================
+instructions, cycles                           4,366 in 3,978
+back-end mispredictions                        260 (60 MPKI)
+committed blocks                               750
+records written (with a direction change)      536 (522)
+cycles with P1 free to move                    3,122
+of which taken by a training write             5 (0.16%)
+blocks predicted per free cycle                0.998
+=============================================  ========================
+
+Most records are written in the cycles after a misprediction, when the front
+end waits for the restart anyway, so even a kernel that changes the tables on
+71% of its blocks loses almost no prediction cycles.
+
 Timing
 ~~~~~~
 

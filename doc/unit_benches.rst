@@ -161,7 +161,10 @@ with a provider only where the model knows the entry was written. In the
 focused phases the history moves slowly over four starts, and most records are
 blocks that P3 actually predicted, resolved at random, so entries are
 allocated, hit, trained, replaced and decremented. A directed case sends
-allocation attempts back to back until the useful counters age once. Writes
+allocation attempts back to back until the useful counters age once. Another
+predicts 16 blocks 24 times each on an unchanging history and commits each
+prediction with its own outcome, and the last 8 rounds of every block must
+change nothing, as a steady loop requires. Writes
 only carry entries that change something and never come in a cycle where P1
 fires. The bench ends with a failure unless it saw at least 1,000 P3 blocks
 with a tagged provider, allocations, failed allocations, an aging, a slot
@@ -280,8 +283,9 @@ Checks
        ``ptr`` 510; a reset in the middle of traffic; ``p3_taken_o``,
        ``p3_ctr_o`` and ``p3_meta_o`` against the table model, with aliasing
        starts, flushes and P2 stalls over writes; allocation, failed
-       allocation with decrements, aging; ``chk_change_o`` for every training
-       rule and for saturated counters
+       allocation with decrements, aging; blocks trained with their own
+       outcome settle; ``chk_change_o`` for every training rule and for
+       saturated counters
    * - ``unit_predecode``
      - the cache request's halves and page numbers, and the re-request when
        the final range needs the second half-line; S2 timing against the

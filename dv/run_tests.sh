@@ -61,7 +61,7 @@ for build in $builds; do
   [ -f "$params" ] || params=/dev/null/missing
   echo "== build $build"
   verilate cu_tb_top "$build_root/obj_$build" "$build_root/build_$build.log" \
-    -f "$params" dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv dv/tb/cu_tb_props.sv dv/tb/cu_tb_top.sv &
+    -f "$params" dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv dv/tb/cu_tb_props.sv dv/tb/cu_pred_perf.sv dv/tb/cu_tb_top.sv &
   build_pid[$build]=$!
 done
 

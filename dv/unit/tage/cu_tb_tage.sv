@@ -206,7 +206,7 @@ module cu_tb_tage;
   int unsigned p3_checked = 0, p3_tagged = 0, p3_alt_used = 0;
   int unsigned writes = 0, change_seen = 0, change_clear = 0;
   int unsigned allocs = 0, alloc_fails = 0, provider_writes = 0, useful_writes = 0, agings = 0;
-  int unsigned use_alt_moves = 0;
+  int unsigned use_alt_moves = 0, steady_blocks = 0;
 
   function automatic logic [BimIdxWidth-1:0] bim_idx(logic [VaddrWidth-1:0] start);
     return start[BimIdxWidth:1];
@@ -924,6 +924,50 @@ module cu_tb_tage;
     end
   endtask
 
+  // A block predicted and committed again and again with the predicted
+  // outcome must stop changing anything, as a steady loop does
+  task automatic case_steady();
+    stim_t  s;
+    train_t r;
+    plan_t  p;
+    int     changes;
+    for (int n = 0; n < 16; n++) begin
+      logic [VaddrWidth-1:0] start = start_pool[n%StartPool];
+      train_t shape = rand_train();
+      changes = 0;
+      for (int i = 0; i < 24; i++) begin
+        s = quiet();
+        s.p1_valid = 1;
+        s.p1_pc = start;
+        s.p1_fire = 1;
+        step(s);
+        s = quiet();
+        s.p2_fire = 1;
+        step(s);
+        r = train_from(p3_pred);
+        r.entry.slots = shape.entry.slots;
+        for (int k = 0; k < NumSlots; k++) r.entry.slots[k].br_type = BrCond;
+        r.entry.taken = 0;
+        for (int k = NumSlots - 1; k >= 0; k--)
+        if (r.entry.slots[k].valid && p3_pred.taken[k]) begin
+          r.entry.taken = 1;
+          r.entry.taken_slot = 1'(k);
+        end
+        r.entry.resolve = '0;
+        p = model_plan(r.entry);
+        s = quiet();
+        s.chk = r;
+        s.wr = p.change;
+        s.wr_rec = r;
+        step(s);
+        if (i >= 16 && p.change) changes++;
+      end
+      if (changes != 0)
+        $fatal(1, "bench: a block trained with its own outcome still changes after 16 rounds");
+      steady_blocks++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -993,6 +1037,7 @@ module cu_tb_tage;
     random_phase(RandomCycles / 2);
     random_phase(RandomCycles, 1);
     case_aging();
+    case_steady();
     random_phase(RandomCycles / 2, 1);
     // reset in the middle of traffic, then an update in the first cycle after it
     do_reset(2);
@@ -1007,6 +1052,7 @@ module cu_tb_tage;
         allocs, alloc_fails, provider_writes, useful_writes, agings, use_alt_moves);
     $display("P3 %0d blocks checked, %0d with a tagged provider, %0d slots on the alternate",
              p3_checked, p3_tagged, p3_alt_used);
+    $display("%0d blocks trained with their own outcome settled", steady_blocks);
     if (p3_tagged < 1000 || allocs == 0 || alloc_fails == 0 || agings == 0 ||
         p3_alt_used == 0 || use_alt_moves == 0)
       $fatal(1, "bench: a tagged-table case was not reached");

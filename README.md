@@ -35,7 +35,8 @@ micro-ops a cycle to rename.
 - P0 to P3 prediction pipeline, one block a cycle: 32-entry micro-BTB for
   zero-bubble taken branches, 4,096-entry 4-way BTB with two branch slots per
   block, override at P3 with two bubbles.
-- Direction predictor base: bimodal table, speculative global history with
+- TAGE direction predictor: bimodal base and six tagged tables of 1,024
+  entries with histories of 8 to 256 bits, speculative global history with
   folded and path histories and per-block checkpoints.
 - 32-entry return stack with a committed stack and a speculative store,
   repaired exactly from checkpoints.
@@ -101,8 +102,7 @@ compiling the four builds. `make mutants` settles all 30 mutants of the table
 ## Known issues
 
 - Not built: the micro-op cache and its fill unit with path switching, the
-  fetch-directed prefetcher, the indirect target table, the six tagged TAGE
-  tables and PMP. The rules they must follow, settled in review, are in
+  fetch-directed prefetcher, the indirect target table and PMP. The rules they must follow, settled in review, are in
   `doc/microarchitecture.rst`. Until they exist the build parameters
   `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` change nothing, and the
   micro-op cache, path-switch and prefetch targets are not measured.

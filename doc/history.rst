@@ -1,5 +1,5 @@
-Direction predictor, history and return stack
-=============================================
+Direction predictor and history
+===============================
 
 The direction predictor ``cu_tage`` is a TAGE predictor. It holds the bimodal
 base (``cu_bim``), six tagged tables (``cu_tage_table``) and the speculative
@@ -8,7 +8,8 @@ start reads all seven tables when P1 fires. At P2 the tags are compared, the
 longest hit gives the prediction and the next longest hit, or the base, is the
 alternate. The result is registered and handed to P3 with the metadata that
 training needs at commit. The return stack ``cu_ras`` is a separate unit driven
-by the P3 stage, by restarts and by commit.
+by the P3 stage, by restarts and by commit, and is described with the
+next-fetch predictor.
 
 Tagged tables
 -------------
@@ -414,111 +415,5 @@ Counters saturate at 0 and 3.
 Return stack
 ------------
 
-The return stack has two parts. The committed stack holds 32 return addresses
-and is written only by commit. The speculative store holds 32 entries, each
-written by one speculative push (at P3 or by a restart) and never changed until
-it is freed. Nothing is popped from the store. A pop only moves the speculative
-top down.
-
-We number stack positions around the committed stack's 32 entries. The element
-at depth ``d`` of a stack with base ``b`` is at position ``b + d`` modulo 32.
-A push at depth 32 keeps the depth and moves the base up by one, which drops
-the oldest element because its position is reused. The speculative state and
-the committed stack follow the same rule, so a position means the same slot in
-both.
-
-==================  =====  ===================================================
-Register            Bits   Meaning
-==================  =====  ===================================================
-``alloc_q``         8      store allocations so far (index in bits 4:0)
-``free_q``          8      oldest allocation whose push is not committed
-``prefreed_q``      6      entries freed ahead of their commit (see below)
-``victim_*``        67     the youngest of those entries, and its valid bit
-``base_q``          5      base of the speculative stack
-``depth_q``         6      speculative depth, 0 to 32
-``top_addr_q``      48     address on top of the speculative stack
-``commit_base_q``   5      base of the committed stack
-``commit_depth_q``  6      committed depth, 0 to 32
-==================  =====  ===================================================
-
-Each store entry holds the pushed address, its position and the base after the
-push. Entries from ``free_q`` up to ``alloc_q - 1`` are live, and the others
-are free and never read. The counts are 8 bits wide so that a pointer that has
-fallen behind ``free_q`` can be told from a live one.
-
-Operations
-~~~~~~~~~~
-
-A push writes the entry at ``alloc_q`` and advances ``alloc_q``, the depth
-(saturating at 32) and the top address. A pop at depth ``d`` above 0 finds the
-element at position ``base + d - 1``. That is the youngest live entry written
-at this position, if there is one. Otherwise no uncommitted push wrote it and
-the committed stack holds it at the same position. The search runs over the
-32 flop entries in parallel. At depth 0 a pop does nothing, and the top
-address at depth 0 is zero.
-
-Commit applies the committed call or return to the committed stack. A committed
-call also advances ``free_q`` by one, since the oldest live entry is always the
-one that call allocated.
-
-``full_o`` is high when 32 entries are live. The predictor then holds a pushing
-block in P3 until a commit or a restart frees an entry.
-
-Checkpoint and restart
-~~~~~~~~~~~~~~~~~~~~~~
-
-The checkpoint ``ras_ckpt_t`` is taken before the P3 block's operation. Its
-``top_ptr`` names the youngest allocation (``alloc_q - 1``), not the entry on
-top, so a restart knows exactly which entries the squashed blocks allocated.
-``depth`` and ``top_addr`` are the speculative depth and top.
-
-A restart sets ``alloc_q`` to ``top_ptr + 1``, which frees every entry
-allocated by younger blocks, and takes depth and top address from the
-checkpoint. The base comes from the entry that ``top_ptr`` names, or from the
-committed stack when that entry is already free, because in that case every
-operation between it and the block was a pop and pops do not move the base.
-Then ``restart_op_i`` is applied as at P3. A restart in the same cycle as a P3
-operation wins, and a commit in that cycle applies as well.
-
-Entries that an older checkpoint can reach are never overwritten, because
-allocation only takes free entries and a restart frees only entries younger
-than the checkpoint. This is what makes a restart after a deep wrong path
-exact. Suppose a block X has its checkpoint taken at depth 6 with allocation 100
-youngest and ``free_q`` at 95. A wrong path then pushes until the store is full
-(allocations 101 to 126) and on to depth 32, and a further push waits in P3.
-A restart to X sets ``alloc_q`` to 101 and the depth to 6. Entries 95 to 100
-still hold what they held at the checkpoint, and the committed stack is
-unchanged, so every later pop returns the addresses X saw.
-
-The restart cannot wait for a free entry. When it pushes into a full store,
-the oldest live entry is freed ahead of its commit and counted in
-``prefreed_q``, and the matching committed call then frees nothing. The dropped
-entry is copied into a victim register, which a pop reads after the live
-entries and before the committed stack, until its call commits or a restart
-squashes it. A restart that moves ``alloc_q`` behind ``free_q`` returns the
-dropped entries it squashed. Only the youngest dropped entry is kept, so when
-two restarts push into a full store before the first dropped call commits, a
-pop that reaches the older one reads the committed stack and mispredicts.
-
-Example: forty leaf calls
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Function ``g`` is entered with return address ``R`` at depth 3, and the call
-into ``g`` has committed, so ``R`` sits at position 3 of the committed stack.
-``g`` calls a leaf 40 times.
-
-* Each call pushes at P3. The entry taken is the next in allocation order, say
-  allocation ``n``, at position 4 and depth 4.
-* The leaf's return is predicted from the top address. Its pop looks for the
-  youngest live entry at position 3, finds none, and reads ``R`` from the
-  committed stack. The depth goes back to 3 with ``R`` on top.
-* When the call commits, the committed stack writes the leaf's return address
-  at position 4 and ``free_q`` passes allocation ``n``. When the return
-  commits, the committed depth goes back to 3.
-
-After 40 calls the store has been allocated 40 times, wrapping its 32 entries,
-but every entry written was freed before it was reused, and position 3 of the
-committed stack was never written. ``g``'s own return therefore sees ``R`` on
-top and is predicted correctly. When some of the leaf calls are still
-uncommitted, their entries are live but sit at position 4, so the search at
-position 3 still falls through to the committed stack.
+The return stack and its exact repair from checkpoints are described in
+:doc:`pred`, section "Return stack".

@@ -147,7 +147,7 @@ Return-stack contents
   model's top when the model knows that entry. Entries the model never saw
   pushed are unknown, and so is every entry below the top after a restart
   pushes while 30 or more pushes are uncommitted, because a full speculative
-  store then drops old entries (:doc:`history`, "Checkpoint and restart").
+  store then drops old entries (:doc:`pred`, "Checkpoint and restart").
   The run line ``return-stack tops checked`` gives the count of checked and
   unknown tops.
 

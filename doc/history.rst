@@ -110,9 +110,10 @@ Training
 Training works on a committed FTQ entry, the same way for the check and the
 write. ``chk_change_o`` tells the update buffer combinationally whether the
 entry changes anything, and only such entries are buffered. A granted record
-takes the port of each RAM it changes for one cycle. Every value is computed
-from what the block read at prediction time, so no read is needed before a
-write.
+takes the port of each RAM it changes for one cycle. The RAM words are computed
+from what the block read at prediction time, so no RAM read is needed before a
+write. Only the use-alternate counter and the decrement after a failed
+allocation start from the current flop values.
 
 A slot is *trained* when it holds a conditional branch that the block executed,
 and its direction is the resolved one at the resolve record's offset and the
@@ -135,7 +136,7 @@ provider new and differing from the alternate on a      use-alternate counter pl
 trained slot                                            was right, minus 1 if not, for each such slot
                                                         in slot order (saturating at 0 and 15)
 a slot mispredicted, the provider (or the base) wrong   allocation attempt
-on it, and the provider below table 5
+on it, and the provider below T5
 ======================================================  ==============================================
 
 An allocation attempt takes the shortest table ``t`` at or above the provider
@@ -180,9 +181,9 @@ A granted record holds P1 for its cycle, and the update buffer asks for a
 cycle in which P1 would move only when more than six records wait (see the
 next-fetch predictor document, section "Training"). We measured the cost on
 ``branchy.S``, in which three branches of each loop iteration follow an LFSR,
-with the test ``perf_train`` (``make test``). A monitor bound into ``cu_pred`` counts
-the cycles in which P1 holds a block and nothing but the buffer could stop it,
-and of those the cycles a training write took.
+with the test ``perf_train`` (``make test``). A monitor bound into ``cu_pred``
+counts the cycles in which P1 holds a block and nothing but the buffer could
+stop it, and of those the cycles a training write took.
 
 =============================================  ========================
 Figure (``perf_train``, seed 41)               Value
@@ -217,11 +218,11 @@ Direction-accuracy bounds
 -------------------------
 
 Verification checks the tagged tables with three kinds of kernel on which the
-bimodal base alone cannot reach the bound. The bound is in mispredicted
-conditional branches per thousand committed instructions (MPKI), counted by the
-back-end model after a warm-up of at least 4,000 instructions, over at least
-15,000 instructions, with no injected redirects, invalidations or resets. The figures come from counting mispredictions per iteration in each
-kernel, not from measurements.
+bimodal base alone cannot reach the bound. The bound is in mispredictions per
+thousand committed instructions (MPKI), counted by the back-end model after a
+warm-up of at least 4,000 instructions, over at least 15,000 instructions, with
+no injected redirects, invalidations or resets. The figures come from counting
+mispredictions per iteration in each kernel, not from measurements.
 
 Note that the base is indexed by block start and slot, so a branch whose block
 starts at an address that depends on an earlier branch is already told apart
@@ -245,6 +246,9 @@ instructions per iteration and one ``Y``:
 * base: 0.5 + 0.5 mispredictions per iteration, ``1000 / I`` MPKI
 * TAGE expected: 0.5 per iteration, ``500 / I`` MPKI
 * bound: at most 0.6 per iteration, ``600 / I`` MPKI (37.5 MPKI for ``I`` = 16)
+
+Each further ``Y`` adds 0.5 per iteration to the base and nothing to TAGE, so
+the bound stays at 0.6 per iteration.
 
 Loop exit
 ~~~~~~~~~

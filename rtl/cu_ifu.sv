@@ -98,6 +98,7 @@ module cu_ifu
   hist_ckpt_t                                           tage_ckpt;
   logic            [        NumSlots-1:0]               tage_p3_taken;
   logic            [        NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr;
+  tage_meta_t                                           tage_p3_meta;
   train_t                                               tage_chk;
   logic                                                 tage_chk_change;
   logic                                                 tage_wr_valid;
@@ -109,6 +110,7 @@ module cu_ifu
   logic            [      VaddrWidth-1:0]               ras_top_addr;
   ras_ckpt_t                                            ras_ckpt;
   logic                                                 ras_full;
+  logic                                                 ras_hold;
   logic                                                 ras_commit_valid;
   ras_op_e                                              ras_commit_op;
   logic            [      VaddrWidth-1:0]               ras_commit_addr;
@@ -175,7 +177,9 @@ module cu_ifu
   // ---------------------------------------------------------------------------
   // Prediction
   // ---------------------------------------------------------------------------
-  cu_pred u_pred (
+  cu_pred #(
+      .INDIRECT_EN(INDIRECT_EN)
+  ) u_pred (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .reset_pc_i         (reset_pc_i),
@@ -199,6 +203,7 @@ module cu_ifu
       .tage_ckpt_i        (tage_ckpt),
       .tage_p3_taken_i    (tage_p3_taken),
       .tage_p3_ctr_i      (tage_p3_ctr),
+      .tage_p3_meta_i     (tage_p3_meta),
       .tage_chk_o         (tage_chk),
       .tage_chk_change_i  (tage_chk_change),
       .tage_wr_valid_o    (tage_wr_valid),
@@ -209,6 +214,7 @@ module cu_ifu
       .ras_top_addr_i     (ras_top_addr),
       .ras_ckpt_i         (ras_ckpt),
       .ras_full_i         (ras_full),
+      .ras_hold_i         (ras_hold),
       .ftq_enq_valid_o    (ftq_enq_valid),
       .ftq_enq_o          (ftq_enq),
       .ftq_enq_ready_i    (ftq_enq_ready),
@@ -243,6 +249,7 @@ module cu_ifu
       .ckpt_o         (tage_ckpt),
       .p3_taken_o     (tage_p3_taken),
       .p3_ctr_o       (tage_p3_ctr),
+      .p3_meta_o      (tage_p3_meta),
       .chk_i          (tage_chk),
       .chk_change_o   (tage_chk_change),
       .wr_valid_i     (tage_wr_valid),
@@ -258,6 +265,7 @@ module cu_ifu
       .top_addr_o         (ras_top_addr),
       .ckpt_o             (ras_ckpt),
       .full_o             (ras_full),
+      .hold_o             (ras_hold),
       .restart_valid_i    (restart_valid),
       .restart_ckpt_i     (restart.ras),
       .restart_op_i       (restart.ras_op),
@@ -495,6 +503,6 @@ module cu_ifu
 
   // the build options for units not yet present are accepted and have no effect
   logic unused_build;
-  assign unused_build = PREFETCH_EN ^ INDIRECT_EN ^ ctrl.uop_cache_en ^ ctrl.prefetch_en;
+  assign unused_build = PREFETCH_EN ^ ctrl.uop_cache_en ^ ctrl.prefetch_en;
 
 endmodule

@@ -13,11 +13,13 @@ rtl/hist/cu_tage.sv
 rtl/hist/cu_ras.sv
 rtl/ftq/cu_ftq.sv
 rtl/ftq/cu_recovery.sv
+rtl/itlb/cu_pmp.sv
 rtl/itlb/cu_itlb.sv
 rtl/itlb/cu_csr.sv
 rtl/icache/cu_icache_tags.sv
 rtl/icache/cu_icache_mshr.sv
 rtl/icache/cu_icache.sv
+rtl/icache/cu_prefetch.sv
 rtl/slow/cu_align.sv
 rtl/slow/cu_pdcheck.sv
 rtl/slow/cu_predecode.sv

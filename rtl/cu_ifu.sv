@@ -166,7 +166,11 @@ module cu_ifu
   logic                                                 ev_block;
   logic                                                 ev_override;
   logic                                                 ev_redirect;
-  logic                                                 ev_ic_miss;
+  logic            [                 1:0]               ev_ic_miss;
+  logic                                                 ev_ic_stall;
+  logic                                                 ev_pf_request;
+  logic            [                 1:0]               ev_pf_drop;
+  logic                                                 ev_pmp_deny;
   logic            [                 3:0]               ev_uops;
   logic                                                 ev_itlb_miss;
   logic                                                 ev_early;
@@ -270,6 +274,9 @@ module cu_ifu
   // ---------------------------------------------------------------------------
   // Translation and registers
   // ---------------------------------------------------------------------------
+  pmp_cfg_t [PmpEntries-1:0]                   pmp_cfg;
+  logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr;
+
   cu_itlb u_itlb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -280,6 +287,8 @@ module cu_ifu
       .flush_i         (itlb_flush),
       .satp_i          (satp),
       .priv_i          (priv),
+      .pmp_cfg_i       (pmp_cfg),
+      .pmp_addr_i      (pmp_addr),
       .sfence_valid_i  (sfence_valid),
       .sfence_i        (sfence),
       .ptw_req_valid_o (ptw_req_valid),
@@ -287,25 +296,26 @@ module cu_ifu
       .ptw_req_o       (ptw_req_o),
       .ptw_resp_valid_i(ptw_resp_valid_i),
       .ptw_resp_i      (ptw_resp_i),
-      .ev_miss_o       (ev_itlb_miss)
+      .ev_miss_o       (ev_itlb_miss),
+      .ev_pmp_deny_o   (ev_pmp_deny)
   );
 
-  assign event_inc[EvBlocks]      = {3'd0, ev_block};
-  assign event_inc[EvOverrides]   = {3'd0, ev_override};
-  assign event_inc[EvRedirects]   = {3'd0, ev_redirect};
-  assign event_inc[EvIcacheMiss]  = {3'd0, ev_ic_miss};
-  assign event_inc[EvUops]        = ev_uops;
-  assign event_inc[EvItlbMiss]    = {3'd0, ev_itlb_miss};
-  assign event_inc[EvEarlyRedir]  = {3'd0, ev_early};
-  assign event_inc[EvDeliverIdle] = {3'd0, ev_idle};
-  assign event_inc[EvUcBlocks]    = '0;
-  assign event_inc[EvPathSwitch]  = '0;
-  assign event_inc[EvIcacheStall] = '0;
-  assign event_inc[EvPrefetchReq] = '0;
-  assign event_inc[EvPrefetchDrop] = '0;
-  assign event_inc[EvPmpDeny]     = '0;
-  assign event_inc[EvReserved14]  = '0;
-  assign event_inc[EvReserved15]  = '0;
+  assign event_inc[EvBlocks]       = {3'd0, ev_block};
+  assign event_inc[EvOverrides]    = {3'd0, ev_override};
+  assign event_inc[EvRedirects]    = {3'd0, ev_redirect};
+  assign event_inc[EvIcacheMiss]   = {2'd0, ev_ic_miss};
+  assign event_inc[EvUops]         = ev_uops;
+  assign event_inc[EvItlbMiss]     = {3'd0, ev_itlb_miss};
+  assign event_inc[EvEarlyRedir]   = {3'd0, ev_early};
+  assign event_inc[EvDeliverIdle]  = {3'd0, ev_idle};
+  assign event_inc[EvUcBlocks]     = '0;
+  assign event_inc[EvPathSwitch]   = '0;
+  assign event_inc[EvIcacheStall]  = {3'd0, ev_ic_stall};
+  assign event_inc[EvPrefetchReq]  = {3'd0, ev_pf_request};
+  assign event_inc[EvPrefetchDrop] = {2'd0, ev_pf_drop};
+  assign event_inc[EvPmpDeny]      = {3'd0, ev_pmp_deny};
+  assign event_inc[EvReserved14]   = '0;
+  assign event_inc[EvReserved15]   = '0;
 
   cu_csr #(
       .UOP_CACHE_EN(UOP_CACHE_EN),
@@ -323,12 +333,20 @@ module cu_ifu
       .satp_o          (satp),
       .priv_o          (priv),
       .ctrl_o          (ctrl),
+      .pmp_cfg_o       (pmp_cfg),
+      .pmp_addr_o      (pmp_addr),
       .event_inc_i     (event_inc)
   );
 
   // ---------------------------------------------------------------------------
   // Fetch target queue and recovery
   // ---------------------------------------------------------------------------
+  logic     [    FtqIdxWidth-1:0] pf_idx;
+  logic     [PageOffsetWidth-1:0] pf_offset;
+  logic     [  BlockLenWidth-1:0] pf_len;
+  trans_t                         pf_trans;
+  ftq_ptr_t                       steer_ptr;
+
   cu_ftq u_ftq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -341,6 +359,11 @@ module cu_ifu
       .sp_valid_o        (sp_valid),
       .sp_ready_i        (sp_ready),
       .sp_block_o        (sp_block),
+      .pf_idx_i          (pf_idx),
+      .pf_offset_o       (pf_offset),
+      .pf_len_o          (pf_len),
+      .pf_trans_o        (pf_trans),
+      .steer_ptr_o       (steer_ptr),
       .rd_ptr_i          (ftq_rd_ptr),
       .rd_entry_o        (ftq_rd_entry),
       .squash_i          (squash),
@@ -386,6 +409,11 @@ module cu_ifu
   // ---------------------------------------------------------------------------
   // Slow path
   // ---------------------------------------------------------------------------
+  logic                     pf_probe_valid;
+  logic                     pf_probe_ready;
+  logic [LineAddrWidth-1:0] pf_probe_line;
+  logic                     pf_probe_issue;
+
   cu_icache u_icache (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -399,14 +427,53 @@ module cu_ifu
       .inval_ready_o     (inval_ready),
       .inval_addr_i      (inval_addr_i),
       .fencei_i          (fencei),
+      .pf_valid_i        (pf_probe_valid),
+      .pf_ready_o        (pf_probe_ready),
+      .pf_line_i         (pf_probe_line),
+      .pf_issue_o        (pf_probe_issue),
       .m_axi_arvalid_o   (m_axi_arvalid),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_ar_o        (m_axi_ar_o),
       .m_axi_rvalid_i    (m_axi_rvalid_i),
       .m_axi_rready_o    (m_axi_rready),
       .m_axi_r_i         (m_axi_r_i),
-      .ev_miss_o         (ev_ic_miss)
+      .ev_miss_o         (ev_ic_miss),
+      .ev_stall_o        (ev_ic_stall)
   );
+
+  // ---------------------------------------------------------------------------
+  // Prefetcher
+  // ---------------------------------------------------------------------------
+  if (PREFETCH_EN) begin : gen_prefetch
+    cu_prefetch u_prefetch (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (ctrl.prefetch_en),
+        .ftq_idx_o    (pf_idx),
+        .ftq_offset_i (pf_offset),
+        .ftq_len_i    (pf_len),
+        .ftq_trans_i  (pf_trans),
+        .steer_ptr_i  (steer_ptr),
+        .tail_ptr_i   (ftq_enq_ptr),
+        .squash_i     (squash),
+        .probe_valid_o(pf_probe_valid),
+        .probe_ready_i(pf_probe_ready),
+        .probe_line_o (pf_probe_line),
+        .probe_issue_i(pf_probe_issue),
+        .ev_request_o (ev_pf_request),
+        .ev_drop_o    (ev_pf_drop)
+    );
+  end else begin : gen_no_prefetch
+    // the FTQ read port and the probe result go unread
+    logic unused_prefetch;
+    assign unused_prefetch = ^{pf_offset, pf_len, pf_trans, steer_ptr, pf_probe_ready,
+                               pf_probe_issue};
+    assign pf_idx = '0;
+    assign pf_probe_valid = 1'b0;
+    assign pf_probe_line = '0;
+    assign ev_pf_request = 1'b0;
+    assign ev_pf_drop = '0;
+  end
 
   cu_predecode u_predecode (
       .clk_i          (clk_i),
@@ -495,6 +562,6 @@ module cu_ifu
 
   // the build options for units not yet present are accepted and have no effect
   logic unused_build;
-  assign unused_build = PREFETCH_EN ^ INDIRECT_EN ^ ctrl.uop_cache_en ^ ctrl.prefetch_en;
+  assign unused_build = INDIRECT_EN ^ ctrl.uop_cache_en ^ ctrl.prefetch_en;
 
 endmodule

@@ -222,6 +222,10 @@ class cu_backend;
   function void start_paging(longint unsigned next_pc);
     satp_t value;
     paging_started = 1;
+    // one NAPOT region over all of memory with execute permission, as boot
+    // code sets up before it leaves M mode
+    csr.write(CsrPmpaddrBase, {Xlen{1'b1}} >> (Xlen - PmpAddrWidth));
+    csr.write(CsrPmpcfg0, 64'h1F);
     value = '0;
     value.mode = satp_mode_e'(cfg.paging_mode);
     value.asid = AsidWidth'(cfg.seed);

@@ -41,6 +41,8 @@ class cu_csr_agent;
 
   satp_t satp;
   logic [1:0] ctrl;
+  logic [7:0] pmp_cfg[PmpEntries];
+  logic [PmpAddrWidth-1:0] pmp_addr[PmpEntries];
 
   // per-cycle totals, newest last
   totals_t history[$];
@@ -87,6 +89,8 @@ class cu_csr_agent;
     resp_due = 0;
     satp = '0;
     ctrl = {prefetch_built, uop_cache_built};
+    foreach (pmp_cfg[i]) pmp_cfg[i] = '0;
+    foreach (pmp_addr[i]) pmp_addr[i] = '0;
     history.delete();
     cycles = 0;
     blocks_traced = 0;
@@ -136,6 +140,17 @@ class cu_csr_agent;
     return addr[11:4] == CsrEventBase[11:4];
   endfunction
 
+  static function bit is_pmp(logic [CsrAddrWidth-1:0] addr);
+    return addr == CsrPmpcfg0 || addr == CsrPmpcfg2 || addr[11:4] == CsrPmpaddrBase[11:4];
+  endfunction
+
+  // privileged architecture: a locked entry ignores writes, and so does the
+  // address below a locked TOR entry
+  function bit pmp_addr_locked(int i);
+    if (pmp_cfg[i][7]) return 1;
+    return i + 1 < PmpEntries && pmp_cfg[i+1][7] && pmp_cfg[i+1][4:3] == 2'b01;
+  endfunction
+
   // reads whose value is checked exactly, so delivery must be quiet around them
   static function bit needs_quiet(csr_req_t r);
     return !r.write && is_counter(r.addr) &&
@@ -175,7 +190,7 @@ class cu_csr_agent;
           default: addr = CsrEventBase + 12'(rng.range(NumEvents, NumEvents + 7));
         endcase
       end
-      if (addr == CsrSatp || addr == CsrCtrl || is_counter(addr)) addr = 12'h7C1;
+      if (addr == CsrSatp || addr == CsrCtrl || is_counter(addr) || is_pmp(addr)) addr = 12'h7C1;
       if (rng.chance(50)) read(addr);
       else write(addr, {rng.next()});
     end
@@ -204,6 +219,16 @@ class cu_csr_agent;
     end else if (r.addr == CsrCtrl) begin
       if (r.write) ctrl = r.wdata[1:0] & {prefetch_built, uop_cache_built};
       else e.rdata = {62'b0, ctrl};
+    end else if (r.addr == CsrPmpcfg0 || r.addr == CsrPmpcfg2) begin
+      int base = r.addr == CsrPmpcfg2 ? 8 : 0;
+      for (int b = 0; b < 8; b++) begin
+        if (r.write && !pmp_cfg[base+b][7]) pmp_cfg[base+b] = r.wdata[b*8+:8] & 8'h9F;
+        if (!r.write) e.rdata[b*8+:8] = pmp_cfg[base+b];
+      end
+    end else if (r.addr[11:4] == CsrPmpaddrBase[11:4]) begin
+      int i = int'(r.addr[3:0]);
+      if (r.write && !pmp_addr_locked(i)) pmp_addr[i] = r.wdata[PmpAddrWidth-1:0];
+      if (!r.write) e.rdata = Xlen'(pmp_addr[i]);
     end else if (is_counter(r.addr)) begin
       e.check_data = 0;
       if (r.write) begin
@@ -251,7 +276,8 @@ class cu_csr_agent;
       end
       int'(EvRedirects): low = early.redirects;
       int'(EvBlocks): low = early.blocks;
-      int'(EvIcacheMiss): low = early.requests;
+      // prefetch reads also go out on AR, so the bound holds only without them
+      int'(EvIcacheMiss): low = prefetch_built ? 0 : early.requests;
       default: ;
     endcase
     if (last_read_valid[e.counter] && last_read[e.counter] > low) low = last_read[e.counter];

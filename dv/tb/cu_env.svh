@@ -246,6 +246,17 @@ class cu_env;
     $display("run: %0d return-stack tops checked, %0d unknown, %0d resets in mid-traffic",
              trace.tops_checked, trace.tops_unknown, resets_done);
     $display("run: %0d block shapes checked", trace.shapes_checked);
+    begin
+      event_e shown[5];
+      string line;
+      shown = '{EvIcacheMiss, EvIcacheStall, EvPrefetchReq, EvPrefetchDrop, EvPmpDeny};
+      line = "counters at the end:";
+      foreach (shown[i]) begin
+        if (csr.last_read_valid[int'(shown[i])])
+          line = {line, $sformatf(" %s %0d", shown[i].name(), csr.last_read[int'(shown[i])])};
+      end
+      $display("%s", line);
+    end
     if (resets_done < cfg.resets_mid)
       fail($sformatf("%0d resets in mid-traffic, %0d asked for", resets_done, cfg.resets_mid));
     if (cfg.expect_second_fault != 0 && backend.second_faults_expected == 0)

@@ -29,6 +29,13 @@ module cu_ftq
     input  logic         sp_ready_i,
     output fetch_block_t sp_block_o,
 
+    // prefetcher read port
+    input  logic     [    FtqIdxWidth-1:0] pf_idx_i,
+    output logic     [PageOffsetWidth-1:0] pf_offset_o,
+    output logic     [  BlockLenWidth-1:0] pf_len_o,
+    output trans_t                         pf_trans_o,
+    output ftq_ptr_t                       steer_ptr_o,
+
     // recovery
     input  ftq_ptr_t   rd_ptr_i,
     output ftq_entry_t rd_entry_o,
@@ -196,6 +203,12 @@ module cu_ftq
       rd_entry_o = apply_final(rd_entry_o, final_i);
     end
   end
+
+  // Prefetcher read port
+  assign pf_offset_o = entries_q[pf_idx_i].start[PageOffsetWidth-1:0];
+  assign pf_len_o    = entries_q[pf_idx_i].len;
+  assign pf_trans_o  = entries_q[pf_idx_i].trans;
+  assign steer_ptr_o = steer_ptr_q;
 
   // Training walk
   assign train_valid_o = (train_ptr_q != commit_ptr_q);

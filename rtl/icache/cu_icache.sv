@@ -5,7 +5,8 @@
 // tags from flops in the same cycle, so the next cycle only selects a way.
 // Misses wait in one demand register while the MSHR file fetches the lines,
 // and the demand is answered from its own buffer once every half has arrived.
-// Fills, invalidations and fence.i update the valid bits, which are flops.
+// Fills, invalidations and fence.i update the valid bits, which are flops. The
+// prefetcher and the invalidation port share a second copy of the tags.
 module cu_icache
   import cu_pkg::*;
   import cu_icache_pkg::*;
@@ -31,6 +32,11 @@ module cu_icache
     // verilator lint_on UNUSEDSIGNAL
     input  logic                  fencei_i,
 
+    input  logic                     pf_valid_i,
+    output logic                     pf_ready_o,
+    input  logic [LineAddrWidth-1:0] pf_line_i,
+    output logic                     pf_issue_o,
+
     output logic    m_axi_arvalid_o,
     input  logic    m_axi_arready_i,
     output axi_ar_t m_axi_ar_o,
@@ -38,7 +44,8 @@ module cu_icache
     output logic    m_axi_rready_o,
     input  axi_r_t  m_axi_r_i,
 
-    output logic ev_miss_o
+    output logic [MissCountWidth-1:0] ev_miss_o,
+    output logic                      ev_stall_o
 );
 
   // Cache state
@@ -72,6 +79,7 @@ module cu_icache
   logic       [     LineBits-1:0] fill_data;
   logic                           fill_err;
   logic                           fill_stale;
+  logic                           fill_fenced;
   logic                           fill_install;
   logic                           fill_go;
   logic                           fill_write;
@@ -217,6 +225,10 @@ module cu_icache
   end
 
   // MSHR lookup and allocation
+  line_addr_t pf_line;
+
+  assign pf_line = line_addr_t'(pf_line_i);
+
   line_addr_t [NumHalves-1:0] lookup_line;
   logic       [NumHalves-1:0] lookup_live;
   logic       [NumHalves-1:0] lookup_stale;
@@ -225,6 +237,7 @@ module cu_icache
   logic                       alloc_valid;
   logic                       alloc_ready;
   line_addr_t                 alloc_line;
+  logic                       demand_alloc;
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_lookup
     assign lookup_line[h] = demand_q[h].line;
@@ -236,15 +249,18 @@ module cu_icache
   // because the AXI side never carries two requests for one line.
   assign alloc_half[HalfLo] = want_alloc[HalfLo] && alloc_ready;
   assign alloc_half[HalfHi] = want_alloc[HalfHi] && !want_alloc[HalfLo] && alloc_ready;
-  assign alloc_valid        = |want_alloc;
-  assign alloc_line         = want_alloc[HalfLo] ? demand_q[HalfLo].line : demand_q[HalfHi].line;
+  assign demand_alloc = |want_alloc;
+  assign alloc_line         = demand_alloc ? (want_alloc[HalfLo] ? demand_q[HalfLo].line :
+                                                               demand_q[HalfHi].line) : pf_line;
 
-  // Invalidation probe
+  // Probe port
   logic                        inval_fire;
   line_addr_t                  inval_line;
   set_t                        inval_set;
+  line_addr_t                  probe_line;
   tag_t       [IcacheWays-1:0] probe_even_tag;
   tag_t       [IcacheWays-1:0] probe_odd_tag;
+  way_mask_t                   probe_hit_way;
   way_mask_t                   inval_match;
 
   assign inval_ready_o = live_q;
@@ -252,11 +268,14 @@ module cu_icache
   assign inval_line    = inval_addr_i[PaddrWidth-1:LineOffsetWidth];
   assign inval_set     = inval_line.set;
 
+  // An invalidation takes the port from the prefetcher, which then waits.
+  assign probe_line    = inval_valid_i ? inval_line : pf_line;
+
   cu_icache_tags u_probe_tags (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rd_even_idx_i(inval_set[IcacheSetWidth-1:1]),
-      .rd_odd_idx_i (inval_set[IcacheSetWidth-1:1]),
+      .rd_even_idx_i(probe_line.set[IcacheSetWidth-1:1]),
+      .rd_odd_idx_i (probe_line.set[IcacheSetWidth-1:1]),
       .rd_even_tag_o(probe_even_tag),
       .rd_odd_tag_o (probe_odd_tag),
       .wr_en_i      (fill_write),
@@ -267,36 +286,56 @@ module cu_icache
 
   always_comb begin
     for (int w = 0; w < IcacheWays; w++) begin
-      inval_match[w] = inval_fire && valid_q[inval_set][w] &&
-          ((inval_set[0] ? probe_odd_tag[w] : probe_even_tag[w]) == inval_line.tag);
+      probe_hit_way[w] = valid_q[probe_line.set][w] &&
+          ((probe_line.set[0] ? probe_odd_tag[w] : probe_even_tag[w]) == probe_line.tag);
     end
   end
 
+  assign inval_match = inval_fire ? probe_hit_way : '0;
+
+  // Prefetch filter: a line that is present or has an MSHR is dropped, and
+  // otherwise it takes an MSHR when demand does not want one this cycle.
+  logic pf_probe;
+  logic pf_inflight;
+  logic pf_room;
+  logic pf_drop;
+
+  assign pf_probe    = pf_valid_i && live_q && !inval_valid_i;
+  assign pf_drop     = pf_probe && ((|probe_hit_way) || pf_inflight);
+  assign pf_issue_o  = pf_probe && !pf_drop && !demand_alloc && pf_room && alloc_ready;
+  assign pf_ready_o  = pf_drop || pf_issue_o;
+  assign alloc_valid = demand_alloc || pf_issue_o;
+
   // MSHR file and AXI side
   cu_icache_mshr u_mshr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_line_i  (lookup_line),
-      .lookup_live_o  (lookup_live),
-      .lookup_stale_o (lookup_stale),
-      .alloc_valid_i  (alloc_valid),
-      .alloc_ready_o  (alloc_ready),
-      .alloc_line_i   (alloc_line),
-      .inval_valid_i  (inval_fire),
-      .inval_line_i   (inval_line),
-      .fencei_i       (fencei_i),
-      .fill_valid_o   (fill_valid),
-      .fill_line_o    (fill_line),
-      .fill_data_o    (fill_data),
-      .fill_err_o     (fill_err),
-      .fill_stale_o   (fill_stale),
-      .fill_done_i    (fill_go),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_ar_o     (m_axi_ar_o),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o),
-      .m_axi_r_i      (m_axi_r_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_line_i   (lookup_line),
+      .lookup_live_o   (lookup_live),
+      .lookup_stale_o  (lookup_stale),
+      .alloc_valid_i   (alloc_valid),
+      .alloc_ready_o   (alloc_ready),
+      .alloc_line_i    (alloc_line),
+      .alloc_prefetch_i(!demand_alloc),
+      .prefetch_room_o (pf_room),
+      .probe_line_i    (pf_line),
+      .probe_match_o   (pf_inflight),
+      .inval_valid_i   (inval_fire),
+      .inval_line_i    (inval_line),
+      .fencei_i        (fencei_i),
+      .fill_valid_o    (fill_valid),
+      .fill_line_o     (fill_line),
+      .fill_data_o     (fill_data),
+      .fill_err_o      (fill_err),
+      .fill_stale_o    (fill_stale),
+      .fill_fenced_o   (fill_fenced),
+      .fill_done_i     (fill_go),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_ar_o      (m_axi_ar_o),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .m_axi_r_i       (m_axi_r_i)
   );
 
   // Fill write
@@ -361,14 +400,20 @@ module cu_icache
   end
 
   // Demand update
+  // A half that waited on a live MSHR was accepted before any later
+  // invalidation of its line, so it still takes that fill once the fill has
+  // gone stale, and the line is not installed. Without this, a line
+  // invalidated during each of its fills would never be fetched. Fence.i
+  // ends that right, and the half then sends its line again.
   logic [NumHalves-1:0] fill_forward;
-  logic [NumHalves-1:0] miss_event;
+  logic [NumHalves-1:0] bind_half;
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_forward
-    assign fill_forward[h] = fill_go && !fill_stale && demand_valid_q && !demand_q[h].done &&
-        (demand_q[h].line == fill_line);
-    assign miss_event[h] = demand_valid_q && !demand_q[h].done && !demand_q[h].counted &&
-        !fetch_flush_i && (lookup_live[h] || alloc_half[h]);
+    assign fill_forward[h] = fill_go && demand_valid_q && !demand_q[h].done &&
+        (demand_q[h].line == fill_line) &&
+        (!fill_stale || (demand_q[h].bound && !fill_fenced));
+    assign bind_half[h] = demand_valid_q && !demand_q[h].done && !fetch_flush_i &&
+        (lookup_live[h] || alloc_half[h]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -389,17 +434,15 @@ module cu_icache
           demand_q[h].hit_way <= req_hit_way[h];
           demand_q[h].done    <= !req_need[h] || (|req_hit_way[h]);
           demand_q[h].err     <= 1'b0;
-          demand_q[h].counted <= 1'b0;
+          demand_q[h].bound   <= 1'b0;
         end
-        // one line missing twice counts once
-        if (req_line[HalfLo] == req_line[HalfHi]) demand_q[HalfHi].counted <= 1'b1;
       end else begin
         for (int h = 0; h < NumHalves; h++) begin
           if (fill_forward[h]) begin
             demand_q[h].done <= 1'b1;
             demand_q[h].err  <= fill_err;
           end
-          if (miss_event[h]) demand_q[h].counted <= 1'b1;
+          if (bind_half[h]) demand_q[h].bound <= 1'b1;
         end
       end
     end
@@ -416,28 +459,17 @@ module cu_icache
     end
   end
 
-  // Miss events
-  logic [MissOwedWidth-1:0] miss_owed_q;
-  logic [MissOwedWidth-1:0] miss_new;
+  // Miss and stall events
+  // Misses are counted in the cycle after the handshake, the one in which a
+  // hit would have been answered, from registers only.
+  logic lo_missed;
+  logic hi_missed;
 
-  always_comb begin
-    miss_new = '0;
-    for (int h = 0; h < NumHalves; h++) begin
-      if (miss_event[h] && !(h == HalfHi && demand_same_line_q)) begin
-        miss_new = miss_new + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      miss_owed_q <= '0;
-    end else begin
-      miss_owed_q <= miss_owed_q + miss_new - MissOwedWidth'(miss_owed_q != '0);
-    end
-  end
-
-  assign ev_miss_o = miss_owed_q != '0;
+  assign lo_missed = demand_first_q && !demand_q[HalfLo].done;
+  assign hi_missed = demand_first_q && !demand_q[HalfHi].done &&
+      !(demand_same_line_q && !demand_q[HalfLo].done);
+  assign ev_miss_o = MissCountWidth'(lo_missed) + MissCountWidth'(hi_missed);
+  assign ev_stall_o = demand_valid_q && !demand_done;
 
   // Assertions
   `CU_ASSERT_KNOWN(ReqValidKnown, fetch_req_valid_i)
@@ -469,8 +501,30 @@ module cu_icache
   `CU_ASSERT(ClearBeatsWrite, 1'b1 |=> ((valid_q & $past(valid_clear)) == '0))
   `CU_ASSERT(StaleNotInstalled, (fill_valid && fill_stale) |-> !fill_write)
   `CU_ASSERT(FillWaitBounded, fill_install |-> (fill_wait_q <= FillWaitWidth'(FillWaitCycles)))
-  `CU_ASSERT(MissOwedBounded, miss_owed_q != '1)
+  // no read goes out for a line that the cache holds
+`ifndef CU_SYNTHESIS
+  logic ar_line_present;
+
+  always_comb begin
+    line_addr_t ar_line;
+    tag_t       way_tag;
+    ar_line = m_axi_ar_o.addr[PaddrWidth-1:LineOffsetWidth];
+    ar_line_present = 1'b0;
+    for (int w = 0; w < IcacheWays; w++) begin
+      way_tag = ar_line.set[0] ? u_fetch_tags.odd_q[w][ar_line.set[IcacheSetWidth-1:1]] :
+          u_fetch_tags.even_q[w][ar_line.set[IcacheSetWidth-1:1]];
+      if (valid_q[ar_line.set][w] && (way_tag == ar_line.tag)) ar_line_present = 1'b1;
+    end
+  end
+
+  `CU_ASSERT(NoReadForPresentLine, (m_axi_arvalid_o && m_axi_arready_i) |-> !ar_line_present)
+`endif
+  `CU_ASSERT(PrefetchNotPresent, pf_issue_o |-> !(|probe_hit_way) && !pf_inflight)
+  `CU_ASSERT(PrefetchYieldsToInval, pf_ready_o |-> !inval_valid_i)
+  `CU_ASSERT(FencedFillNotForwarded, (fill_go && fill_fenced) |-> !(|fill_forward))
   `CU_COVER(FillStealsCycle, fill_steal_q && fill_write)
   `CU_COVER(InvalMeetsFill, inval_fire && fill_valid && (fill_line.set == inval_set))
+  `CU_COVER(StaleFillServesDemand, fill_go && fill_stale && (|fill_forward))
+  `CU_COVER(PrefetchMeetsInval, pf_valid_i && inval_valid_i)
 
 endmodule

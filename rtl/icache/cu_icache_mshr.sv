@@ -21,6 +21,10 @@ module cu_icache_mshr
     input  logic                       alloc_valid_i,
     output logic                       alloc_ready_o,
     input  line_addr_t                 alloc_line_i,
+    input  logic                       alloc_prefetch_i,
+    output logic                       prefetch_room_o,
+    input  line_addr_t                 probe_line_i,
+    output logic                       probe_match_o,
     input  logic                       inval_valid_i,
     input  line_addr_t                 inval_line_i,
     input  logic                       fencei_i,
@@ -29,6 +33,7 @@ module cu_icache_mshr
     output logic       [ LineBits-1:0] fill_data_o,
     output logic                       fill_err_o,
     output logic                       fill_stale_o,
+    output logic                       fill_fenced_o,
     input  logic                       fill_done_i,
     output logic                       m_axi_arvalid_o,
     input  logic                       m_axi_arready_i,
@@ -60,6 +65,7 @@ module cu_icache_mshr
   mshr_idx_t                                         free_idx;
   mshr_idx_t                                         unsent_idx;
   mshr_idx_t                                         full_idx;
+  logic      [ MshrCountWidth-1:0]                   free_count;
 
   function automatic mshr_idx_t first_index(logic [NumMshrs-1:0] mask);
     mshr_idx_t idx;
@@ -82,6 +88,13 @@ module cu_icache_mshr
   assign free_idx   = first_index(free_mask);
   assign unsent_idx = first_index(unsent_mask);
 
+  always_comb begin
+    free_count = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      free_count = free_count + MshrCountWidth'(free_mask[i]);
+    end
+  end
+
   // Demand lookup
   always_comb begin
     for (int h = 0; h < NumHalves; h++) begin
@@ -96,11 +109,20 @@ module cu_icache_mshr
     end
   end
 
+  // Prefetch probe, which also sees stale entries because their line is still on the bus
+  always_comb begin
+    probe_match_o = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (entry_q[i].valid && (entry_q[i].line == probe_line_i)) probe_match_o = 1'b1;
+    end
+  end
+
   // Allocation
   logic alloc_fire;
 
-  assign alloc_ready_o = |free_mask;
-  assign alloc_fire    = alloc_valid_i && alloc_ready_o;
+  assign alloc_ready_o   = |free_mask;
+  assign alloc_fire      = alloc_valid_i && alloc_ready_o;
+  assign prefetch_room_o = free_count > MshrCountWidth'(DemandReserve);
 
   // AR channel
   logic ar_load;
@@ -179,10 +201,11 @@ module cu_icache_mshr
   end
 
   assign fill_valid_o = fill_sel_valid_q;
-  assign fill_line_o  = entry_q[fill_sel_q].line;
-  assign fill_data_o  = buffer_q[fill_sel_q];
-  assign fill_err_o   = entry_q[fill_sel_q].err;
+  assign fill_line_o = entry_q[fill_sel_q].line;
+  assign fill_data_o = buffer_q[fill_sel_q];
+  assign fill_err_o = entry_q[fill_sel_q].err;
   assign fill_stale_o = entry_q[fill_sel_q].stale || inval_match[fill_sel_q] || fencei_i;
+  assign fill_fenced_o = entry_q[fill_sel_q].fenced || fencei_i;
 
   // Entry update
   always_comb begin
@@ -190,6 +213,7 @@ module cu_icache_mshr
 
     for (int i = 0; i < NumMshrs; i++) begin
       if (inval_match[i] || (fencei_i && entry_q[i].valid)) entry_d[i].stale = 1'b1;
+      if (fencei_i && entry_q[i].valid) entry_d[i].fenced = 1'b1;
     end
 
     if (ar_load) entry_d[unsent_idx].sent = 1'b1;
@@ -202,10 +226,11 @@ module cu_icache_mshr
     if (fill_done_i) entry_d[fill_sel_q] = '0;
 
     if (alloc_fire) begin
-      entry_d[free_idx]        = '0;
-      entry_d[free_idx].valid  = 1'b1;
-      entry_d[free_idx].line   = alloc_line_i;
-      entry_d[free_idx].demand = 1'b1;
+      entry_d[free_idx]          = '0;
+      entry_d[free_idx].valid    = 1'b1;
+      entry_d[free_idx].line     = alloc_line_i;
+      entry_d[free_idx].demand   = !alloc_prefetch_i;
+      entry_d[free_idx].prefetch = alloc_prefetch_i;
     end
   end
 
@@ -227,6 +252,10 @@ module cu_icache_mshr
   `CU_ASSERT(FillDoneNeedsFill, fill_done_i |-> fill_sel_valid_q)
   `CU_ASSERT(FillIsFull, fill_sel_valid_q |-> full_mask[fill_sel_q])
   `CU_ASSERT(AllocNewLine, alloc_fire |-> !(|(~free_mask & lookup_match(alloc_line_i))))
+  `CU_ASSERT(PrefetchLeavesReserve,
+             (alloc_fire && alloc_prefetch_i) |-> (free_count > MshrCountWidth'(DemandReserve)))
+  `CU_ASSERT(FencedIsStale, entry_q[fill_sel_q].fenced |-> entry_q[fill_sel_q].stale)
+  `CU_COVER(PrefetchAlloc, alloc_fire && alloc_prefetch_i)
   `CU_COVER(AllEntriesBusy, free_mask == '0)
 
   function automatic logic [NumMshrs-1:0] lookup_match(line_addr_t line);

@@ -18,8 +18,12 @@ package cu_icache_pkg;
   localparam int unsigned FillWaitCycles = 4;
   localparam int unsigned FillWaitWidth = $clog2(FillWaitCycles + 1);
 
-  // owed miss events: at most two a request, one leaves a cycle
-  localparam int unsigned MissOwedWidth = 2;
+  // MSHRs a prefetch never takes
+  localparam int unsigned DemandReserve = 4;
+  localparam int unsigned MshrCountWidth = $clog2(NumMshrs + 1);
+
+  // missed lines of one request
+  localparam int unsigned MissCountWidth = 2;
 
   typedef logic [IcacheTagWidth-1:0] tag_t;
   typedef logic [IcacheSetWidth-1:0] set_t;
@@ -42,6 +46,7 @@ package cu_icache_pkg;
     logic       demand;
     logic       prefetch;
     logic       stale;
+    logic       fenced;
     logic       sent;
     beat_mask_t beats;
     logic       err;
@@ -55,7 +60,7 @@ package cu_icache_pkg;
     way_mask_t  hit_way;
     logic       done;
     logic       err;
-    logic       counted;
+    logic       bound;
   } demand_half_t;
 
   // Tree pseudo-LRU. Node n has children 2n+1 and 2n+2, and a set bit points

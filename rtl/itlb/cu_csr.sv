@@ -1,6 +1,7 @@
 `include "cu_assert.svh"
 
-// Register unit: satp shadow, privilege, control register and event counters.
+// Register unit: satp and PMP shadows, privilege, control register and event
+// counters.
 // An access is decoded at its handshake and answered from a register in the
 // next cycle. The counters add their event's increment every cycle.
 module cu_csr
@@ -28,9 +29,11 @@ module cu_csr
     input logic  priv_valid_i,
     input priv_e priv_i,
 
-    output satp_t satp_o,
-    output priv_e priv_o,
-    output ctrl_t ctrl_o,
+    output satp_t                                       satp_o,
+    output priv_e                                       priv_o,
+    output ctrl_t                                       ctrl_o,
+    output pmp_cfg_t [PmpEntries-1:0]                   pmp_cfg_o,
+    output logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_o,
 
     input logic [NumEvents-1:0][EventIncWidth-1:0] event_inc_i
 );
@@ -38,6 +41,8 @@ module cu_csr
   localparam int unsigned EventIdxWidth = $clog2(NumEvents);
   localparam int unsigned CtrlUopCacheBit = 0;
   localparam int unsigned CtrlPrefetchBit = 1;
+  localparam int unsigned PmpIdxWidth = $clog2(PmpEntries);
+  localparam int unsigned PmpCfgBits = $bits(pmp_cfg_t);
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -51,6 +56,12 @@ module cu_csr
   logic                                        write_ctrl;
   satp_t                                       satp_wdata;
   logic                                        satp_mode_legal;
+  logic                                        sel_pmpcfg;
+  logic                                        sel_pmpaddr;
+  logic                                        pmpcfg_upper;
+  logic  [  PmpIdxWidth-1:0]                   pmp_idx;
+  logic                                        write_pmpcfg;
+  logic                                        write_pmpaddr;
 
   satp_t                                       satp_q;
   satp_t                                       satp_d;
@@ -69,8 +80,17 @@ module cu_csr
                       CsrEventBase[CsrAddrWidth-1:EventIdxWidth]);
   assign event_idx = csr_i.addr[EventIdxWidth-1:0];
 
+  // RV64 has only the even pmpcfg registers
+  assign sel_pmpcfg = (csr_i.addr == CsrPmpcfg0) || (csr_i.addr == CsrPmpcfg2);
+  assign pmpcfg_upper = (csr_i.addr == CsrPmpcfg2);
+  assign sel_pmpaddr = (csr_i.addr[CsrAddrWidth-1:PmpIdxWidth] ==
+                        CsrPmpaddrBase[CsrAddrWidth-1:PmpIdxWidth]);
+  assign pmp_idx = csr_i.addr[PmpIdxWidth-1:0];
+
   assign write_satp = access && csr_i.write && sel_satp;
   assign write_ctrl = access && csr_i.write && sel_ctrl;
+  assign write_pmpcfg = access && csr_i.write && sel_pmpcfg;
+  assign write_pmpaddr = access && csr_i.write && sel_pmpaddr;
 
   assign satp_wdata = satp_t'(csr_i.wdata);
   assign satp_mode_legal = (satp_wdata.mode == SatpBare) || (satp_wdata.mode == SatpSv39) ||
@@ -122,6 +142,54 @@ module cu_csr
   assign ctrl_o = ctrl_q;
 
   // ---------------------------------------------------------------------------
+  // PMP
+  // ---------------------------------------------------------------------------
+  pmp_cfg_t [PmpEntries-1:0]                   pmp_cfg_q;
+  pmp_cfg_t [PmpEntries-1:0]                   pmp_cfg_d;
+  logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_q;
+  logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_d;
+  logic     [PmpEntries-1:0]                   pmp_addr_locked;
+
+  // A locked TOR entry also locks the address below it, its base.
+  always_comb begin
+    for (int e = 0; e < PmpEntries; e++) begin
+      pmp_addr_locked[e] = pmp_cfg_q[e].lock;
+      if ((e + 1 < PmpEntries) && pmp_cfg_q[(e+1)%PmpEntries].lock &&
+          (pmp_cfg_q[(e+1)%PmpEntries].mode == PmpTor)) begin
+        pmp_addr_locked[e] = 1'b1;
+      end
+    end
+  end
+
+  // locked entries ignore writes, and the reserved bits stay zero
+  always_comb begin
+    pmp_cfg_d  = pmp_cfg_q;
+    pmp_addr_d = pmp_addr_q;
+    for (int e = 0; e < PmpEntries; e++) begin
+      if (write_pmpcfg && (pmpcfg_upper == (e >= PmpCfgPerReg)) && !pmp_cfg_q[e].lock) begin
+        pmp_cfg_d[e] = pmp_cfg_t'(csr_i.wdata[(e%PmpCfgPerReg)*PmpCfgBits+:PmpCfgBits]);
+        pmp_cfg_d[e].reserved = '0;
+      end
+      if (write_pmpaddr && (pmp_idx == PmpIdxWidth'(e)) && !pmp_addr_locked[e]) begin
+        pmp_addr_d[e] = csr_i.wdata[PmpAddrWidth-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmp_cfg_q  <= '0;
+      pmp_addr_q <= '0;
+    end else begin
+      pmp_cfg_q  <= pmp_cfg_d;
+      pmp_addr_q <= pmp_addr_d;
+    end
+  end
+
+  assign pmp_cfg_o  = pmp_cfg_q;
+  assign pmp_addr_o = pmp_addr_q;
+
+  // ---------------------------------------------------------------------------
   // Event counters
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,6 +219,15 @@ module cu_csr
       if (!csr_i.write) begin
         resp_d.rdata[CtrlUopCacheBit] = ctrl_q.uop_cache_en;
         resp_d.rdata[CtrlPrefetchBit] = ctrl_q.prefetch_en;
+      end
+    end else if (sel_pmpcfg) begin
+      if (!csr_i.write) begin
+        resp_d.rdata = pmpcfg_upper ? Xlen'(pmp_cfg_q[PmpEntries-1:PmpCfgPerReg]) :
+                                      Xlen'(pmp_cfg_q[PmpCfgPerReg-1:0]);
+      end
+    end else if (sel_pmpaddr) begin
+      if (!csr_i.write) begin
+        resp_d.rdata = Xlen'(pmp_addr_q[pmp_idx]);
       end
     end else if (sel_event) begin
       if (csr_i.write) begin
@@ -197,5 +274,13 @@ module cu_csr
   `CU_COVER(CoverSatpWrite, write_satp)
   `CU_COVER(CoverIllegalMode, write_satp && !satp_mode_legal)
   `CU_COVER(CoverCounterWrite, access && csr_i.write && sel_event)
+  `CU_COVER(CoverLockedCfgWrite, write_pmpcfg && (|(pmp_cfg_q &{PmpEntries{8'h80}})))
+  `CU_COVER(CoverLockedAddrWrite, write_pmpaddr && pmp_addr_locked[pmp_idx])
+
+  for (genvar e = 0; e < PmpEntries; e++) begin : gen_pmp_asserts
+    `CU_ASSERT(PmpReservedZero, pmp_cfg_q[e].reserved == '0)
+    `CU_ASSERT(PmpLockHolds, pmp_cfg_q[e].lock |=> (pmp_cfg_q[e] == $past(pmp_cfg_q[e])))
+    `CU_ASSERT(PmpAddrLockHolds, pmp_addr_locked[e] |=> (pmp_addr_q[e] == $past(pmp_addr_q[e])))
+  end
 
 endmodule

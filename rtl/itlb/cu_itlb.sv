@@ -5,7 +5,8 @@
 // when the block crosses, the next page. A miss holds the request, walks one
 // page at a time through the walker port, installs the leaf and searches again.
 // The first complete answer is latched and held until the predictor replaces or
-// flushes the request.
+// flushes the request. The PMP check of the start line and the line after it
+// runs on the searched physical pages in the same cycle.
 module cu_itlb
   import cu_pkg::*;
 (
@@ -23,8 +24,10 @@ module cu_itlb
     input  logic      flush_i,
 
     // translation state
-    input satp_t satp_i,
-    input priv_e priv_i,
+    input satp_t                                       satp_i,
+    input priv_e                                       priv_i,
+    input pmp_cfg_t [PmpEntries-1:0]                   pmp_cfg_i,
+    input logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_i,
 
     // sfence.vma from recovery
     input logic    sfence_valid_i,
@@ -37,7 +40,8 @@ module cu_itlb
     input  logic      ptw_resp_valid_i,
     input  ptw_resp_t ptw_resp_i,
 
-    output logic ev_miss_o
+    output logic ev_miss_o,
+    output logic ev_pmp_deny_o
 );
 
   localparam int unsigned NumPages = 2;
@@ -51,6 +55,8 @@ module cu_itlb
   // VA bit 47 and bit 38 inside a virtual page number
   localparam int unsigned VpnTopBit = VpnWidth - 1;
   localparam int unsigned Sv39TopBit = 3 * VpnLevelWidth - 1;
+
+  localparam int unsigned LineIdxWidth = PageOffsetWidth - LineOffsetWidth;
 
   // compare level fields from the page level up
   function automatic logic vpn_match(logic [VpnWidth-1:0] a, logic [VpnWidth-1:0] b,
@@ -98,39 +104,40 @@ module cu_itlb
   // ---------------------------------------------------------------------------
   // Entry array
   // ---------------------------------------------------------------------------
-  logic   [ItlbEntries-1:0]                 entry_valid_q;
-  logic   [ItlbEntries-1:0]                 entry_valid_d;
-  logic   [ItlbEntries-1:0]                 entry_used_q;
-  logic   [ItlbEntries-1:0]                 entry_used_d;
-  logic   [ItlbEntries-1:0][  VpnWidth-1:0] entry_vpn_q;
-  logic   [ItlbEntries-1:0][LevelWidth-1:0] entry_level_q;
-  logic   [ItlbEntries-1:0]                 entry_huge_q;
-  logic   [ItlbEntries-1:0][ AsidWidth-1:0] entry_asid_q;
-  logic   [ItlbEntries-1:0]                 entry_global_q;
-  logic   [ItlbEntries-1:0][  PpnWidth-1:0] entry_ppn_q;
-  logic   [ItlbEntries-1:0]                 entry_exec_q;
-  logic   [ItlbEntries-1:0]                 entry_user_q;
-  logic   [ItlbEntries-1:0]                 entry_accessed_q;
+  logic   [ ItlbEntries-1:0]                 entry_valid_q;
+  logic   [ ItlbEntries-1:0]                 entry_valid_d;
+  logic   [ ItlbEntries-1:0]                 entry_used_q;
+  logic   [ ItlbEntries-1:0]                 entry_used_d;
+  logic   [ ItlbEntries-1:0][  VpnWidth-1:0] entry_vpn_q;
+  logic   [ ItlbEntries-1:0][LevelWidth-1:0] entry_level_q;
+  logic   [ ItlbEntries-1:0]                 entry_huge_q;
+  logic   [ ItlbEntries-1:0][ AsidWidth-1:0] entry_asid_q;
+  logic   [ ItlbEntries-1:0]                 entry_global_q;
+  logic   [ ItlbEntries-1:0][  PpnWidth-1:0] entry_ppn_q;
+  logic   [ ItlbEntries-1:0]                 entry_exec_q;
+  logic   [ ItlbEntries-1:0]                 entry_user_q;
+  logic   [ ItlbEntries-1:0]                 entry_accessed_q;
 
   // ---------------------------------------------------------------------------
   // Held request
   // ---------------------------------------------------------------------------
-  logic                                     req_valid_q;
-  logic                                     req_valid_d;
-  logic                                     req_crosses_q;
-  logic   [   NumPages-1:0][  VpnWidth-1:0] page_vpn_q;
-  logic   [   NumPages-1:0][  VpnWidth-1:0] page_vpn_d;
-  logic   [   NumPages-1:0]                 page_noncanon_q;
-  logic   [   NumPages-1:0]                 page_noncanon_d;
-  logic   [   NumPages-1:0]                 page_sv39_bad_q;
-  logic   [   NumPages-1:0]                 page_sv39_bad_d;
-  fault_e [   NumPages-1:0]                 walk_fault_q;
-  fault_e [   NumPages-1:0]                 walk_fault_d;
-  logic                                     done_q;
-  logic                                     done_d;
-  logic                                     missed_q;
-  logic                                     missed_d;
-  trans_t                                   held_q;
+  logic                                      req_valid_q;
+  logic                                      req_valid_d;
+  logic                                      req_crosses_q;
+  logic   [LineIdxWidth-1:0]                 req_line_idx_q;
+  logic   [    NumPages-1:0][  VpnWidth-1:0] page_vpn_q;
+  logic   [    NumPages-1:0][  VpnWidth-1:0] page_vpn_d;
+  logic   [    NumPages-1:0]                 page_noncanon_q;
+  logic   [    NumPages-1:0]                 page_noncanon_d;
+  logic   [    NumPages-1:0]                 page_sv39_bad_q;
+  logic   [    NumPages-1:0]                 page_sv39_bad_d;
+  fault_e [    NumPages-1:0]                 walk_fault_q;
+  fault_e [    NumPages-1:0]                 walk_fault_d;
+  logic                                      done_q;
+  logic                                      done_d;
+  logic                                      missed_q;
+  logic                                      missed_d;
+  trans_t                                    held_q;
 
   // next page and canonical checks
   always_comb begin
@@ -239,14 +246,49 @@ module cu_itlb
   assign page_miss[0] = !page_ready[0];
   assign page_miss[1] = page_ready[0] && second_needed && !page_ready[1];
 
+  // PMP on the start line and the line after it, which may be on the second page
+  logic [LineAddrWidth-1:0] pmp_line0;
+  logic [LineAddrWidth-1:0] pmp_line1;
+  logic                     pmp_deny_line0;
+  logic                     pmp_deny_line1;
+  logic                     next_line_in_page;
+  logic                     next_line_checked;
+
+  assign next_line_in_page = ~&req_line_idx_q;
+  assign pmp_line0 = {page_ppn[0], req_line_idx_q};
+  assign pmp_line1 = next_line_in_page ? {page_ppn[0], req_line_idx_q + LineIdxWidth'(1)} :
+                                         {page_ppn[1], LineIdxWidth'(0)};
+  assign next_line_checked = (page_fault[0] == FaultNone) &&
+      (next_line_in_page || (second_needed && (page_fault[1] == FaultNone)));
+
+  cu_pmp u_pmp_line0 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i (pmp_cfg_i),
+      .addr_i(pmp_addr_i),
+      .priv_i(priv_i),
+      .line_i(pmp_line0),
+      .deny_o(pmp_deny_line0)
+  );
+
+  cu_pmp u_pmp_line1 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i (pmp_cfg_i),
+      .addr_i(pmp_addr_i),
+      .priv_i(priv_i),
+      .line_i(pmp_line1),
+      .deny_o(pmp_deny_line1)
+  );
+
   always_comb begin
     answer_trans.ppn0    = page_ppn[0];
     answer_trans.fault0  = page_fault[0];
     answer_trans.crosses = req_crosses_q;
     answer_trans.ppn1    = second_needed ? page_ppn[1] : '0;
     answer_trans.fault1  = FaultNone;
-    answer_trans.pmp_deny0 = 1'b0;
-    answer_trans.pmp_deny1 = 1'b0;
+    answer_trans.pmp_deny0 = (page_fault[0] == FaultNone) && pmp_deny_line0;
+    answer_trans.pmp_deny1 = next_line_checked && pmp_deny_line1;
     if (req_crosses_q) begin
       answer_trans.fault1 = second_needed ? page_fault[1] : page_fault[0];
     end
@@ -256,6 +298,7 @@ module cu_itlb
   assign resp_o = done_q ? held_q : answer_trans;
 
   assign ev_miss_o = req_valid_q && !done_q && !answer_ready && !missed_q;
+  assign ev_pmp_deny_o = answer && answer_trans.pmp_deny0;
 
   // ---------------------------------------------------------------------------
   // Walker port
@@ -479,6 +522,7 @@ module cu_itlb
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
       req_crosses_q   <= req_i.crosses;
+      req_line_idx_q  <= req_i.start[PageOffsetWidth-1:LineOffsetWidth];
       page_vpn_q      <= page_vpn_d;
       page_noncanon_q <= page_noncanon_d;
       page_sv39_bad_q <= page_sv39_bad_d;
@@ -519,5 +563,8 @@ module cu_itlb
   `CU_COVER(CoverHugeInstall, install && new_huge)
   `CU_COVER(CoverOverlapDrop, install && (|overlap))
   `CU_COVER(CoverFullReplace, install && (&entry_valid_q))
+  `CU_COVER(CoverPmpDenyFirst, answer && answer_trans.pmp_deny0)
+  `CU_COVER(CoverPmpDenySecondPage,
+            answer && !next_line_in_page && answer_trans.pmp_deny1 && !answer_trans.pmp_deny0)
 
 endmodule

@@ -543,12 +543,36 @@ package cu_pkg;
     logic                  asid_valid;
   } sfence_t;
 
+  // physical memory protection: pmpaddr holds physical address bits 55:2
+  localparam int unsigned PmpEntries = 16;
+  localparam int unsigned PmpAddrWidth = 54;
+  localparam int unsigned PmpCfgPerReg = 8;
+
+  typedef enum logic [1:0] {
+    PmpOff   = 2'd0,
+    PmpTor   = 2'd1,
+    PmpNa4   = 2'd2,
+    PmpNapot = 2'd3
+  } pmp_mode_e;
+
+  typedef struct packed {
+    logic       lock;
+    logic [1:0] reserved;
+    pmp_mode_e  mode;
+    logic       x;
+    logic       w;
+    logic       r;
+  } pmp_cfg_t;
+
   // ---------------------------------------------------------------------------
   // Register unit
   // ---------------------------------------------------------------------------
   localparam logic [CsrAddrWidth-1:0] CsrSatp = 12'h180;
   localparam logic [CsrAddrWidth-1:0] CsrCtrl = 12'h7C0;
   localparam logic [CsrAddrWidth-1:0] CsrEventBase = 12'hFC0;
+  localparam logic [CsrAddrWidth-1:0] CsrPmpcfg0 = 12'h3A0;
+  localparam logic [CsrAddrWidth-1:0] CsrPmpcfg2 = 12'h3A2;
+  localparam logic [CsrAddrWidth-1:0] CsrPmpaddrBase = 12'h3B0;
 
   typedef struct packed {
     logic [CsrAddrWidth-1:0] addr;

@@ -36,6 +36,13 @@ module cu_tb_ftq;
   ras_op_e ras_commit_op_o;
   addr_t ras_commit_addr_o;
 
+  // prefetcher read port, not exercised here
+  logic [FtqIdxWidth-1:0] pf_idx_i = '0;
+  logic [PageOffsetWidth-1:0] pf_offset_o;
+  logic [BlockLenWidth-1:0] pf_len_o;
+  trans_t pf_trans_o;
+  ftq_ptr_t steer_ptr_o;
+
   cu_ftq dut (.*);
 
   // Model: pointers count blocks since reset, entries are indexed by pointer index

@@ -32,7 +32,12 @@ module cu_tb_icache;
   logic m_axi_rvalid_i;
   logic m_axi_rready_o;
   axi_r_t m_axi_r_i;
-  logic ev_miss_o;
+  logic pf_valid_i;
+  logic pf_ready_o;
+  logic [LineAddrWidth-1:0] pf_line_i;
+  logic pf_issue_o;
+  logic [1:0] ev_miss_o;
+  logic ev_stall_o;
 
   cu_icache dut (.*);
 
@@ -315,6 +320,8 @@ module cu_tb_icache;
     inval_valid_i = 1'b0;
     inval_addr_i = '0;
     fencei_i = 1'b0;
+    pf_valid_i = 1'b0;
+    pf_line_i = '0;
     m_axi_arready_i = 1'b0;
     m_axi_rvalid_i = 1'b0;
     m_axi_r_i = '0;

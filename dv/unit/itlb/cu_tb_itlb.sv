@@ -33,9 +33,131 @@ module cu_tb_itlb;
   ptw_req_t ptw_req_o;
   logic ptw_resp_valid_i;
   ptw_resp_t ptw_resp_i;
+  pmp_cfg_t [PmpEntries-1:0] pmp_cfg_i;
+  logic [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_i;
   logic ev_miss_o;
+  logic ev_pmp_deny_o;
 
   cu_itlb dut (.*);
+
+  // The register unit holds the PMP shadows that the ITLB checks with.
+  logic csr_valid_i = 1'b0;
+  logic csr_ready_o;
+  csr_req_t csr_i = '0;
+  logic csr_resp_valid_o;
+  csr_resp_t csr_resp_o;
+  satp_t csr_satp;
+  priv_e csr_priv;
+  ctrl_t csr_ctrl;
+
+  cu_csr u_csr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_valid_i     (csr_valid_i),
+      .csr_ready_o     (csr_ready_o),
+      .csr_i           (csr_i),
+      .csr_resp_valid_o(csr_resp_valid_o),
+      .csr_resp_o      (csr_resp_o),
+      .priv_valid_i    (1'b0),
+      .priv_i          (PrivM),
+      .satp_o          (csr_satp),
+      .priv_o          (csr_priv),
+      .ctrl_o          (csr_ctrl),
+      .pmp_cfg_o       (pmp_cfg_i),
+      .pmp_addr_o      (pmp_addr_i),
+      .event_inc_i     ('0)
+  );
+
+  // PMP reference: shadows with the lock rules, and the line check written
+  // from the privileged architecture as byte ranges at a 64-byte grain
+  logic [7:0] ref_cfg[PmpEntries];
+  logic [PmpAddrWidth-1:0] ref_addr[PmpEntries];
+  int unsigned pmp_denied = 0, pmp_checked = 0;
+
+  function automatic void ref_pmp_reset();
+    foreach (ref_cfg[i]) ref_cfg[i] = '0;
+    foreach (ref_addr[i]) ref_addr[i] = '0;
+  endfunction
+
+  function automatic bit ref_addr_locked(int i);
+    if (ref_cfg[i][7]) return 1;
+    return i + 1 < PmpEntries && ref_cfg[i+1][7] && ref_cfg[i+1][4:3] == 2'd1;
+  endfunction
+
+  function automatic bit ref_line_denied(logic [LineAddrWidth-1:0] line, priv_e priv);
+    longint unsigned base = longint'(line) << 6;
+    for (int i = 0; i < PmpEntries; i++) begin
+      longint unsigned lo, hi, size;
+      bit hit = 0;
+      int ones = 0;
+      case (ref_cfg[i][4:3])
+        2'd1: begin
+          lo  = i == 0 ? 0 : (longint'(ref_addr[i-1]) << 2) & ~longint'(63);
+          hi  = (longint'(ref_addr[i]) << 2) & ~longint'(63);
+          hit = base >= lo && base < hi;
+        end
+        2'd2: hit = ((longint'(ref_addr[i]) << 2) & ~longint'(63)) == base;
+        2'd3: begin
+          while (ones < PmpAddrWidth && ref_addr[i][ones]) ones++;
+          size = 64'd1 << (ones + 3);
+          if (size < 64) size = 64;
+          lo  = (longint'(ref_addr[i]) << 2) & ~(size - 1);
+          hit = base >= lo && base - lo < size;
+        end
+        default: hit = 0;
+      endcase
+      if (hit) return (priv == PrivM && !ref_cfg[i][7]) ? 0 : !ref_cfg[i][2];
+    end
+    return priv != PrivM;
+  endfunction
+
+  // one register access through the port, its answer checked against the reference
+  task automatic csr_access(bit write, logic [CsrAddrWidth-1:0] addr, logic [Xlen-1:0] data);
+    logic [Xlen-1:0] want;
+    want = '0;
+    if (addr == CsrPmpcfg0 || addr == CsrPmpcfg2) begin
+      int first = addr == CsrPmpcfg2 ? 8 : 0;
+      for (int b = 0; b < 8; b++) begin
+        if (write && !ref_cfg[first+b][7]) ref_cfg[first+b] = data[b*8+:8] & 8'h9F;
+        if (!write) want[b*8+:8] = ref_cfg[first+b];
+      end
+    end else begin
+      int i = int'(addr[3:0]);
+      if (write && !ref_addr_locked(i)) ref_addr[i] = data[PmpAddrWidth-1:0];
+      if (!write) want = Xlen'(ref_addr[i]);
+    end
+    csr_valid_i = 1'b1;
+    csr_i.addr  = addr;
+    csr_i.write = write;
+    csr_i.wdata = data;
+    tick(0, '0);
+    csr_valid_i = 1'b0;
+    csr_i = '0;
+    if (!csr_resp_valid_o || csr_resp_o.error || csr_resp_o.rdata != want)
+      $fatal(1, "%s %h: valid %b error %b data %h, want %h (cycle %0d)", write ? "write" : "read",
+             addr, csr_resp_valid_o, csr_resp_o.error, csr_resp_o.rdata, want, cycle);
+  endtask
+
+  task automatic pmp_set(int i, logic [7:0] cfg, logic [PmpAddrWidth-1:0] addr);
+    logic [Xlen-1:0] word;
+    csr_access(1, CsrPmpaddrBase + 12'(i), Xlen'(addr) | ({Xlen{1'b1}} << PmpAddrWidth));
+    word = '0;
+    for (int b = 0; b < 8; b++) word[b*8+:8] = ref_cfg[(i/8)*8+b];
+    word[(i%8)*8+:8] = cfg;
+    csr_access(1, i < 8 ? CsrPmpcfg0 : CsrPmpcfg2, word);
+  endtask
+
+  task automatic pmp_clear();
+    csr_access(1, CsrPmpcfg0, '0);
+    csr_access(1, CsrPmpcfg2, '0);
+  endtask
+
+  // read every PMP register back
+  task automatic pmp_read_all();
+    csr_access(0, CsrPmpcfg0, '0);
+    csr_access(0, CsrPmpcfg2, '0);
+    for (int i = 0; i < PmpEntries; i++) csr_access(0, CsrPmpaddrBase + 12'(i), '0);
+  endtask
 
   int unsigned cycle = 0;
   always @(posedge clk_i) begin
@@ -157,6 +279,7 @@ module cu_tb_itlb;
     t.ppn0 = p0.ppn;
     t.fault0 = p0.fault;
     t.crosses = r.crosses;
+    p1 = '0;
     if (r.crosses) begin
       if (p0.fault != FaultNone) begin
         t.fault1 = p0.fault;
@@ -165,6 +288,12 @@ module cu_tb_itlb;
         t.ppn1 = p1.ppn;
         t.fault1 = p1.fault;
       end
+    end
+    // PMP of the start line and the next one, unless a page fault comes first
+    if (p0.fault == FaultNone) begin
+      t.pmp_deny0 = ref_line_denied({p0.ppn, r.start[11:6]}, priv_i);
+      if (r.start[11:6] != 6'h3F) t.pmp_deny1 = ref_line_denied({p0.ppn, r.start[11:6] + 6'd1}, priv_i);
+      else if (r.crosses && p1.fault == FaultNone) t.pmp_deny1 = ref_line_denied({p1.ppn, 6'd0}, priv_i);
     end
     return t;
   endfunction
@@ -259,6 +388,8 @@ module cu_tb_itlb;
     flush_i = 1'b0;
     walker_drive();
     #1;
+    if (ev_pmp_deny_o && !(resp_valid_o && resp_o.pmp_deny0))
+      $fatal(1, "PMP deny event without a denied start line (cycle %0d)", cycle);
     if (open && resp_valid_o) begin
       bit ok = 0;
       foreach (allowed[i]) if (resp_o === allowed[i]) ok = 1;
@@ -282,6 +413,8 @@ module cu_tb_itlb;
       if (cur_must_hit && cycle != cur_at + 1)
         $fatal(1, "repeated request %h missed (cycle %0d)", cur.start, cycle);
       faults_seen += resp_o.fault0 != FaultNone || (cur.crosses && resp_o.fault1 != FaultNone);
+      pmp_denied += resp_o.pmp_deny0 || resp_o.pmp_deny1;
+      pmp_checked++;
       answers++;
       open = 0;
       last_done = cur;
@@ -330,6 +463,7 @@ module cu_tb_itlb;
     idle();
     @(negedge clk_i);
     #1 rst_ni = 1'b0;
+    ref_pmp_reset();
     walk_busy = 0;
     open = 0;
     last_done_valid = 0;
@@ -663,6 +797,103 @@ module cu_tb_itlb;
     request(make_req(48'hFFFF_8000_1000));
   endtask
 
+  function automatic logic [PmpAddrWidth-1:0] napot(logic [PaddrWidth-1:0] base, int log2_size);
+    return PmpAddrWidth'(base >> 2) | ((PmpAddrWidth'(1) << (log2_size - 3)) - 1);
+  endfunction
+
+  // Lines around the region at every privilege, each start line with its neighbour
+  task automatic pmp_probe_lines(logic [PaddrWidth-1:0] base, int lines);
+    priv_e privs[3] = '{PrivS, PrivU, PrivM};
+    foreach (privs[p]) begin
+      set_mode(SatpBare, 16'h0, privs[p]);
+      for (int l = -2; l < lines + 2; l++) begin
+        request(make_req(base + 48'(l * 64)));
+        request(make_req(base + 48'(l * 64 + 62)));
+      end
+    end
+  endtask
+
+  // Each address mode, priority by entry number and the M, S and U rules, in
+  // Bare mode so that lines are named by their physical address
+  task automatic case_pmp_modes();
+    localparam logic [PaddrWidth-1:0] Base = 48'h0000_8000_0000;
+    localparam logic [7:0] CfgX = 8'h04, CfgTor = 8'h08, CfgNa4 = 8'h10, CfgNapot = 8'h18;
+    pmp_clear();
+    pmp_probe_lines(Base, 2);
+    // TOR from the address of entry 0, with a top that is not line aligned
+    pmp_set(0, 8'h00, PmpAddrWidth'(Base >> 2));
+    pmp_set(1, CfgTor | CfgX, PmpAddrWidth'((Base + 48'h1010) >> 2));
+    pmp_probe_lines(Base + 48'h0FC0, 3);
+    pmp_probe_lines(Base - 48'h40, 2);
+    // TOR in entry 0 starts at zero
+    pmp_clear();
+    pmp_set(0, CfgTor | CfgX, PmpAddrWidth'(Base >> 2));
+    pmp_probe_lines(Base - 48'h80, 3);
+    request(make_req(48'h0));
+    // NA4 and a NAPOT region of eight bytes take their whole line
+    pmp_clear();
+    pmp_set(2, CfgNa4 | CfgX, PmpAddrWidth'((Base + 48'h2024) >> 2));
+    pmp_set(3, CfgNapot | CfgX, napot(Base + 48'h3008, 3));
+    pmp_probe_lines(Base + 48'h2000, 1);
+    pmp_probe_lines(Base + 48'h3000, 1);
+    // a 4 KiB region without X inside an 8 KiB one with X: the lower entry wins
+    pmp_clear();
+    pmp_set(4, CfgNapot, napot(Base + 48'h4000, 12));
+    pmp_set(5, CfgNapot | CfgX, napot(Base + 48'h4000, 13));
+    pmp_probe_lines(Base + 48'h4FC0, 2);
+    // the same two in the other order
+    pmp_clear();
+    pmp_set(4, CfgNapot | CfgX, napot(Base + 48'h4000, 13));
+    pmp_set(5, CfgNapot, napot(Base + 48'h4000, 12));
+    pmp_probe_lines(Base + 48'h4FC0, 2);
+    // a block crossing into the next page checks that page's first line
+    pmp_clear();
+    pmp_set(6, CfgNapot | CfgX, napot(Base + 48'h5000, 12));
+    set_mode(SatpBare, 16'h0, PrivS);
+    request(make_req(Base + 48'h5FF0, 1));
+    request(make_req(Base + 48'h4FF0, 1));
+    pmp_read_all();
+    pmp_clear();
+  endtask
+
+  // Locked entries ignore writes and hold M mode, a locked TOR entry locks the
+  // address below it, and only reset clears them
+  task automatic case_pmp_lock();
+    localparam logic [PaddrWidth-1:0] Base = 48'h0000_9000_0000;
+    pmp_clear();
+    pmp_set(8, 8'h98, napot(Base, 12));
+    pmp_set(9, 8'h8D, PmpAddrWidth'((Base + 48'h2000) >> 2));
+    pmp_set(10, 8'h1C, napot(Base + 48'h3000, 12));
+    pmp_probe_lines(Base + 48'h0FC0, 2);
+    pmp_probe_lines(Base + 48'h1FC0, 2);
+    pmp_probe_lines(Base + 48'h2FC0, 2);
+    // rewrites of entries 8 and 9 and of address 8 below the locked TOR are ignored
+    csr_access(1, CsrPmpcfg2, 64'h0000_0000_001F_1F1F);
+    csr_access(1, CsrPmpaddrBase + 12'd8, 64'h0);
+    csr_access(1, CsrPmpaddrBase + 12'd9, 64'h0);
+    csr_access(1, CsrPmpaddrBase + 12'd10, Xlen'(napot(Base + 48'h8000, 12)));
+    pmp_read_all();
+    pmp_probe_lines(Base + 48'h0FC0, 2);
+    pmp_probe_lines(Base + 48'h7FC0, 2);
+    do_reset();
+    pmp_read_all();
+    pmp_probe_lines(Base, 1);
+  endtask
+
+  // A random configuration: regions around the bench's address regions, an
+  // allow-all entry at the end half of the time, and a lock now and then
+  task automatic pmp_randomize();
+    for (int i = 0; i < PmpEntries; i++) begin
+      logic [7:0] cfg = 8'($urandom()) & 8'h1F;
+      logic [PaddrWidth-1:0] a = rand_va();
+      if (($urandom() % 16) == 0) cfg[7] = 1'b1;
+      if (($urandom() % 3) == 0) cfg[4:3] = 2'd0;
+      if (cfg[4:3] == 2'd3) pmp_set(i, cfg, napot(a, 6 + $urandom() % 20));
+      else pmp_set(i, cfg, PmpAddrWidth'(a >> 2));
+    end
+    if ($urandom() % 2) pmp_set(15, 8'h1C, {PmpAddrWidth{1'b1}});
+  endtask
+
   // Random traffic over modes, privileges and ASIDs
   task automatic random_phase(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
@@ -672,6 +903,7 @@ module cu_tb_itlb;
         set_mode(m, 16'($urandom() % 3),
                  ($urandom() % 6) == 0 ? PrivU : (($urandom() % 8) == 0 ? PrivM : PrivS));
         fence('0);
+        pmp_randomize();
         walk_lat_max   = $urandom() % 30;
         walk_ready_pct = 20 + $urandom() % 81;
       end
@@ -707,6 +939,10 @@ module cu_tb_itlb;
     // a request in the first cycle after reset
     request(make_req(find_level(0)));
     case_bare_and_m();
+    $display("%0t case_pmp_modes", $time);
+    case_pmp_modes();
+    $display("%0t case_pmp_lock", $time);
+    case_pmp_lock();
     case_fences();
     case_fence_survivors();
     case_huge_leaf();
@@ -721,6 +957,7 @@ module cu_tb_itlb;
     random_phase(RandomRequests / 2);
     $display("answers %0d, hits checked %0d, faults %0d, walks %0d, fences %0d (%0d during a walk)",
              answers, hits_checked, faults_seen, walks, sfences, sfence_in_walk);
+    $display("PMP: %0d answers with a denied line out of %0d", pmp_denied, pmp_checked);
     $display("TEST PASSED");
     $finish;
   end

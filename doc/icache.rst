@@ -7,7 +7,10 @@ page offset, and since the fetch port receives physical addresses, we take
 both the index and the tag (bits 47:12) from the physical address. Misses go
 to sixteen MSHRs, which are also the ids of the AXI4 read master. The cache
 is non-blocking on the AXI side, while the fetch port answers its requests
-one at a time and in order, which is all an in-order slow path needs.
+one at a time and in order, which is all an in-order slow path needs. The
+fetch-directed prefetcher (``cu_prefetch``) walks the FTQ ahead of the slow
+path and sends the lines it finds through a probe port, which filters them
+against the tags and the MSHRs and reads the missing ones into the cache.
 
 Organization
 ------------
@@ -43,7 +46,7 @@ requester then gives its physical address in ``paddr_hi``. Each tag array is
 are flops.
 
 There are two copies of the tags. The fetch copy is read by the fetch port
-and the probe copy by the invalidation port (and later by the prefetcher).
+and the probe copy by the invalidation port and the prefetcher.
 Fills write both copies in the same cycle. Valid bits and the replacement
 state are flops shared by both copies, so fence.i can clear the whole cache
 in one cycle.
@@ -101,9 +104,24 @@ it. The requester raises it only in a cycle without a response. MSHRs
 already allocated are not touched, so their lines still come in and are
 installed, and a new request for the same line merges.
 
-``ev_miss_o`` pulses once for each line a request misses on, counted when
-the half allocates an MSHR or first finds a live one. When both halves miss
-on different lines, the second event is delivered one cycle after the first.
+Demand-miss events
+------------------
+
+``ev_miss_o`` counts the lines a request misses on, in cycle t+1, the cycle
+in which a hit would have been answered. It is 2 when both halves miss on
+different lines and 1 when they miss on one line. It is formed from the
+demand register alone, so the count does not depend on what the MSHRs hold:
+a miss that merges into an MSHR counts, and a line sent again after its fill
+went stale does not count again. A request flushed in t+1 has still missed.
+
+``ev_stall_o`` is high in every demand-miss stall cycle. We define a
+demand-miss stall cycle as a cycle in which the cache holds an accepted fetch
+request that is not answered because a needed half-line has not arrived. For
+a miss accepted in cycle t whose line is written in cycle k, the cycles t+1
+to k are stall cycles, and the response follows in k+1. A hit never stalls,
+and a request that waits on a line already in flight for a prefetch stalls
+only until that fill. The counter ``cuicstall`` adds these cycles, and the
+prefetch benefit is measured on it.
 
 MSHRs and the AXI side
 ----------------------
@@ -113,13 +131,19 @@ Field         Meaning
 ============  ==============================================================
 ``valid``     the entry holds a line request
 ``line``      line address (physical address bits 47:6)
-``demand``    allocated by a demand miss (always set for now)
-``prefetch``  allocated by the prefetcher (reserved, never set for now)
+``demand``    allocated by a demand miss
+``prefetch``  allocated by the prefetcher
 ``stale``     an invalidation or fence.i hit the line, so do not install
+``fenced``    fence.i hit the line, so no demand may take it either
 ``sent``      the AR has been loaded into the AR register
 ``beats``     which of the two beats have arrived
 ``err``       a beat came back with ``resp`` not OKAY
 ============  ==============================================================
+
+One MSHR is allocated a cycle, by a demand half when one wants an MSHR,
+otherwise by the prefetcher. A prefetch takes an MSHR only while more than
+four are free (``DemandReserve``), so the last four always go to demand
+misses. No two MSHRs ever hold one line, stale or not.
 
 The MSHR index is the AXI id. Every request is one AR with ``len`` 1,
 ``size`` 5, INCR burst, ``prot`` 3'b100 and the line address. The AR
@@ -139,7 +163,8 @@ A fill that is neither stale nor in error installs the line. It writes both
 data banks of the victim way, both tag copies, the valid bit and the
 replacement state in one cycle. Because a fetch reads every way, the fill
 can go only in a cycle without a fetch handshake. A fill that is stale or in
-error installs nothing and goes at once.
+error installs nothing and goes at once. A prefetch fill is installed like
+any other and touches the replacement state of its way.
 
 Victim choice
 -------------
@@ -152,21 +177,115 @@ hit in t+1 and by every install. For example, with node bits 0 and 5 set and
 the others clear, the walk goes upper at the root, lower at node 2 and upper
 at node 5, which gives way 5.
 
+Prefetcher
+----------
+
+``cu_prefetch`` keeps its own FTQ pointer, which runs between the steer
+pointer and the tail. It takes every block at the pointer whatever its path,
+because a block ahead of steer has no path yet, and a block resident in the
+micro-op cache simply hits in the probe, since that cache is inclusive. The
+pipeline has three steps.
+
+==========  ================================================================
+Step        Work
+==========  ================================================================
+walk        read the FTQ entry at the pointer (page offset of the start,
+            length, translation) and form the physical addresses of its
+            one or two lines, registered as candidates
+filter      drop a candidate already in the queue or among the recently
+            probed lines, and enqueue the others into the 16-entry queue
+probe       present the head line at the probe port every cycle
+==========  ================================================================
+
+The walk reads one block a cycle. The block's first line is the line of its
+start. Its second line is taken when the start offset in the line plus twice
+the length in parcels plus two bytes passes 64, which covers a last
+instruction that straddles the block end. When the start line is the last of
+the page, the second line is the first line of the second physical page, and
+only when the translation says the block crosses. A line in a faulting page,
+and a line whose ``pmp_deny`` bit is set, is never a candidate. The length is
+the one in the entry, which is the micro-BTB's guess until the final record
+arrives, so a few more lines than needed may be read.
+
+A block is enqueued only when the queue has room for two lines (14 or fewer
+held), so a block is never split. While the queue has no room, the candidate
+waits and the pointer stops. The recently probed lines are the last eight
+lines that left the queue through the probe. They are kept so that a loop
+does not probe its lines again on every pass.
+
+In the probe cycle the cache reads the probe copy of the tags for the head
+line and looks it up in the MSHRs, stale ones included. A line that is
+present or has an MSHR is dropped. Otherwise the line takes an MSHR and its
+read goes out like a demand miss, provided that no demand half wants an MSHR
+in the same cycle and more than four MSHRs are free. Otherwise the head
+waits and is probed again in the next cycle. An invalidation takes the probe
+port and the head then waits as well. A dropped or issued line leaves the
+queue and enters the recently probed lines.
+
+The prefetcher never holds the FTQ. When steer passes the pointer, the
+pointer jumps to steer. Any squash, whether from the back end, the
+continuity check or predecode, clears the queue and the candidates, and in
+the next cycle the pointer restarts at steer. A squash with ``all`` set also
+clears the recently probed lines. Clearing ``cuctrl.prefetch_en`` clears all
+of it and stops the walk. With ``PREFETCH_EN`` 0 the unit is not built, the
+probe port is tied off and all sixteen MSHRs serve demand misses.
+
+============  ===============================================================
+Event         Meaning
+============  ===============================================================
+``cupfreq``   prefetch reads issued, one per MSHR allocated by the probe
+``cupfdrop``  candidates dropped, at the filter (queued or recently probed)
+              and at the probe (present or in an MSHR), up to three a cycle
+============  ===============================================================
+
+For example, take a loop of blocks A, B and C, where B ends in line L and C
+starts in L. The walk of B enqueues L, and the walk of C finds L in the queue
+and drops it. On the next pass the three blocks are walked again, and L is
+among the recently probed lines unless eight other lines were probed since,
+so it is dropped again without a probe.
+
 Invalidation and fence.i
 ------------------------
 
 At the invalidation handshake we read the probe tags of the line's set and
 clear the valid bit of the matching way. Every MSHR holding the line is
-marked stale in the same cycle. A stale line is not installed, and a demand
-waiting on it allocates a new MSHR once the stale one has drained.
-``inval_ready_o`` is low only in reset and the first cycle after it.
+marked stale in the same cycle. A stale line is not installed.
+``inval_ready_o`` is low only in reset and the first cycle after it. An
+invalidation takes the probe port from the prefetcher, which waits a cycle.
 
 ``fencei_i`` is high for one cycle. It clears every valid bit and marks
-every MSHR stale. Fills already selected in that cycle see the stale flag at
-once and are not installed.
+every MSHR stale and fenced. Fills already selected in that cycle see both
+flags at once and are not installed.
 
 A fetch that read the line before the handshake still delivers the old
 bytes, including a demand whose other half is still waiting for a fill.
+
+Forward progress on invalidated fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+If a stale fill always sent its waiting demand back to the L2, a line that is
+invalidated while each of its fills is pending would never be fetched, and
+the slow path would hang. We therefore keep a ``bound`` bit in each demand
+half. It is set in every cycle after the handshake in which the half waits on
+a live MSHR of its line or allocates one. The rule is:
+
+* A fill made stale by an invalidation still serves every half that is
+  bound and waits on its line, once, and is not installed. The fetch was
+  accepted before the invalidation, so it may see the old bytes, just as a
+  hit in that cycle would.
+* A fill made stale by fence.i serves no demand. The half waits for the MSHR
+  to drain and then requests the line again, so it gets the new bytes.
+* A half that first meets the line's MSHR after it went stale (accepted in
+  the invalidation cycle or later) is not bound to it. It waits for the
+  stale MSHR to drain and allocates a new one, which it is bound to.
+
+A demand is therefore answered by the first MSHR it is bound to, whatever
+invalidations arrive, and only fence.i can make it read the line again. For
+example, a demand for
+line L allocates MSHR 3 in t+1. An invalidation of L in t+5 makes MSHR 3
+stale. Its fill in t+25 is not installed, but the demand takes the bytes and
+is answered in t+26. A fetch of L accepted in t+5 or later finds MSHR 3 stale
+and reads L again.
 
 Conflict rules
 --------------
@@ -183,8 +302,15 @@ invalidation and fill of the same line       the fill is stale, nothing is
                                              installed
 invalidation of the victim way being filled  the clear wins, the way is
                                              invalid afterwards
-fence.i and any fill                         the fill is stale, nothing is
-                                             installed
+fence.i and any fill                         the fill is stale and fenced,
+                                             nothing is installed and no
+                                             demand takes it
+invalidation and a stale fill for a bound    the half takes the bytes, nothing
+demand half                                  is installed
+invalidation and a prefetch probe            the invalidation uses the probe
+                                             port, the probe waits
+demand and prefetch allocation in one cycle  demand allocates, the prefetch
+                                             probes again
 invalidation and a fetch hitting the line    the fetch delivers the old bytes
 fence.i and a fetch handshake                the fetch may hit on old lines
 fill and a demand half waiting on the line   the half takes the data in the
@@ -213,9 +339,9 @@ Cycle  Event
        (set 9). Low half hits way 2, high half misses
 1      no response. The low half is copied from bank ``(2, 1)`` into the
        buffer. No MSHR holds line ``0x200_0049``, so the high half
-       allocates MSHR 0, and ``fetch_req_ready_o`` stays low
-2      ``ev_miss_o`` pulses, and the AR register is loaded with id 0 and
-       address ``0x8000_1240``
+       allocates MSHR 0, and ``fetch_req_ready_o`` stays low. ``ev_miss_o``
+       is 1 and ``ev_stall_o`` rises
+2      the AR register is loaded with id 0 and address ``0x8000_1240``
 3      ``m_axi_arvalid_o`` high, handshake when the L2 is ready
 k      first beat of id 0 arrives (bytes 0 to 31)
 k+1    second beat arrives with ``last``, and the entry is full
@@ -223,7 +349,7 @@ k+2    MSHR 0 is selected as the fill
 k+3    fill goes: set 9 has no invalid way, so pseudo-LRU picks way 6. Banks
        ``(6, 0)`` and ``(6, 1)``, both tag copies, the valid bit and the tree
        are written. The high half copies bytes 0 to 31 of the line and is
-       done. MSHR 0 is freed
+       done. MSHR 0 is freed. This is the last stall cycle
 k+4    response with the buffer, ``fetch_req_ready_o`` high again
 =====  ======================================================================
 
@@ -241,4 +367,9 @@ zero, that no two MSHRs hold one line, that the AR payload is stable until
 its handshake, that every R beat names an outstanding MSHR with a beat still
 missing (``last`` on the second), that a stale fill is never written, that
 no fill writes in a fetch handshake cycle, and that a clear wins over a
-write of the same valid bit.
+write of the same valid bit. For the prefetcher it checks that a prefetch
+never takes one of the last four free MSHRs, that no read goes out for a
+line that the cache holds or that an MSHR holds, that a probe never meets an
+invalidation, that a fenced fill serves no demand, and that the prefetch
+queue never holds more than 16 lines, never writes a full slot and keeps its
+head stable while the probe waits.

@@ -24,7 +24,7 @@ in the first cycle after.
 Parameter           Default  Effect
 ==================  =======  ===============================================
 ``UOP_CACHE_EN``    1        micro-op cache present (not built yet, no effect)
-``PREFETCH_EN``     1        prefetcher present (not built yet, no effect)
+``PREFETCH_EN``     1        fetch-directed prefetcher present
 ``INDIRECT_EN``     1        indirect target table present (not built yet,
                              no effect)
 ==================  =======  ===============================================
@@ -121,9 +121,9 @@ The back end must redirect after any instruction that changes fetch: a
 taken or not-taken branch the front end got wrong, a jump to another target,
 an instruction the front end predicted taken that is not a taken control
 transfer, a trap, ``mret`` or ``sret``, ``fence.i``, ``sfence.vma``, and a
-write to ``satp`` (through the register port, before the redirect). In the
-last three cases ``target`` is the next instruction, so that younger blocks
-are fetched and translated again. A redirect must name an entry whose
+write to ``satp`` or to a PMP register (through the register port, before
+the redirect). In the last three cases ``target`` is the next instruction,
+so that younger blocks are fetched, translated and checked again. A redirect must name an entry whose
 micro-ops the back end has received and not yet committed past.
 
 Effects at the end of the redirect cycle:
@@ -201,8 +201,12 @@ address. Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63,
 ``last`` on beat 1. Responses of different ids may come in any order and
 interleave beat by beat. ``m_axi_rready_o`` may be low. A response with
 ``resp`` not OKAY on either beat installs nothing, and the demand fetch that
-waits on it delivers an instruction access fault micro-op. Prefetches are not
-built yet, so every request is a demand miss.
+waits on it delivers an instruction access fault micro-op. Requests are demand
+misses or prefetches of lines that the FTQ holds ahead of the slow path, and
+nothing at the port tells them apart. A prefetch is never sent for a line in
+a faulting page or a PMP-denied line, and at most 12 prefetches are
+outstanding, so that four ids are always left for demand misses. A line that
+the cache holds is never requested.
 
 Line invalidation
 -----------------
@@ -215,9 +219,18 @@ still deliver the old bytes. ``inval_ready_o`` may be low for a few cycles
 while a fill is being written.
 
 When an invalidation and a fill of the same line meet in one cycle, the
-invalidation wins and the line is not valid afterwards. A line that is
-invalidated every time its fill is pending is requested again each time, so
-a fetch waiting on it makes no progress until the invalidations stop.
+invalidation wins and the line is not valid afterwards.
+
+A fetch that was already waiting for the line when the invalidation was
+accepted is ordered before it. The outstanding request still completes, and
+its data is delivered to that fetch once but is not installed, so the fetch
+may deliver the old bytes. A fetch that misses on the line in the
+invalidation cycle or later waits for the outstanding request and then
+requests the line again. A request outstanding at fence.i is delivered to no
+fetch, and the waiting fetch requests the line again. So a fetch waits for at
+most one response of its own whatever the invalidations, and a line that is
+invalidated during every one of its fills is still fetched. A prefetch whose
+line is invalidated while it is outstanding installs nothing.
 
 Page walker
 -----------
@@ -247,6 +260,23 @@ Its ``pc`` is the instruction's address and ``fault_second`` is set when the
 faulting part is its second half, whose address (``pc + 2``) is then the trap
 value.
 
+Physical memory protection
+--------------------------
+
+Every block is checked against the 16 PMP entries on the physical address of
+the line holding its start and of the line after it, with a grain of 64
+bytes, so a line is wholly allowed or wholly denied. The lowest-numbered
+matching entry decides. In M mode an unlocked matching entry allows the
+fetch, a locked one allows it when X is set, and a fetch that matches no
+entry is allowed. In S and U mode the X bit of the matching entry decides,
+and a fetch that matches no entry is denied. Matching ignores pmpaddr bits
+3:0, so TOR bounds are rounded down to a line, and an NA4 region or a NAPOT
+region smaller than 64 bytes covers the whole line that holds it. A denied
+line is reported as an instruction access fault on the first instruction with
+a byte in it, whose ``fault_second`` is set when that byte is in its second
+half. A page fault on the same page takes precedence. Reset leaves every
+entry OFF, so S and U mode fetch nothing until an entry allows it.
+
 Register port
 -------------
 
@@ -256,7 +286,8 @@ is not listed, and a write to a read-only register, answer with ``error`` set
 and change nothing. The unit keeps
 only shadows: the back end owns the architectural registers and writes them
 here. A write applies to blocks translated after it, and the back end
-redirects to the next instruction after a ``satp`` write.
+redirects to the next instruction after a write to ``satp`` or to a PMP
+register.
 
 =========  ========================  ======  ======================================
 Address    Name                      Access  Meaning
@@ -264,6 +295,17 @@ Address    Name                      Access  Meaning
 ``0x180``  ``satp``                  RW      shadow of satp: MODE (63:60, Bare, Sv39
                                              or Sv48; other values leave MODE
                                              unchanged), ASID (59:44), PPN (43:0)
+``0x3A0``  ``pmpcfg0``               RW      shadow of pmpcfg0, entries 0 to 7, one
+                                             byte each: R (0), W (1), X (2), A (4:3),
+                                             L (7). Bits 6:5 read 0. A locked byte
+                                             ignores writes until reset.
+``0x3A2``  ``pmpcfg2``               RW      the same for entries 8 to 15
+``0x3B0``  ``pmpaddr0``              RW      shadow of pmpaddr0: physical address
+                                             bits 55:2 in bits 53:0, bits 63:54 read
+                                             0. Ignores writes while entry 0 is
+                                             locked or entry 1 is a locked TOR entry.
+``0x3B1``  ``pmpaddr1`` to           RW      the same for entries 1 to 15 at
+           ``pmpaddr15``                     ``0x3B1`` to ``0x3BF``
 ``0x7C0``  ``cuctrl``                RW      bit 0 micro-op cache enable, bit 1
                                              prefetch enable. Reset: the build
                                              options. A bit whose unit is not in
@@ -271,15 +313,34 @@ Address    Name                      Access  Meaning
 ``0xFC0``  ``cublocks``              RO      blocks predicted
 ``0xFC1``  ``cuoverrides``           RO      P3 overrides
 ``0xFC2``  ``curedirects``           RO      redirects taken (all sources)
-``0xFC3``  ``cuicmiss``              RO      instruction cache demand misses (a line
-                                             sent again because its fill went stale
-                                             is not a new miss)
+``0xFC3``  ``cuicmiss``              RO      instruction cache demand misses: the
+                                             lines a fetch misses on, counted in the
+                                             cycle after its handshake (a line sent
+                                             again because its fill went stale is
+                                             not a new miss)
 ``0xFC4``  ``cuuops``                RO      micro-ops delivered
 ``0xFC5``  ``cuitlbmiss``            RO      ITLB misses
 ``0xFC6``  ``cuearly``               RO      predecode early redirects
 ``0xFC7``  ``cuidle``                RO      cycles with the back end ready and no
                                              micro-op delivered
+``0xFC8``  ``cuucblocks``            RO      blocks confirmed on the micro-op cache
+                                             path
+``0xFC9``  ``cuswitch``              RO      steered blocks on another path than the
+                                             block before
+``0xFCA``  ``cuicstall``             RO      demand-miss stall cycles: cycles in
+                                             which the instruction cache holds a
+                                             fetch that waits for a missing line
+``0xFCB``  ``cupfreq``               RO      prefetch line requests sent
+``0xFCC``  ``cupfdrop``              RO      prefetch candidates dropped because
+                                             the line was present, outstanding,
+                                             queued or recently probed
+``0xFCD``  ``cupmpdeny``             RO      translations whose start line PMP
+                                             denies
 =========  ========================  ======  ======================================
+
+``0xFCE`` and ``0xFCF`` read as zero. Of the counters, ``cuicmiss`` counts at
+most two a cycle, ``cupfdrop`` at most three, ``cuuops`` at most eight and the
+others at most one.
 
 The C header ``sw/cu_ifu_regs.h`` gives these addresses and fields.
 
@@ -296,9 +357,15 @@ redirect and delivery in one cycle          the lanes of that cycle are taken an
 two redirects                               impossible at the port (one record a cycle)
 invalidation and fill of one line           the invalidation wins
 invalidation and a fetch reading the line   the fetch may deliver the old bytes
-fence.i and a fill in progress              the fill is not installed
+fence.i and a fill in progress              the fill is not installed and no
+                                            fetch takes it
+invalidation and a fetch waiting on         the fetch takes the response once,
+the line                                    the line is not installed
+prefetch and demand miss on one line        one request, the fetch waits for it
 sfence.vma and a walk in flight             the walk's result is not installed
 satp write and blocks already translated    those blocks keep the old translation;
+                                            the back end's redirect refetches them
+PMP write and blocks already translated     those blocks keep the old PMP result;
                                             the back end's redirect refetches them
 CSR write and read of one register          accesses complete in handshake order
 two outstanding misses on one line          merged into one request

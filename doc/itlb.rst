@@ -5,10 +5,11 @@ The instruction TLB (``cu_itlb``) translates the start page of every
 predicted block and, when the block runs into the next page, that page too.
 It has 48 fully associative entries in flops, searched in one cycle. Misses
 go to the external page walker one page at a time, and the result is
-installed before the held request is answered. The register unit
-(``cu_csr``) holds the shadows of ``satp`` and of the privilege that the ITLB
-translates with, the ``cuctrl`` control register and the eight event
-counters.
+installed before the held request is answered. Every answer also carries
+the PMP result of the block's start line and the line after it, checked by
+two copies of ``cu_pmp``. The register unit (``cu_csr``) holds the shadows of
+``satp``, of the PMP registers and of the privilege that the ITLB translates
+and checks with, the ``cuctrl`` control register and the event counters.
 
 Entry format
 ------------
@@ -139,6 +140,64 @@ that the slow path does not fetch from it. For example, a block at
 ``satp_i`` and ``priv_i`` are read in every search, so a change applies to
 the next search of the held request and to every later request.
 
+Physical memory protection
+--------------------------
+
+PMP is checked on the physical address of every answer, in the same cycle as
+the search at P2, so the bits enter the FTQ with the translation. ``cu_pmp``
+checks one 64-byte line against the 16 entries, and the ITLB uses two
+copies.
+
+=============  ==============================================================
+Bit            Line checked
+=============  ==============================================================
+``pmp_deny0``  the line holding the block start, on page 0
+``pmp_deny1``  the next line: on page 0 unless the start line is the last of
+               its page, and then the first line of page 1
+=============  ==============================================================
+
+A bit is 0 when its line lies in a faulting page, because the page fault is
+raised first. ``pmp_deny1`` is also 0 when the next line is on page 1 and the
+request does not cross. Note that ``pmp_deny1`` is set for a denied next line
+even when the block ends before it, since the ITLB does not know the length.
+The slow path turns a denied line into an access fault at the first
+instruction with a byte in it.
+
+The grain is 64 bytes (G = 4 in the privileged architecture's terms), so
+every region is a whole number of lines and a line is either wholly allowed
+or wholly denied. Matching ignores pmpaddr bits 3:0:
+
+===========  =================================================================
+Mode         A line matches when
+===========  =================================================================
+``OFF``      never
+``TOR``      pmpaddr(i-1) bits 53:4 <= line address < pmpaddr(i) bits 53:4,
+             with zero below entry 0. A top at or below the base matches
+             nothing.
+``NA4``      the line holds the four bytes that pmpaddr names
+``NAPOT``    the line lies in the region. A region of 8 to 32 bytes covers
+             the line that holds it.
+===========  =================================================================
+
+The lowest-numbered entry that matches decides, in every privilege mode. In
+M mode an entry allows the fetch when its L bit is clear, and otherwise when
+its X bit is set. In S and U mode the X bit decides. When no entry matches, M
+mode is allowed and S and U mode are denied. For example, entry 2 is an
+unlocked NAPOT region of 4 KiB without X, and entry 5 is a locked NAPOT
+region of 8 KiB with X that contains it. A fetch from the 4 KiB region is
+denied in S and U mode and allowed in M mode, both by entry 2. A fetch from
+the other half of the 8 KiB region is allowed in every mode by entry 5.
+
+``cfg`` and ``pmpaddr`` come straight from the register shadows and
+``priv_i`` from the privilege register, and all three are read in every
+search. A PMP write therefore applies to the next search of a held request
+and to every later one. ``ev_pmp_deny_o`` pulses in the cycle of the first
+complete answer to a request whose start line is denied.
+
+The check adds two 50-bit comparisons per entry and a 16-way priority select
+behind the PPN mux of the search, in the cycle that already holds the search.
+It has not been timed on its own.
+
 sfence.vma
 ----------
 
@@ -183,6 +242,11 @@ Address    Name             Access  Content
                                     other than Bare (0), Sv39 (8) or Sv48 (9) leaves
                                     MODE unchanged while ASID and PPN are written.
                                     Reset 0.
+``0x3A0``  ``pmpcfg0``      RW      configuration bytes of entries 0 to 7
+``0x3A2``  ``pmpcfg2``      RW      configuration bytes of entries 8 to 15
+``0x3B0``  ``pmpaddr0``     RW      physical address bits 55:2 in bits 53:0.
+                                    ``pmpaddr1`` to ``pmpaddr15`` follow at
+                                    ``0x3B1`` to ``0x3BF``.
 ``0x7C0``  ``cuctrl``       RW      bit 0 micro-op cache enable, bit 1 prefetch
                                     enable, reset to ``UOP_CACHE_EN`` and
                                     ``PREFETCH_EN``. A bit reads 0 and ignores
@@ -196,15 +260,35 @@ Address    Name             Access  Content
 ``0xFC6``  ``cuearly``      RO      predecode early redirects
 ``0xFC7``  ``cuidle``       RO      cycles with the back end ready and nothing
                                     delivered
+``0xFC8``  ``cuucblocks``   RO      blocks confirmed on the micro-op cache path
+``0xFC9``  ``cuswitch``     RO      steered blocks on another path than the one
+                                    before
+``0xFCA``  ``cuicstall``    RO      demand-miss stall cycles
+``0xFCB``  ``cupfreq``      RO      prefetch reads issued
+``0xFCC``  ``cupfdrop``     RO      prefetch candidates dropped
+``0xFCD``  ``cupmpdeny``    RO      answers whose start line PMP denies
 =========  ===============  ======  ================================================
 
 A write to a counter and any access to an unlisted address answer with
-``error`` set and change nothing. Each counter is 64 bits, reset to zero, and
-adds its 4-bit ``event_inc_i`` entry every cycle. The privilege register
-resets to M and is written by ``priv_valid_i``. The ``cuctrl`` bits only
-exist as register state for now, because neither the micro-op cache nor the
-prefetcher is built. ``sw/cu_ifu_regs.h`` gives the addresses, masks and
-shifts for software.
+``error`` set and change nothing. ``0xFCE`` and ``0xFCF`` read as zero. Each
+counter is 64 bits, reset to zero, and adds its 4-bit ``event_inc_i`` entry
+every cycle. The privilege register resets to M and is written by
+``priv_valid_i``. ``cuctrl.prefetch_en`` enables the prefetcher. The
+micro-op cache bit is register state until that cache is built.
+``sw/cu_ifu_regs.h`` gives the addresses, masks and shifts for software.
+
+The PMP registers have the RV64 layout. Each configuration byte holds R
+(bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read as
+zero, and the other fields are kept as written, because only X, A and L
+matter for fetch and the back end owns the architectural register. pmpaddr
+bits 63:54 read as zero. Reset clears every byte and address, so after reset
+every entry is OFF and S and U mode cannot fetch until software sets an
+entry up. Writes follow the privileged architecture's lock rules:
+
+* a configuration byte with L set ignores writes until reset, while the
+  other bytes of the same register are written,
+* ``pmpaddr(i)`` ignores writes while entry i is locked, or while entry i+1
+  is a locked TOR entry, whose base it is.
 
 Assertions
 ----------
@@ -215,5 +299,6 @@ walk marks it and that nothing is installed after one, that the walk request
 holds until accepted, that the hit vector of each page is one-hot or zero,
 and that an answer holds until the request is replaced or flushed.
 ``cu_csr`` checks that every access is answered in the next cycle, that
-``satp.MODE`` only holds a supported mode and that a ``cuctrl`` bit of an
-absent unit stays zero.
+``satp.MODE`` only holds a supported mode, that a ``cuctrl`` bit of an
+absent unit stays zero, that the reserved PMP bits stay zero and that a
+locked entry and a locked address do not change.

@@ -11,8 +11,8 @@ all units and restores the predictor from the checkpoint of the named block.
 
 This page describes the units, their timing and the contracts between them.
 What is seen at the top-level ports is specified in :doc:`interface`. The
-micro-op cache, the fetch-directed prefetcher, the indirect target table, the
-tagged TAGE tables and PMP are not built yet (see the known issues in the
+micro-op cache, the indirect target table and the
+tagged TAGE tables are not built yet (see the known issues in the
 README), and the parts below that mention them describe where they attach.
 
 Terms
@@ -63,9 +63,12 @@ Module            Job
                   privilege updates
 ``cu_itlb``       48-entry fully associative ITLB, walker port, permission and
                   canonical checks
-``cu_csr``        satp shadow, privilege, control register and event counters
+``cu_pmp``        PMP check of one line against the 16 entries
+``cu_csr``        satp and PMP shadows, privilege, control register and event
+                  counters
 ``cu_icache``     32 KiB 8-way cache, 16 MSHRs, AXI4 read master,
-                  invalidation port
+                  invalidation port, prefetch probe port
+``cu_prefetch``   FTQ walker, recent-line filter and 16-entry prefetch queue
 ``cu_predecode``  slow-path stages S1 (cache access and align) and S2
                   (predecode, prediction check, allocation)
 ``cu_decode``     instruction buffer and six decoders writing up to eight
@@ -207,6 +210,11 @@ A squash keeps entries up to ``keep_ptr`` and drops younger ones: the tail
 moves to the entry after ``keep_ptr``, and the steer pointer too if it was
 younger.
 
+The prefetcher has a read port of its own, which gives the page offset of
+the start, the length and the translation of the entry at its pointer,
+together with the steer pointer. It takes every block whatever its path and
+never holds the queue (see :doc:`icache`).
+
 Commit names the youngest committed entry. The queue trains committed
 entries one a cycle, while ``train_ready_i`` is high, and frees each after it
 is trained.
@@ -276,7 +284,7 @@ A mismatch refuses the allocation and raises the continuity redirect.
 Rules for the units still to come
 ---------------------------------
 
-The micro-op cache, its fill unit and the prefetcher are not built yet. The
+The micro-op cache and its fill unit are not built yet. The
 rules below were settled in review and bind them when they are.
 
 * When micro-ops are selected on the fast path, every predicted slot up to
@@ -292,5 +300,3 @@ rules below were settled in review and bind them when they are.
   the block. At P3 the path that the final range selects is kept and the
   other is dropped, so a block whose final range is not covered costs no more
   than a plain slow-path dispatch.
-* The prefetcher takes every block at its pointer, whatever its path, and
-  never holds the FTQ.

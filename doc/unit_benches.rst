@@ -80,6 +80,22 @@ evicted while the pool is in use. A request whose lines the bench saw
 delivered, with no invalidation or fence.i since, must be answered in the next
 cycle. The last phase uses more tags than ways and drops this check.
 
+The prefetcher is connected to the probe port and reads blocks from a model
+of the FTQ that the bench fills, steers and squashes. The bench checks every
+probe and prefetch read against its own view: no read for a line it knows to
+be resident or outstanding, no probe of a line that a faulting page or a PMP
+bit excludes, no probe in an invalidation cycle, and no line probed twice
+within eight probes unless a squash with ``all`` or a disable came between.
+Directed cases count the reads: none for present, in-flight or recently
+probed lines, two for a block over two lines, twelve and no more while
+responses are held, after which four demand misses still go out. An
+invalidation is aimed at a prefetch in flight at each point up to its fill,
+and the next demand must read the new version. A chased line is invalidated
+once during every one of its fills, and the demand must still be answered
+after exactly one read, or after two when a flushed request left a stale
+MSHR. When fence.i lands while a demand waits, the line must be read again
+and the answer must carry the version after the fence.
+
 ITLB
 ----
 
@@ -93,6 +109,17 @@ its handshake, so a walk that overlaps a fence returns stale data, which must
 not be installed. While a request is open, its answer may match the tables
 before or after a fence of that time. A request repeated right after a clean
 answer, with the same ``satp`` and privilege, must hit in the next cycle.
+
+PMP is checked through a real ``cu_csr``: the bench writes and reads the PMP
+registers through its port and keeps its own shadows with the lock rules. Its
+line check is written from the privileged architecture as byte ranges
+rounded to 64 bytes, apart from the RTL's masks and comparators, and every
+answer's ``pmp_deny0`` and ``pmp_deny1`` are compared with it. Directed cases
+cover each address mode in S, U and M mode, TOR from entry 0 and with an
+unaligned top, NA4 and small NAPOT regions, two overlapping entries in both
+orders, a block into the next page, locked entries and the address below a
+locked TOR entry ignoring writes and holding M mode, and reset clearing the
+locks. The random phases draw a new configuration at every mode change.
 
 A second set of fence checks looks at what a fence leaves behind. We fill the
 TLB with 4 KiB, 2 MiB and 1 GiB pages of two ASIDs and with global pages, each
@@ -228,7 +255,10 @@ Checks
        page; out-of-order and interleaved beats; the review case of eight
        back-to-back fills to one set from out-of-order responses followed by
        two passes over the eight lines; invalidations aimed at lines in
-       flight; fence.i with misses outstanding; flushes during misses
+       flight; fence.i with misses outstanding; flushes during misses;
+       prefetch filtering, the four MSHRs kept for demand, invalidations
+       racing prefetch fills, a line invalidated during each of its fills,
+       fence.i with a demand waiting
    * - ``unit_itlb``
      - every answer against the model; walk request mode and ASID; 4 KiB,
        2 MiB, 1 GiB and 512 GiB leaves; a 512 GiB leaf held as two 1 GiB
@@ -238,6 +268,7 @@ Checks
        answer; walker faults and every permission fault in S and U mode;
        Bare and M mode with bit 47 and non-canonical access faults; crossing
        requests with a fault on either page; flushes of an open request;
+       PMP modes, priority, locking and the M, S and U rules;
        after every kind of fence, each entry it does not name hits in the
        next cycle with no walk request, and each entry it names walks again
    * - ``unit_tage``

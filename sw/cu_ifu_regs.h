@@ -14,6 +14,27 @@
 #define CU_SATP_MODE_SV39 8u
 #define CU_SATP_MODE_SV48 9u
 
+/* PMP shadows: pmpcfg0 and pmpcfg2 hold one byte per entry */
+#define CU_PMPCFG0_ADDR 0x3A0u
+#define CU_PMPCFG2_ADDR 0x3A2u
+#define CU_PMPADDR_BASE_ADDR 0x3B0u
+#define CU_PMPADDR_ADDR(n) (CU_PMPADDR_BASE_ADDR + (n))
+#define CU_PMP_ENTRIES 16u
+#define CU_PMP_CFG_SHIFT(n) (((n) % 8u) * 8u)
+#define CU_PMP_CFG_R 0x01u
+#define CU_PMP_CFG_W 0x02u
+#define CU_PMP_CFG_X 0x04u
+#define CU_PMP_CFG_A_SHIFT 3u
+#define CU_PMP_CFG_A_MASK 0x18u
+#define CU_PMP_CFG_A_OFF 0u
+#define CU_PMP_CFG_A_TOR 1u
+#define CU_PMP_CFG_A_NA4 2u
+#define CU_PMP_CFG_A_NAPOT 3u
+#define CU_PMP_CFG_L 0x80u
+#define CU_PMPADDR_MASK 0x003FFFFFFFFFFFFFull
+/* the check works on 64-byte lines, so pmpaddr bits 3:0 are ignored */
+#define CU_PMP_GRAIN_BYTES 64u
+
 /* cuctrl */
 #define CU_CTRL_ADDR 0x7C0u
 #define CU_CTRL_UOP_CACHE_EN_SHIFT 0u
@@ -23,7 +44,7 @@
 
 /* event counters, read only, 64 bits each */
 #define CU_EVENT_BASE_ADDR 0xFC0u
-#define CU_EVENT_COUNT 8u
+#define CU_EVENT_COUNT 16u
 #define CU_BLOCKS_ADDR 0xFC0u
 #define CU_OVERRIDES_ADDR 0xFC1u
 #define CU_REDIRECTS_ADDR 0xFC2u
@@ -32,5 +53,11 @@
 #define CU_ITLBMISS_ADDR 0xFC5u
 #define CU_EARLY_ADDR 0xFC6u
 #define CU_IDLE_ADDR 0xFC7u
+#define CU_UCBLOCKS_ADDR 0xFC8u
+#define CU_SWITCH_ADDR 0xFC9u
+#define CU_ICSTALL_ADDR 0xFCAu
+#define CU_PFREQ_ADDR 0xFCBu
+#define CU_PFDROP_ADDR 0xFCCu
+#define CU_PMPDENY_ADDR 0xFCDu
 
 #endif /* CU_IFU_REGS_H */

@@ -41,6 +41,39 @@ module cu_tb_icache;
 
   cu_icache dut (.*);
 
+  // Prefetcher on the probe port, fed from a model of the FTQ read port
+  localparam int unsigned RecentLines = 8;
+  logic pf_enable;
+  logic [FtqIdxWidth-1:0] ftq_idx;
+  logic [PageOffsetWidth-1:0] ftq_offset[FtqDepth];
+  logic [BlockLenWidth-1:0] ftq_len[FtqDepth];
+  trans_t ftq_trans[FtqDepth];
+  ftq_ptr_t ftq_steer;
+  ftq_ptr_t ftq_tail;
+  int unsigned ftq_count;
+  squash_t pf_squash;
+  logic pf_ev_request;
+  logic [1:0] pf_ev_drop;
+
+  cu_prefetch u_prefetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (pf_enable),
+      .ftq_idx_o    (ftq_idx),
+      .ftq_offset_i (ftq_offset[ftq_idx]),
+      .ftq_len_i    (ftq_len[ftq_idx]),
+      .ftq_trans_i  (ftq_trans[ftq_idx]),
+      .steer_ptr_i  (ftq_steer),
+      .tail_ptr_i   (ftq_tail),
+      .squash_i     (pf_squash),
+      .probe_valid_o(pf_valid_i),
+      .probe_ready_i(pf_ready_o),
+      .probe_line_o (pf_line_i),
+      .probe_issue_i(pf_issue_o),
+      .ev_request_o (pf_ev_request),
+      .ev_drop_o    (pf_ev_drop)
+  );
+
   int unsigned cycle = 0;
   int unsigned released_at = 0;
   always @(posedge clk_i) begin
@@ -86,6 +119,8 @@ module cu_tb_icache;
   int unsigned os_beats[NumMshrs];
   int r_id = -1;
   int unsigned max_outstanding = 0;
+  int unsigned ar_count = 0;
+  int unsigned line_ar_count[line_t];
 
   function automatic int outstanding();
     int n = 0;
@@ -138,6 +173,8 @@ module cu_tb_icache;
       os_ready_at[id] = cycle + lat_min + $urandom() % (lat_max - lat_min + 1);
       os_err_beat[id] = err_line.exists(line) ? int'($urandom() % 2) : -1;
       os_beats[id] = 0;
+      ar_count++;
+      line_ar_count[line] = (line_ar_count.exists(line) ? line_ar_count[line] : 0) + 1;
       if (outstanding() > NumMshrs) $fatal(1, "more than %0d outstanding", NumMshrs);
       if (outstanding() > max_outstanding) max_outstanding = outstanding();
     end
@@ -227,6 +264,105 @@ module cu_tb_icache;
     if (d[31:0] == version(line) && d[31:0] == ver_at_accept && track_resident) resident[line] = 1;
   endtask
 
+  // Directed invalidations and fences
+  bit chase_on = 0;
+  line_t chase_line;
+  int unsigned chase_raced = 0;
+  bit force_inval = 0;
+  line_t force_line;
+  bit fence_when_waiting = 0;
+  bit fence_raised = 0;
+  int unsigned last_latency = 0;
+
+  // Prefetch side: FTQ model, the bench's view of probes, and its checks
+  line_t probe_history[$];
+  bit pf_forbidden[line_t];
+  int unsigned pf_probes = 0, pf_issued = 0, pf_squashes = 0;
+  int unsigned pf_steer_pct = 0, pf_squash_permille = 0, pf_push_pct = 0;
+
+  function automatic void pf_reset();
+    ftq_steer = '0;
+    ftq_tail  = '0;
+    ftq_count = 0;
+    pf_squash = '0;
+    probe_history.delete();
+  endfunction
+
+  // a block of len parcels at a physical address, with its translation
+  function automatic bit push_block(logic [PaddrWidth-1:0] pa, int unsigned len, bit deny0 = 0,
+                                    bit deny1 = 0, bit fault = 0);
+    trans_t t;
+    // the oldest block is steered away when the queue is full
+    if (ftq_count >= FtqDepth) steer_one();
+    t = '0;
+    t.ppn0 = pa[PaddrWidth-1:PageOffsetWidth];
+    t.fault0 = fault ? FaultPage : FaultNone;
+    t.crosses = 32'(pa[11:0]) + 2 * len > 4096;
+    if (t.crosses) t.ppn1 = t.ppn0 + 1'b1;
+    t.pmp_deny0 = deny0;
+    t.pmp_deny1 = deny1;
+    ftq_offset[ftq_tail.idx] = pa[PageOffsetWidth-1:0];
+    ftq_len[ftq_tail.idx] = BlockLenWidth'(len);
+    ftq_trans[ftq_tail.idx] = t;
+    ftq_tail = ftq_inc(ftq_tail);
+    ftq_count++;
+    // lines that the translation forbids are never probed
+    if (fault || deny0) pf_forbidden[line_of(pa)] = 1;
+    if (fault || deny1) pf_forbidden[line_of(pa)+1] = 1;
+    return 1;
+  endfunction
+
+  function automatic void steer_one();
+    if (ftq_count == 0) return;
+    ftq_steer = ftq_inc(ftq_steer);
+    ftq_count--;
+  endfunction
+
+  // random blocks over the pool, steer moving on, and squashes
+  function automatic void pf_drive();
+    pf_squash = '0;
+    if (($urandom() % 100) < pf_push_pct) void'(push_block(pool_addr(), 1 + $urandom() % 16));
+    if (($urandom() % 100) < pf_steer_pct) steer_one();
+    if (($urandom() % 1000) < pf_squash_permille && ftq_count > 0) begin
+      int unsigned keep = $urandom() % ftq_count;
+      ftq_ptr_t keep_ptr = ftq_steer;
+      pf_squash.valid = 1'b1;
+      pf_squash.all   = $urandom() % 2;
+      repeat (keep) keep_ptr = ftq_inc(keep_ptr);
+      pf_squash.keep_ptr = keep_ptr;
+      ftq_tail = ftq_inc(keep_ptr);
+      ftq_count = keep + 1;
+      pf_squashes++;
+    end
+  endfunction
+
+  // checks of the probe port, after the inputs settle
+  function automatic void pf_check();
+    if (pf_valid_i && pf_ready_o) begin
+      line_t line = pf_line_i;
+      for (int i = 0; i < probe_history.size(); i++) begin
+        if (probe_history[i] == line)
+          $fatal(1, "line %h probed again within %0d probes (cycle %0d)", line, RecentLines, cycle);
+      end
+      if (pf_forbidden.exists(line)) $fatal(1, "forbidden line %h probed (cycle %0d)", line, cycle);
+      probe_history.push_back(line);
+      if (probe_history.size() > RecentLines) void'(probe_history.pop_front());
+      pf_probes++;
+      if (pf_issue_o) begin
+        if (track_resident && resident.exists(line))
+          $fatal(1, "prefetch read for resident line %h (cycle %0d)", line, cycle);
+        if (line_outstanding(line))
+          $fatal(1, "prefetch read for line %h in flight (cycle %0d)", line, cycle);
+        pf_issued++;
+      end
+    end
+    if (pf_issue_o && !(pf_valid_i && pf_ready_o))
+      $fatal(1, "issue without a probe (cycle %0d)", cycle);
+    if (pf_valid_i && inval_valid_i && pf_ready_o)
+      $fatal(1, "probe taken in an invalidation cycle (cycle %0d)", cycle);
+    if ((pf_squash.valid && pf_squash.all) || !pf_enable) probe_history.delete();
+  endfunction
+
   // Cycle: drive at the falling edge, check after the inputs settle, update at the rising edge
   task automatic tick(bit want_new, ic_req_t next_req);
     bit do_inval, do_fence, handshake;
@@ -247,12 +383,31 @@ module cu_tb_icache;
     if (do_inval) begin
       ia = pool_addr();
       if ($urandom() % 2) foreach (os_valid[i]) if (os_valid[i]) ia = {os_line[i], 6'h11};
-      inval_valid_i = 1'b1;
-      inval_addr_i  = ia;
     end
+    // a chased line is invalidated once during every one of its fills
+    if (chase_on && line_outstanding(chase_line) && chase_raced < line_ar_count[chase_line]) begin
+      do_inval = 1;
+      ia = {chase_line, 6'h2C};
+      chase_raced++;
+    end
+    if (force_inval) begin
+      do_inval = 1;
+      ia = {force_line, 6'h04};
+      force_inval = 0;
+    end
+    inval_valid_i = do_inval;
+    inval_addr_i = do_inval ? ia : '0;
     do_fence = ($urandom() % 1000) < fence_permille;
+    if (fence_when_waiting && req_state == ReqWait && line_outstanding(line_of(cur.paddr_lo))) begin
+      do_fence = 1;
+      fence_when_waiting = 0;
+      fence_raised = 1;
+    end
     fencei_i = do_fence;
+    pf_drive();
     #1;
+
+    pf_check();
 
     if (rst_ni && cycle > released_at + 1 && !inval_ready_o)
       $fatal(1, "inval_ready low (cycle %0d)", cycle);
@@ -264,6 +419,7 @@ module cu_tb_icache;
                  cur_ver_hi);
       req_state = ReqIdle;
       done_requests++;
+      last_latency = cycle - cur_accept_cycle;
     end else if (req_state == ReqWait) begin
       if (cur_must_hit && cycle == cur_accept_cycle + 1)
         $fatal(
@@ -309,6 +465,11 @@ module cu_tb_icache;
       epoch++;
       resident.delete();
       fences++;
+      // the waiting demand must not take its fill and has to send the line again
+      if (fence_raised) begin
+        cur_ver_lo   = version(line_of(cur.paddr_lo));
+        fence_raised = 0;
+      end
     end
     @(negedge clk_i);
   endtask
@@ -320,8 +481,8 @@ module cu_tb_icache;
     inval_valid_i = 1'b0;
     inval_addr_i = '0;
     fencei_i = 1'b0;
-    pf_valid_i = 1'b0;
-    pf_line_i = '0;
+    pf_enable = 1'b1;
+    pf_reset();
     m_axi_arready_i = 1'b0;
     m_axi_rvalid_i = 1'b0;
     m_axi_r_i = '0;
@@ -332,6 +493,7 @@ module cu_tb_icache;
     @(negedge clk_i);
     #1 rst_ni = 1'b0;
     foreach (os_valid[i]) os_valid[i] = 0;
+    pf_reset();
     r_id = -1;
     req_state = ReqIdle;
     resident.delete();
@@ -454,6 +616,194 @@ module cu_tb_icache;
     end
   endtask
 
+  task automatic drain();
+    while (outstanding() > 0) idle_cycles(1);
+    idle_cycles(20);
+  endtask
+
+  function automatic logic [PaddrWidth-1:0] line_addr(int set, int tag);
+    logic [PaddrWidth-1:0] a = pool_addr(set, tag);
+    a[5:0] = '0;
+    return a;
+  endfunction
+
+  // lines that the directed cases need absent are invalidated first
+  task automatic clear_lines(int first_set, int last_set, int tag);
+    for (int s = first_set; s <= last_set; s++) begin
+      force_inval = 1;
+      force_line  = line_of(line_addr(s, tag));
+      idle_cycles(1);
+    end
+    idle_cycles(2);
+  endtask
+
+  // a request for the low half of one line, which must hit in one cycle
+  task automatic request_hit(logic [PaddrWidth-1:0] a);
+    ic_req_t r = '0;
+    r.paddr_lo = a;
+    r.need_lo  = 1'b1;
+    request(r);
+    if (last_latency != 1)
+      $fatal(1, "line %h took %0d cycles, expected a hit", line_of(a), last_latency);
+  endtask
+
+  // Present, in-flight, recently probed, denied and faulting lines issue no read
+  task automatic case_prefetch_filter();
+    int unsigned ar_before, probes_before;
+    ic_req_t r;
+    drain();
+    // present
+    for (int s = 40; s < 44; s++) request_hit_or_fill(line_addr(s, 0));
+    ar_before = ar_count;
+    for (int s = 40; s < 44; s++) void'(push_block(line_addr(s, 0) + 48'h8, 8));
+    idle_cycles(30);
+    if (ar_count != ar_before) $fatal(1, "prefetch read a present line");
+    // in flight on a demand miss
+    clear_lines(44, 57, 0);
+    clear_lines(44, 57, 1);
+    hold_r = 1;
+    r = '0;
+    r.paddr_lo = line_addr(44, 0);
+    r.need_lo = 1'b1;
+    flushed_request(r);
+    ar_before = ar_count;
+    void'(push_block(line_addr(44, 0), 4));
+    idle_cycles(30);
+    if (ar_count != ar_before) $fatal(1, "prefetch read a line in flight");
+    hold_r = 0;
+    drain();
+    // new lines are read once, and the same blocks again find them recently probed
+    ar_before = ar_count;
+    for (int s = 45; s < 49; s++) void'(push_block(line_addr(s, 1), 16));
+    idle_cycles(40);
+    if (ar_count != ar_before + 4)
+      $fatal(1, "%0d prefetch reads, expected 4", ar_count - ar_before);
+    probes_before = pf_probes;
+    for (int s = 45; s < 49; s++) void'(push_block(line_addr(s, 1) + 48'h10, 8));
+    idle_cycles(30);
+    if (pf_probes != probes_before) $fatal(1, "recently probed lines were probed again");
+    for (int s = 45; s < 49; s++) request_hit(line_addr(s, 1));
+    // a block into the next line takes both lines, unless the second is denied
+    ar_before = ar_count;
+    void'(push_block(line_addr(50, 1) + 48'h30, 16));
+    idle_cycles(40);
+    if (ar_count != ar_before + 2)
+      $fatal(1, "a block over two lines read %0d", ar_count - ar_before);
+    ar_before = ar_count;
+    void'(push_block(line_addr(52, 1) + 48'h30, 16, 0, 1));
+    void'(push_block(line_addr(54, 1), 8, 1, 0));
+    void'(push_block(line_addr(56, 1), 8, 0, 0, 1));
+    idle_cycles(40);
+    if (ar_count != ar_before + 1) $fatal(1, "denied or faulting lines were read");
+    drain();
+    pf_forbidden.delete();
+  endtask
+
+  task automatic request_hit_or_fill(logic [PaddrWidth-1:0] a);
+    ic_req_t r = '0;
+    r.paddr_lo = a;
+    r.need_lo  = 1'b1;
+    request(r);
+    request_hit(a);
+  endtask
+
+  // Prefetches stop with four MSHRs free, which demand misses can still take
+  task automatic case_prefetch_reserve();
+    ic_req_t r;
+    drain();
+    clear_lines(0, 19, 2);
+    clear_lines(0, 3, 3);
+    hold_r = 1;
+    for (int s = 0; s < 20; s++) void'(push_block(line_addr(s, 2), 8));
+    idle_cycles(80);
+    if (outstanding() != NumMshrs - 4)
+      $fatal(1, "%0d reads out on prefetch, expected %0d", outstanding(), NumMshrs - 4);
+    for (int s = 0; s < 4; s++) begin
+      r = '0;
+      r.paddr_lo = line_addr(s, 3);
+      r.need_lo = 1'b1;
+      flushed_request(r);
+    end
+    idle_cycles(10);
+    if (outstanding() != NumMshrs) $fatal(1, "demand misses could not use the last four MSHRs");
+    hold_r = 0;
+    drain();
+    idle_cycles(60);
+    drain();
+    for (int s = 0; s < 20; s++) request_hit(line_addr(s, 2));
+  endtask
+
+  // An invalidation races a prefetch fill at every point: the stale line is
+  // never installed, so the next demand reads the new version
+  task automatic case_prefetch_inval_race();
+    drain();
+    for (int k = 0; k < 40; k++) begin
+      line_t line = line_of(line_addr(k % IcacheSets, 4 + k / IcacheSets));
+      int unsigned delay = $urandom() % 8;
+      clear_lines(k % IcacheSets, k % IcacheSets, 4 + k / IcacheSets);
+      hold_r = 1;
+      void'(push_block({line, 6'h0}, 8));
+      while (!line_outstanding(line)) idle_cycles(1);
+      if (k % 4 != 0) begin
+        hold_r = 0;
+        idle_cycles(delay);
+      end
+      force_inval = 1;
+      force_line  = line;
+      idle_cycles(1);
+      hold_r = 0;
+      drain();
+      begin
+        ic_req_t r = '0;
+        r.paddr_lo = {line, 6'h20};
+        r.need_lo  = 1'b1;
+        request(r);
+      end
+    end
+  endtask
+
+  // A line invalidated during each of its fills still reaches the waiting
+  // demand, which takes the stale fill once; after fence.i it sends again
+  task automatic case_inval_every_fill();
+    ic_req_t r;
+    drain();
+    clear_lines(8, 51, 5);
+    for (int k = 0; k < 24; k++) begin
+      line_t line = line_of(line_addr(k + 8, 5));
+      int unsigned ars_before = line_ar_count.exists(line) ? line_ar_count[line] : 0;
+      r = '0;
+      r.paddr_lo = {line, 6'h0};
+      r.paddr_lo[5] = k % 2;
+      r.need_lo = 1'b1;
+      chase_on = 1;
+      chase_line = line;
+      chase_raced = ars_before;
+      lat_min = 10;
+      lat_max = 30;
+      // every third line first leaves a flushed request behind, whose MSHR goes stale
+      if (k % 3 == 0) flushed_request(r);
+      request(r);
+      chase_on = 0;
+      if (k % 3 != 0 && line_ar_count[line] != ars_before + 1)
+        $fatal(1, "line %h read %0d times for one demand", line, line_ar_count[line] - ars_before);
+    end
+    for (int k = 0; k < 12; k++) begin
+      line_t line = line_of(line_addr(k + 40, 5));
+      int unsigned ars_before = line_ar_count.exists(line) ? line_ar_count[line] : 0;
+      r = '0;
+      r.paddr_lo = {line, 6'h0};
+      r.need_lo = 1'b1;
+      fence_when_waiting = 1;
+      request(r);
+      fence_when_waiting = 0;
+      if (line_ar_count[line] != ars_before + 2)
+        $fatal(1, "line %h read %0d times around fence.i", line, line_ar_count[line] - ars_before);
+    end
+    lat_min = 2;
+    lat_max = 20;
+    drain();
+  endtask
+
   // Random requests over the pool, with flushes, invalidations, fence.i and errors
   task automatic random_phase(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
@@ -465,12 +815,19 @@ module cu_tb_icache;
         flush_pct = $urandom() % 60;
         inval_pct = $urandom() % 8;
         fence_permille = $urandom() % 4;
+        pf_push_pct = $urandom() % 80;
+        pf_steer_pct = 20 + $urandom() % 60;
+        pf_squash_permille = $urandom() % 30;
+        pf_enable = ($urandom() % 6) != 0;
       end
       request(make_req(pool_addr()));
     end
     flush_pct = 0;
     inval_pct = 0;
     fence_permille = 0;
+    pf_push_pct = 0;
+    pf_squash_permille = 0;
+    pf_enable = 1'b1;
   endtask
 
   initial begin
@@ -496,6 +853,14 @@ module cu_tb_icache;
     case_merge();
     $display("%0t case_fence_outstanding", $time);
     case_fence_outstanding();
+    $display("%0t case_prefetch_filter", $time);
+    case_prefetch_filter();
+    $display("%0t case_prefetch_reserve", $time);
+    case_prefetch_reserve();
+    $display("%0t case_prefetch_inval_race", $time);
+    case_prefetch_inval_race();
+    $display("%0t case_inval_every_fill", $time);
+    case_inval_every_fill();
     random_phase(RandomRequests / 2);
     // reset in the middle of traffic, then a request at once
     fork
@@ -521,6 +886,7 @@ module cu_tb_icache;
     $display("requests %0d, hits checked %0d, errors %0d, flushes %0d, invals %0d, fences %0d",
              done_requests, hits_checked, errors_seen, flushes, invals, fences);
     $display("most outstanding %0d", max_outstanding);
+    $display("prefetch: %0d probes, %0d reads, %0d squashes", pf_probes, pf_issued, pf_squashes);
     $display("TEST PASSED");
     $finish;
   end

@@ -134,8 +134,17 @@ module cu_tb_itlb;
     csr_valid_i = 1'b0;
     csr_i = '0;
     if (!csr_resp_valid_o || csr_resp_o.error || csr_resp_o.rdata != want)
-      $fatal(1, "%s %h: valid %b error %b data %h, want %h (cycle %0d)", write ? "write" : "read",
-             addr, csr_resp_valid_o, csr_resp_o.error, csr_resp_o.rdata, want, cycle);
+      $fatal(
+          1,
+          "%s %h: valid %b error %b data %h, want %h (cycle %0d)",
+          write ? "write" : "read",
+          addr,
+          csr_resp_valid_o,
+          csr_resp_o.error,
+          csr_resp_o.rdata,
+          want,
+          cycle
+      );
   endtask
 
   task automatic pmp_set(int i, logic [7:0] cfg, logic [PmpAddrWidth-1:0] addr);
@@ -292,8 +301,10 @@ module cu_tb_itlb;
     // PMP of the start line and the next one, unless a page fault comes first
     if (p0.fault == FaultNone) begin
       t.pmp_deny0 = ref_line_denied({p0.ppn, r.start[11:6]}, priv_i);
-      if (r.start[11:6] != 6'h3F) t.pmp_deny1 = ref_line_denied({p0.ppn, r.start[11:6] + 6'd1}, priv_i);
-      else if (r.crosses && p1.fault == FaultNone) t.pmp_deny1 = ref_line_denied({p1.ppn, 6'd0}, priv_i);
+      if (r.start[11:6] != 6'h3F)
+        t.pmp_deny1 = ref_line_denied({p0.ppn, r.start[11:6] + 6'd1}, priv_i);
+      else if (r.crosses && p1.fault == FaultNone)
+        t.pmp_deny1 = ref_line_denied({p1.ppn, 6'd0}, priv_i);
     end
     return t;
   endfunction

@@ -46,20 +46,29 @@ micro-ops a cycle to rename.
   the queue's continuity check.
 - 48-entry fully associative ITLB (Sv39, Sv48, Bare; 4 KiB, 2 MiB, 1 GiB and
   512 GiB leaves), ASID-aware sfence.vma, one walk at a time on the walker port.
+- 16-entry PMP (OFF, TOR, NA4, NAPOT, lock bit) checked at M, S and U
+  privilege on the start line of every block and the line after it, at a
+  64-byte grain.
 - 32 KiB 8-way VIPT instruction cache with 16 MSHRs on a 256-bit AXI4 read
   port, out-of-order and interleaved responses, invalidation port, fence.i.
+  A fetch waiting on a line is served even when the line is invalidated
+  during each of its fills.
+- Fetch-directed prefetcher walking the FTQ ahead of the slow path, with a
+  16-entry prefetch queue, a recent-line filter, a dedicated tag-probe port
+  and four MSHRs kept for demand misses.
 - Predecode and align with straddles across block, line and page boundaries,
   per-page fault status and second-half faults.
 - Six RV64GC decoders (RV64IMAFD, C, Zicsr, Zifencei) with RVC expansion and
   AMO cracking into the internal micro-op format.
 - 64-entry micro-op queue with in-order placeholders, out-of-order fill and
   in-order delivery of eight micro-ops a cycle.
-- Register unit (satp shadow, control register, event counters) with the C
-  header `sw/cu_ifu_regs.h`.
+- Register unit (satp and PMP shadows, control register, event counters)
+  with the C header `sw/cu_ifu_regs.h`.
 
 The build parameters `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` exist and
-each reduced build lints and passes its tests, but the three units they remove
-are not built yet, so today they change nothing.
+each reduced build lints and passes its tests. `PREFETCH_EN=0` removes the
+prefetcher. The micro-op cache and the indirect target table are not built
+yet, so the other two change nothing today.
 
 ## Using it
 
@@ -90,7 +99,7 @@ per-instruction execution log stands in for Spike's commit log.
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | not measured, micro-op cache not built | |
 | Micro-op cache delivery on resident loops | at least 6.0 micro-ops a cycle | not measured, micro-op cache not built | |
 | Path switch | at most one bubble (the specification's limit) | not measured, micro-op cache not built | |
-| Prefetch benefit on a 256 KiB footprint | demand-miss stall cycles down by at least 40% | not measured, prefetcher not built | |
+| Prefetch benefit on a 256 KiB footprint | demand-miss stall cycles down by at least 40% | not measured yet | |
 
 `make test` runs 55 tests (seven unit benches, the rest RV64GC programs at
 the top level under random traffic, checked against the reference model) and
@@ -101,11 +110,18 @@ compiling the four builds. `make mutants` settles all 30 mutants of the table
 ## Known issues
 
 - Not built: the micro-op cache and its fill unit with path switching, the
-  fetch-directed prefetcher, the indirect target table, the six tagged TAGE
-  tables and PMP. The rules they must follow, settled in review, are in
-  `doc/microarchitecture.rst`. Until they exist the build parameters
-  `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` change nothing, and the
-  micro-op cache, path-switch and prefetch targets are not measured.
+  indirect target table and the six tagged TAGE tables. The rules they must
+  follow, settled in review, are in `doc/microarchitecture.rst`. Until they
+  exist the build parameters `UOP_CACHE_EN` and `INDIRECT_EN` change nothing,
+  and the micro-op cache and path-switch targets are not measured.
+- The prefetch benefit on a 256 KiB footprint is not measured yet. The
+  demand-miss stall cycle it is measured in is defined in `doc/icache.rst`
+  and counted in `cuicstall`.
+- The aligner does not yet turn a PMP-denied line (`pmp_deny0`,
+  `pmp_deny1`) into an access fault, so PMP denials are reported by the ITLB
+  and counted in `cupmpdeny` but not yet delivered as faults.
+- The PMP check runs behind the ITLB search in one cycle and has not been
+  timed on its own.
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.
@@ -122,9 +138,6 @@ compiling the four builds. `make mutants` settles all 30 mutants of the table
   restart, then through the decoders, the history folds and the tag arrays
   (`doc/synthesis.rst`). The flattened `make synth` did not finish its abc
   mapping within an hour. Place and route was not run.
-- A line that is invalidated every time its fill is pending is never
-  fetched: nothing guarantees forward progress there. The testbench races
-  each pending fill at most once.
 
 ## Layout
 

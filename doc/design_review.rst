@@ -81,7 +81,10 @@ page under "Rules for the units still to come".
      - high
      - The prefetcher takes every block at its pointer and filters resident
        lines through the probe port.
-     - Not built yet (prefetcher).
+     - ``unit_icache`` prefetch cases (blocks from the FTQ model filtered
+       and read while demand misses wait). The top-level test that lines of
+       blocks queued behind a demand miss are requested before that miss
+       returns is not written yet.
    * - Fault on an unreached page. Block [0x1FF0, 0x2010) with page 0x2000
        unmapped; the code at 0x1FF0 ends with ``j back``, but the whole block
        became one fault.

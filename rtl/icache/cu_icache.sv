@@ -401,10 +401,10 @@ module cu_icache
 
   // Demand update
   // A half that waited on a live MSHR was accepted before any later
-  // invalidation of its line, so it still takes that fill once the fill has
+  // invalidation of its line, so it still takes that fill when the fill has
   // gone stale, and the line is not installed. Without this, a line
-  // invalidated during each of its fills would never be fetched. Fence.i
-  // ends that right, and the half then sends its line again.
+  // invalidated during each of its fills would never be fetched. A fill made
+  // stale by fence.i serves nobody, and the half sends its line again.
   logic [NumHalves-1:0] fill_forward;
   logic [NumHalves-1:0] bind_half;
 

@@ -1,0 +1,120 @@
+// Types of the micro-op cache shared by its lookup, arrays and fill unit
+package cu_uc_pkg;
+
+  import cu_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  // 64 sets of 8 ways. The set is physical address bits 10:5, of which bit 5
+  // (window parity) picks the bank and bits 10:6 the row within the bank.
+  localparam int unsigned UcWays = 8;
+  localparam int unsigned UcWayWidth = $clog2(UcWays);
+  localparam int unsigned UcBanks = 2;
+  localparam int unsigned UcRows = 32;
+  localparam int unsigned UcRowWidth = $clog2(UcRows);
+  localparam int unsigned UcLineUops = 8;
+  localparam int unsigned UcSlotWidth = $clog2(UcLineUops);
+  localparam int unsigned UcLineCntWidth = $clog2(UcLineUops + 1);
+  localparam int unsigned UcMaxWindowLines = 3;
+  localparam int unsigned UcWindowParcels = WindowBytes / ParcelBytes;
+  localparam int unsigned UcParcelWidth = $clog2(UcWindowParcels);
+  // a line's end runs to 17 when its last instruction straddles into the next window
+  localparam int unsigned UcEndWidth = UcParcelWidth + 1;
+  localparam int unsigned UcIndexLow = 5;
+  localparam int unsigned UcTagLow = UcIndexLow + 1 + UcRowWidth;
+  localparam int unsigned UcTagWidth = PaddrWidth - UcTagLow;
+
+  // ---------------------------------------------------------------------------
+  // Array records
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  bank;
+    logic [UcRowWidth-1:0] row;
+  } uc_index_t;
+
+  // Tag of one line. The line owns the instructions whose first parcel is
+  // marked in starts, all within [first, last_end); cracks marks the starts
+  // that became two micro-ops.
+  typedef struct packed {
+    logic [UcTagWidth-1:0]      ptag;
+    logic [UcParcelWidth-1:0]   first;
+    logic [UcEndWidth-1:0]      last_end;
+    logic [UcWindowParcels-1:0] starts;
+    logic [UcWindowParcels-1:0] cracks;
+  } uc_tag_t;
+
+  // Micro-op as stored. The pc, FTQ index, block offset, prediction bits and
+  // fault fields are rebuilt at read. raw holds the original low parcel, which
+  // differs from insn for a compressed instruction.
+  typedef struct packed {
+    logic [UcParcelWidth-1:0] parcel;
+    logic                     rvc;
+    logic [15:0]              raw;
+    logic [31:0]              insn;
+    uop_class_e               uclass;
+    uop_fn_e                  fn;
+    logic [2:0]               funct3;
+    logic [6:0]               funct7;
+    logic                     word;
+    reg_ref_t                 rd;
+    reg_ref_t                 rs1;
+    reg_ref_t                 rs2;
+    reg_ref_t                 rs3;
+    logic [31:0]              imm;
+    logic                     crack_idx;
+    logic                     crack_last;
+  } uc_uop_t;
+
+  typedef uc_uop_t [UcLineUops-1:0] uc_line_t;
+
+  // ---------------------------------------------------------------------------
+  // Fill unit requests
+  // ---------------------------------------------------------------------------
+  // Tags and valid bits of all ways of one bank row, the cycle after the grant
+  typedef struct packed {
+    uc_tag_t [UcWays-1:0] tags;
+    logic    [UcWays-1:0] valid;
+  } uc_tag_rsp_t;
+
+  // Line write: tag and data of one way, and the I-cache ways that own it. The
+  // owner is the way of the 64-byte line holding the window; next_way is the
+  // way of the following line when the last instruction straddles into it.
+  typedef struct packed {
+    uc_index_t                 index;
+    logic [UcWayWidth-1:0]     way;
+    uc_tag_t                   tag;
+    logic [IcacheWayWidth-1:0] owner_way;
+    logic                      next_valid;
+    logic [IcacheWayWidth-1:0] next_way;
+    uc_line_t                  line;
+  } uc_fill_wr_t;
+
+  // Invalidation of any ways of one bank row, valid bits only
+  typedef struct packed {
+    uc_index_t         index;
+    logic [UcWays-1:0] ways;
+  } uc_inv_t;
+
+  // Ways read by a fast-path block, for replacement
+  typedef struct packed {
+    logic              valid;
+    uc_index_t         index;
+    logic [UcWays-1:0] ways;
+  } uc_touch_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic uc_index_t uc_index(logic [PaddrWidth-1:0] addr);
+    uc_index_t index;
+    index.bank = addr[UcIndexLow];
+    index.row  = addr[UcTagLow-1:UcIndexLow+1];
+    return index;
+  endfunction
+
+  function automatic logic [UcTagWidth-1:0] uc_ptag(logic [PaddrWidth-1:0] addr);
+    return addr[PaddrWidth-1:UcTagLow];
+  endfunction
+
+endpackage

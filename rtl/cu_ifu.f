@@ -25,5 +25,7 @@ rtl/slow/cu_predecode.sv
 rtl/decode/cu_rvc_expand.sv
 rtl/decode/cu_decoder.sv
 rtl/decode/cu_decode.sv
+rtl/uc/cu_uc_read.sv
+rtl/uc/cu_uc.sv
 rtl/slow/cu_uopq.sv
 rtl/cu_ifu.sv

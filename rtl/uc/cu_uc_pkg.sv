@@ -24,6 +24,11 @@ package cu_uc_pkg;
   localparam int unsigned UcIndexLow = 5;
   localparam int unsigned UcTagLow = UcIndexLow + 1 + UcRowWidth;
   localparam int unsigned UcTagWidth = PaddrWidth - UcTagLow;
+  // a block reads from two windows; lanes count micro-ops from its first one and
+  // carry a sign, since lines may start before it
+  localparam int unsigned UcSpanParcels = 2 * UcWindowParcels;
+  localparam int unsigned UcPosWidth = $clog2(UcSpanParcels);
+  localparam int unsigned UcLaneWidth = $clog2(2 * UcMaxWindowLines * UcLineUops + 1) + 1;
 
   // ---------------------------------------------------------------------------
   // Array records
@@ -113,8 +118,45 @@ package cu_uc_pkg;
     return index;
   endfunction
 
+  // The index bits of the address are not part of the tag.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [UcTagWidth-1:0] uc_ptag(logic [PaddrWidth-1:0] addr);
     return addr[PaddrWidth-1:UcTagLow];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // parcels of a window that a line's instructions occupy
+  function automatic logic [UcWindowParcels:0] uc_range(logic [UcParcelWidth-1:0] first,
+                                                        logic [UcEndWidth-1:0] last_end);
+    logic [UcWindowParcels:0] mask;
+    for (int p = 0; p <= UcWindowParcels; p++) begin
+      mask[p] = (UcEndWidth'(p) >= UcEndWidth'(first)) && (UcEndWidth'(p) < last_end);
+    end
+    return mask;
+  endfunction
+
+  // Coverage of a block by the hit lines of its two windows: its first instruction
+  // starts in a line, every parcel up to its end lies in a line, and a straddle out
+  // of the first window meets a chain of the second that starts after it.
+  function automatic logic uc_covers(logic [UcSpanParcels:0] cover_mask,
+                                     logic [UcSpanParcels-1:0] start_mask, logic first_straddles,
+                                     logic second_starts_zero, logic [UcParcelWidth-1:0] start,
+                                     logic entry, logic [BlockLenWidth-1:0] len);
+    logic [UcPosWidth:0] first;
+    logic [UcPosWidth:0] stop;
+    logic                ok;
+    first = (UcPosWidth + 1)'(start) + (UcPosWidth + 1)'(entry);
+    stop = (UcPosWidth + 1)'(start) + (UcPosWidth + 1)'(len);
+    ok = (first < stop) && start_mask[first[UcPosWidth-1:0]];
+    for (int p = 0; p < UcSpanParcels; p++) begin
+      if (((UcPosWidth + 1)'(p) >= first) && ((UcPosWidth + 1)'(p) < stop) && !cover_mask[p]) begin
+        ok = 1'b0;
+      end
+    end
+    if ((stop > (UcPosWidth + 1)'(UcWindowParcels)) && first_straddles && second_starts_zero) begin
+      ok = 1'b0;
+    end
+    return ok;
   endfunction
 
 endpackage

@@ -1,0 +1,608 @@
+`include "cu_assert.svh"
+
+// Micro-op cache lookup and arrays. The tags of both windows of the next block to
+// steer are read a cycle ahead and compared in the steer cycle with the block's
+// translation, and a block dispatched to the fast path reads its hit lines in that
+// cycle. Valid bits and the owning I-cache ways are flops, so a kill, fence.i or
+// disable clears lines without an array access. The fill unit's tag reads and line
+// writes take the arrays in cycles the lookup leaves free.
+module cu_uc
+  import cu_pkg::*;
+  import cu_uc_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros sample rst_ni synchronously in their disable condition,
+    // next to the asynchronous reset of the flops, which is intended.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic enable_i,
+
+    // tag read for the block steered next cycle
+    input logic                  lookup_valid_i,
+    input logic [VaddrWidth-1:0] lookup_start_i,
+
+    // steer stage
+    input  logic         steer_valid_i,
+    input  fetch_block_t steer_block_i,
+    input  logic         steer_fire_i,
+    output logic         hit_first_o,
+    output logic         hit_full_o,
+    input  logic         fast_valid_i,
+    output logic         fast_ready_o,
+    output logic         wait_final_o,
+    output logic         bounce_o,
+
+    input logic       final_valid_i,
+    input ftq_final_t final_i,
+    input squash_t    squash_i,
+
+    // placeholder allocation with the block's micro-ops
+    output logic                           alloc_valid_o,
+    input  logic                           alloc_ready_i,
+    output uopq_alloc_t                    alloc_o,
+    output uop_t        [MaxBlockUops-1:0] alloc_uops_o,
+
+    // end of an allocated block, for the slow path's entry parcel
+    output logic                  end_valid_o,
+    output logic [VaddrWidth-1:0] end_pc_o,
+    output logic                  end_straddle_o,
+
+    output logic            early_valid_o,
+    output early_redirect_t early_o,
+
+    // inclusion
+    input logic                      kill_valid_i,
+    input logic [IcacheSetWidth-1:0] kill_set_i,
+    input logic [IcacheWayWidth-1:0] kill_way_i,
+    input logic                      fencei_i,
+
+    // fill unit
+    input  logic              fill_tag_req_valid_i,
+    input  uc_index_t         fill_tag_req_i,
+    output logic              fill_tag_req_ready_o,
+    output logic              fill_tag_rsp_valid_o,
+    output uc_tag_rsp_t       fill_tag_rsp_o,
+    input  logic              fill_inv_valid_i,
+    input  uc_inv_t           fill_inv_i,
+    input  logic              fill_wr_valid_i,
+    input  uc_fill_wr_t       fill_wr_i,
+    output logic              fill_wr_ready_o,
+    output uc_touch_t   [1:0] touch_o,
+
+    output logic ev_block_o
+);
+
+  localparam int unsigned SpanParcels = UcSpanParcels;
+  localparam int unsigned LaneWidth = UcLaneWidth;
+  localparam int unsigned WaitWidth = 3;
+  localparam int unsigned TagBits = $bits(uc_tag_t);
+  localparam int unsigned DataBits = $bits(uc_line_t);
+
+  // ---------------------------------------------------------------------------
+  // Flop state of every line
+  // ---------------------------------------------------------------------------
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     valid_q;
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     valid_d;
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     set_high_q;
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0][IcacheWayWidth-1:0] owner_q;
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     next_valid_q;
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0][IcacheWayWidth-1:0] next_way_q;
+
+  // ---------------------------------------------------------------------------
+  // Array ports
+  // ---------------------------------------------------------------------------
+  logic     [UcBanks-1:0][UcWays-1:0]                                     tag_req;
+  logic     [UcBanks-1:0][UcWays-1:0]                                     tag_we;
+  logic     [UcBanks-1:0][UcWays-1:0][UcRowWidth-1:0]                     tag_addr;
+  uc_tag_t  [UcBanks-1:0][UcWays-1:0]                                     tag_rdata;
+  logic     [UcBanks-1:0][UcWays-1:0]                                     data_req;
+  logic     [UcBanks-1:0][UcWays-1:0]                                     data_we;
+  logic     [UcBanks-1:0][UcWays-1:0][UcRowWidth-1:0]                     data_addr;
+  uc_line_t [UcBanks-1:0][UcWays-1:0]                                     data_rdata;
+
+  for (genvar b = 0; b < UcBanks; b++) begin : g_bank
+    for (genvar w = 0; w < UcWays; w++) begin : g_way
+      cu_ram_1p #(
+          .Depth(UcRows),
+          .Width(TagBits)
+      ) u_tag (
+          .clk_i  (clk_i),
+          .req_i  (tag_req[b][w]),
+          .we_i   (tag_we[b][w]),
+          .addr_i (tag_addr[b][w]),
+          .wdata_i(fill_wr_i.tag),
+          .rdata_o(tag_rdata[b][w])
+      );
+
+      cu_ram_1p #(
+          .Depth(UcRows),
+          .Width(DataBits)
+      ) u_data (
+          .clk_i  (clk_i),
+          .req_i  (data_req[b][w]),
+          .we_i   (data_we[b][w]),
+          .addr_i (data_addr[b][w]),
+          .wdata_i(fill_wr_i.line),
+          .rdata_o(data_rdata[b][w])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------
+  logic                 lookup_read;
+  logic                 fill_tag_grant;
+  logic                 fill_wr_grant;
+  logic                 fast_fire;
+  logic                 read_hold;
+  logic                 read_ready;
+  logic [WaitWidth-1:0] tag_wait_q;
+  logic [WaitWidth-1:0] wr_wait_q;
+  logic                 tag_steal;
+  logic                 wr_steal;
+  logic                 wr_blocked;
+
+  // A fill that has waited WaitWidth'max cycles takes the arrays; the lookup in
+  // that cycle is simply lost and its block takes the slow path.
+  assign tag_steal = fill_tag_req_valid_i && (&tag_wait_q);
+  assign wr_steal = fill_wr_valid_i && (&wr_wait_q) && !read_hold;
+  assign lookup_read = lookup_valid_i && enable_i && !tag_steal && !wr_steal;
+
+  assign fill_tag_grant = fill_tag_req_valid_i && !lookup_read && !wr_steal;
+  assign wr_blocked = lookup_read || fast_fire || read_hold || fill_tag_grant;
+  assign fill_wr_grant = fill_wr_valid_i && enable_i && !wr_blocked;
+  assign fill_tag_req_ready_o = fill_tag_grant;
+  assign fill_wr_ready_o = fill_wr_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wait_q <= '0;
+      wr_wait_q  <= '0;
+    end else begin
+      if (!fill_tag_req_valid_i || fill_tag_grant) begin
+        tag_wait_q <= '0;
+      end else if (!(&tag_wait_q)) begin
+        tag_wait_q <= tag_wait_q + 1'b1;
+      end
+      if (!fill_wr_valid_i || fill_wr_grant) begin
+        wr_wait_q <= '0;
+      end else if (!(&wr_wait_q)) begin
+        wr_wait_q <= wr_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag read for the next block
+  // ---------------------------------------------------------------------------
+  logic [   UcBanks-1:0][UcRowWidth-1:0] lookup_row;
+  logic [   UcBanks-1:0]                 read_ok_q;
+  logic [   UcBanks-1:0][UcRowWidth-1:0] read_row_q;
+  logic                                  fill_rsp_q;
+  logic                                  fill_rsp_bank_q;
+  logic [UcRowWidth-1:0]                 fill_rsp_row_q;
+
+  function automatic logic [UcBanks-1:0][UcRowWidth-1:0] bank_rows(logic [VaddrWidth-1:0] start);
+    logic [UcBanks-1:0][UcRowWidth-1:0] rows;
+    logic [UcRowWidth-1:0] row;
+    row = start[UcTagLow-1:UcIndexLow+1];
+    rows[1] = row;
+    rows[0] = start[UcIndexLow] ? row + 1'b1 : row;
+    return rows;
+  endfunction
+
+  assign lookup_row = bank_rows(lookup_start_i);
+
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      for (int w = 0; w < UcWays; w++) begin
+        logic write_here;
+        write_here = fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
+            (fill_wr_i.way == UcWayWidth'(w));
+        tag_req[b][w] = lookup_read || write_here ||
+            (fill_tag_grant && (fill_tag_req_i.bank == 1'(b)));
+        tag_we[b][w] = write_here;
+        if (write_here) begin
+          tag_addr[b][w] = fill_wr_i.index.row;
+        end else if (lookup_read) begin
+          tag_addr[b][w] = lookup_row[b];
+        end else begin
+          tag_addr[b][w] = fill_tag_req_i.row;
+        end
+      end
+    end
+  end
+
+  // The read data of a bank stays usable for lookups until a fill reads or writes
+  // that bank's tags.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ok_q       <= '0;
+      read_row_q      <= '0;
+      fill_rsp_q      <= 1'b0;
+      fill_rsp_bank_q <= 1'b0;
+      fill_rsp_row_q  <= '0;
+    end else begin
+      for (int b = 0; b < UcBanks; b++) begin
+        if (lookup_read) begin
+          read_ok_q[b]  <= 1'b1;
+          read_row_q[b] <= lookup_row[b];
+        end else if ((fill_tag_grant && (fill_tag_req_i.bank == 1'(b))) ||
+                     (fill_wr_grant && (fill_wr_i.index.bank == 1'(b)))) begin
+          read_ok_q[b] <= 1'b0;
+        end
+      end
+      fill_rsp_q <= fill_tag_grant;
+      if (fill_tag_grant) begin
+        fill_rsp_bank_q <= fill_tag_req_i.bank;
+        fill_rsp_row_q  <= fill_tag_req_i.row;
+      end
+    end
+  end
+
+  assign fill_tag_rsp_valid_o = fill_rsp_q;
+  always_comb begin
+    for (int w = 0; w < UcWays; w++) begin
+      fill_tag_rsp_o.tags[w]  = tag_rdata[fill_rsp_bank_q][w];
+      fill_tag_rsp_o.valid[w] = valid_q[fill_rsp_bank_q][fill_rsp_row_q][w];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compare in the steer cycle
+  // ---------------------------------------------------------------------------
+  logic     [    UcBanks-1:0][      UcRowWidth-1:0]                     need_row;
+  logic     [            1:0][      PaddrWidth-1:0]                     window_paddr;
+  logic     [            1:0]                                           window_ok;
+  logic     [            1:0][          UcWays-1:0]                     hit_way;
+  logic     [    UcBanks-1:0][          UcWays-1:0]                     bank_hit;
+  logic     [            1:0][UcMaxWindowLines-1:0]                     slot_valid;
+  logic     [            1:0][UcMaxWindowLines-1:0][    UcWayWidth-1:0] slot_way;
+  logic     [            1:0][UcMaxWindowLines-1:0][ UcParcelWidth-1:0] slot_first;
+  logic     [            1:0][UcMaxWindowLines-1:0][UcLineCntWidth-1:0] slot_count;
+  logic     [            1:0][UcMaxWindowLines-1:0][     LaneWidth-1:0] slot_base;
+  logic     [            1:0][          UcWays-1:0]                     extra_hit;
+  logic     [  SpanParcels:0]                                           span_cover;
+  logic     [SpanParcels-1:0]                                           starts;
+  logic     [SpanParcels-1:0]                                           cracks;
+  logic     [            1:0][   UcWindowParcels:0]                     window_cover;
+  logic     [            1:0][ UcWindowParcels-1:0]                     window_starts;
+  logic     [            1:0][ UcWindowParcels-1:0]                     window_cracks;
+  logic     [            1:0][UcMaxWindowLines-1:0][ UcWindowParcels:0] slot_range;
+  logic                                                                 blocked_fault;
+  logic                                                                 prev_known_q;
+  ftq_ptr_t                                                             prev_ptr_q;
+  logic                                                                 prev_taken_q;
+  logic                                                                 prev_taken;
+  logic                                                                 entry_guess;
+  logic                                                                 full_cover;
+
+
+  // Cached micro-ops that start before a parcel of the two-window span
+  function automatic logic [LaneWidth-1:0] uops_before(logic [SpanParcels-1:0] start_mask,
+                                                       logic [SpanParcels-1:0] crack_mask,
+                                                       logic [SpanParcels:0] parcel);
+    logic [LaneWidth-1:0] count;
+    count = '0;
+    for (int p = 0; p < SpanParcels; p++) begin
+      if ((SpanParcels + 1)'(p) < parcel) begin
+        count = count + LaneWidth'(start_mask[p]) + LaneWidth'(crack_mask[p]);
+      end
+    end
+    return count;
+  endfunction
+
+  assign need_row = bank_rows(steer_block_i.start);
+
+  // Physical windows of the block
+  always_comb begin
+    logic last_window;
+    last_window = &steer_block_i.start[PageOffsetWidth-1:UcIndexLow];
+    window_paddr[0] = {steer_block_i.trans.ppn0, steer_block_i.start[PageOffsetWidth-1:0]};
+    window_ok[0] = 1'b1;
+    if (last_window) begin
+      window_paddr[1] = {steer_block_i.trans.ppn1, {PageOffsetWidth{1'b0}}};
+      window_ok[1] = steer_block_i.trans.crosses;
+    end else begin
+      window_paddr[1] = {
+        steer_block_i.trans.ppn0,
+        steer_block_i.start[PageOffsetWidth-1:UcIndexLow] + 1'b1,
+        {UcIndexLow{1'b0}}
+      };
+      window_ok[1] = 1'b1;
+    end
+  end
+
+  assign blocked_fault = (steer_block_i.trans.fault0 != FaultNone) ||
+      (steer_block_i.trans.fault1 != FaultNone) || steer_block_i.trans.pmp_deny0 ||
+      steer_block_i.trans.pmp_deny1;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      logic bank;
+      bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
+      for (int w = 0; w < UcWays; w++) begin
+        hit_way[i][w] = enable_i && window_ok[i] && read_ok_q[bank] &&
+            (read_row_q[bank] == need_row[bank]) && valid_q[bank][need_row[bank]][w] &&
+            (tag_rdata[bank][w].ptag == uc_ptag(window_paddr[i]));
+      end
+    end
+    for (int b = 0; b < UcBanks; b++) begin
+      bank_hit[b] = hit_way[1'(b)^steer_block_i.start[UcIndexLow]];
+    end
+  end
+
+  // Up to three hit lines of each window, lowest way first
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      logic    [UcWays-1:0] left;
+      logic    bank;
+      bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
+      left = hit_way[i];
+      window_cover[i] = '0;
+      window_starts[i] = '0;
+      window_cracks[i] = '0;
+      for (int j = 0; j < UcMaxWindowLines; j++) begin
+        slot_valid[i][j] = 1'b0;
+        slot_way[i][j]   = '0;
+        for (int w = UcWays - 1; w >= 0; w--) begin
+          if (left[w]) begin
+            slot_valid[i][j] = 1'b1;
+            slot_way[i][j]   = UcWayWidth'(w);
+          end
+        end
+        if (slot_valid[i][j]) begin
+          left[slot_way[i][j]] = 1'b0;
+        end
+      end
+      extra_hit[i] = left;
+      for (int j = 0; j < UcMaxWindowLines; j++) begin
+        logic [UcWayWidth-1:0] way;
+        way = slot_way[i][j];
+        slot_first[i][j] = tag_rdata[bank][way].first;
+        slot_count[i][j] = UcLineCntWidth
+            '($countones(tag_rdata[bank][way].starts) + $countones(tag_rdata[bank][way].cracks));
+        slot_range[i][j] = uc_range(tag_rdata[bank][way].first, tag_rdata[bank][way].last_end);
+        if (slot_valid[i][j]) begin
+          window_cover[i]  = window_cover[i] | slot_range[i][j];
+          window_starts[i] = window_starts[i] | tag_rdata[bank][way].starts;
+          window_cracks[i] = window_cracks[i] | tag_rdata[bank][way].cracks;
+        end
+      end
+    end
+  end
+
+  // Union over both windows. A straddle out of the first window covers parcel 16.
+  assign span_cover = {1'b0, window_cover[1][UcWindowParcels-1:0], {UcWindowParcels{1'b0}}} |
+      {{UcWindowParcels{1'b0}}, window_cover[0]};
+  assign starts = {window_starts[1], window_starts[0]};
+  assign cracks = {window_cracks[1], window_cracks[0]};
+
+  // Entry parcel. After a block that fell through, a first instruction at parcel
+  // one means the previous block's last instruction straddles; the queue's
+  // continuity check catches a wrong guess.
+  assign prev_taken = (final_valid_i && (final_i.ptr == prev_ptr_q)) ? final_i.taken : prev_taken_q;
+  assign entry_guess = prev_known_q && (prev_ptr_q == ftq_dec(
+      steer_block_i.ptr
+  )) && !prev_taken && !starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}] &&
+      starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+1'b1];
+
+
+  assign hit_first_o = steer_valid_i && !blocked_fault &&
+      starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+UcPosWidth'(entry_guess)] &&
+      (|hit_way[0]);
+  assign full_cover = uc_covers(
+      span_cover,
+      starts,
+      window_cover[0][UcWindowParcels],
+      window_starts[1][0],
+      steer_block_i.start[UcIndexLow-1:1],
+      entry_guess,
+      steer_block_i.len
+  );
+  assign hit_full_o = steer_valid_i && !blocked_fault && full_cover;
+
+  // Lane of the first micro-op of each slot, counted from the block's first
+  always_comb begin
+    logic [LaneWidth-1:0] origin;
+    origin = uops_before(starts, cracks, (SpanParcels + 1)'(steer_block_i.start[UcIndexLow-1:1]));
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < UcMaxWindowLines; j++) begin
+        logic [SpanParcels:0] first;
+        first = (SpanParcels + 1)'(slot_first[i][j]) + (SpanParcels + 1)'(i * UcWindowParcels);
+        slot_base[i][j] = uops_before(starts, cracks, first) - origin;
+      end
+    end
+  end
+
+  // Data read of the hit lines
+  assign fast_ready_o = read_ready && !wr_steal;
+  assign fast_fire = fast_valid_i && fast_ready_o;
+
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      for (int w = 0; w < UcWays; w++) begin
+        logic write_here;
+        write_here = fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
+            (fill_wr_i.way == UcWayWidth'(w));
+        data_req[b][w] = (fast_fire && bank_hit[b][w]) || write_here;
+        data_we[b][w] = write_here;
+        data_addr[b][w] = write_here ? fill_wr_i.index.row : need_row[b];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      touch_o[i].valid = fast_fire && (|hit_way[i]);
+      touch_o[i].index.bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
+      touch_o[i].index.row = need_row[steer_block_i.start[UcIndexLow]^1'(i)];
+      touch_o[i].ways = hit_way[i];
+    end
+  end
+
+  // Previous steered block, for the entry parcel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_known_q <= 1'b0;
+      prev_ptr_q   <= '0;
+      prev_taken_q <= 1'b0;
+    end else begin
+      if (squash_i.valid && (squash_i.all || (squash_i.keep_ptr != prev_ptr_q))) begin
+        prev_known_q <= 1'b0;
+      end else if (steer_fire_i) begin
+        prev_known_q <= 1'b1;
+        prev_ptr_q <= steer_block_i.ptr;
+        prev_taken_q <= (final_valid_i && (final_i.ptr == steer_block_i.ptr)) ? final_i.taken :
+            steer_block_i.taken;
+      end else if (final_valid_i && (final_i.ptr == prev_ptr_q)) begin
+        prev_taken_q <= final_i.taken;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read stages
+  // ---------------------------------------------------------------------------
+  cu_uc_read u_read (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .fire_i              (fast_fire),
+      .block_i             (steer_block_i),
+      .entry_i             (entry_guess),
+      .slot_valid_i        (slot_valid),
+      .slot_way_i          (slot_way),
+      .slot_count_i        (slot_count),
+      .slot_base_i         (slot_base),
+      .cover_i             (span_cover),
+      .starts_i            (starts),
+      .first_straddles_i   (window_cover[0][UcWindowParcels]),
+      .second_starts_zero_i(window_starts[1][0]),
+      .ready_o             (read_ready),
+      .hold_o              (read_hold),
+      .wait_final_o        (wait_final_o),
+      .bounce_o            (bounce_o),
+      .bank_data_i         (data_rdata),
+      .final_valid_i       (final_valid_i),
+      .final_i             (final_i),
+      .squash_i            (squash_i),
+      .alloc_valid_o       (alloc_valid_o),
+      .alloc_ready_i       (alloc_ready_i),
+      .alloc_o             (alloc_o),
+      .alloc_uops_o        (alloc_uops_o),
+      .end_valid_o         (end_valid_o),
+      .end_pc_o            (end_pc_o),
+      .end_straddle_o      (end_straddle_o),
+      .early_valid_o       (early_valid_o),
+      .early_o             (early_o),
+      .ev_block_o          (ev_block_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Valid bits and owners
+  // ---------------------------------------------------------------------------
+  logic [IcacheSetWidth-1:0] kill_prev_set;
+  assign kill_prev_set = kill_set_i - 1'b1;
+
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      for (int r = 0; r < UcRows; r++) begin
+        for (int w = 0; w < UcWays; w++) begin
+          logic                      write_here;
+          logic                      set_high;
+          logic [IcacheWayWidth-1:0] owner;
+          logic                      next_valid;
+          logic [IcacheWayWidth-1:0] next_way;
+          logic                      killed;
+          write_here = fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
+              (fill_wr_i.index.row == UcRowWidth'(r)) && (fill_wr_i.way == UcWayWidth'(w));
+          set_high = write_here ? fill_wr_i.tag.ptag[0] : set_high_q[b][r][w];
+          owner = write_here ? fill_wr_i.owner_way : owner_q[b][r][w];
+          next_valid = write_here ? fill_wr_i.next_valid : next_valid_q[b][r][w];
+          next_way = write_here ? fill_wr_i.next_way : next_way_q[b][r][w];
+
+          // Both windows of the killed line, and a high window whose last
+          // instruction straddles into it
+          killed = kill_valid_i && (
+              ((kill_set_i[UcRowWidth-1:0] == UcRowWidth'(r)) &&
+               (set_high == kill_set_i[IcacheSetWidth-1]) && (owner == kill_way_i)) ||
+              ((b == 1) && (kill_prev_set[UcRowWidth-1:0] == UcRowWidth'(r)) &&
+               (set_high == kill_prev_set[IcacheSetWidth-1]) && next_valid &&
+               (next_way == kill_way_i)));
+
+          valid_d[b][r][w] = valid_q[b][r][w];
+          if (fill_inv_valid_i && (fill_inv_i.index.bank == 1'(b)) &&
+              (fill_inv_i.index.row == UcRowWidth'(r)) && fill_inv_i.ways[w]) begin
+            valid_d[b][r][w] = 1'b0;
+          end
+          if (write_here) begin
+            valid_d[b][r][w] = 1'b1;
+          end
+          if (killed || fencei_i || !enable_i) begin
+            valid_d[b][r][w] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  // owners are only read under their valid bit
+  always_ff @(posedge clk_i) begin
+    if (fill_wr_grant) begin
+      set_high_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <= fill_wr_i.tag.ptag[0];
+      owner_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <= fill_wr_i.owner_way;
+      next_valid_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <=
+          fill_wr_i.next_valid;
+      next_way_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <= fill_wr_i.next_way;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT_KNOWN(HitFirstKnown, hit_first_o)
+  `CU_ASSERT_KNOWN(FastReadyKnown, fast_ready_o)
+  `CU_ASSERT_KNOWN(TagGrantKnown, fill_tag_req_ready_o)
+  `CU_ASSERT_KNOWN(WriteGrantKnown, fill_wr_ready_o)
+  `CU_ASSERT(FastOnlyOnHit, fast_fire |-> hit_first_o)
+  `CU_ASSERT(NoFastFault, fast_fire |-> !blocked_fault)
+  `CU_ASSERT(FullImpliesFirst, hit_full_o |-> hit_first_o)
+  `CU_ASSERT(AtMostThreeLines, steer_valid_i |-> (extra_hit == '0))
+  `CU_ASSERT(GrantsExclusive, !(fill_wr_grant && (fill_tag_grant || lookup_read || fast_fire)))
+  `CU_ASSERT(
+      WriteIntoFreeWay,
+      fill_wr_grant && !(fill_inv_valid_i && (fill_inv_i.index == fill_wr_i.index) && fill_inv_i.ways[fill_wr_i.way]) |-> !valid_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way])
+  `CU_ASSERT_STABLE_HS(FillTagReqStable, fill_tag_req_valid_i, fill_tag_req_ready_o, fill_tag_req_i)
+  `CU_ASSERT_STABLE_HS(FillWriteStable, fill_wr_valid_i, fill_wr_ready_o, fill_wr_i)
+  `CU_ASSERT(FenceClears, fencei_i |=> (valid_q == '0))
+  `CU_ASSERT(DisabledEmpty, !enable_i |=> (valid_q == '0))
+
+  for (genvar i = 0; i < 2; i++) begin : g_window_check
+    for (genvar j = 0; j < UcMaxWindowLines; j++) begin : g_line
+      for (genvar k = j + 1; k < UcMaxWindowLines; k++) begin : g_pair
+        `CU_ASSERT(LinesDisjoint,
+                   steer_valid_i && slot_valid[i][j] && slot_valid[i][k] |->
+                   (slot_range[i][j] & slot_range[i][k]) == '0)
+      end
+    end
+  end
+
+  `CU_COVER(CoverHitFull, fast_fire && hit_full_o)
+  `CU_COVER(CoverHitTwoWindows, fast_fire && (|hit_way[0]) && (|hit_way[1]))
+  `CU_COVER(CoverEntryParcel, fast_fire && entry_guess)
+  `CU_COVER(CoverTagSteal, tag_steal)
+  `CU_COVER(CoverWriteSteal, wr_steal && fill_wr_grant)
+  `CU_COVER(CoverKill, kill_valid_i && (valid_q != valid_d))
+
+endmodule

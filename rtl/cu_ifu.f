@@ -13,6 +13,7 @@ rtl/hist/cu_bim.sv
 rtl/hist/cu_tage.sv
 rtl/hist/cu_ras.sv
 rtl/ftq/cu_ftq.sv
+rtl/ftq/cu_early_arb.sv
 rtl/ftq/cu_recovery.sv
 rtl/itlb/cu_itlb.sv
 rtl/itlb/cu_csr.sv

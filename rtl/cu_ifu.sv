@@ -1,12 +1,13 @@
 `include "cu_assert.svh"
 
 // Culiacan-IFU top level. The predictor writes one block a cycle into the fetch
-// target queue, the steer stage hands blocks in order to the slow path (cache
-// read, predecode, decode), and the micro-op queue delivers up to eight
-// micro-ops a cycle in order. Recovery arbitrates every redirect and squashes
-// younger work in all units.
+// target queue, the steer stage hands blocks in order to the micro-op cache or
+// the slow path (cache read, predecode, decode), and the micro-op queue delivers
+// up to eight micro-ops a cycle in order. Recovery arbitrates every redirect and
+// squashes younger work in all units.
 module cu_ifu
   import cu_pkg::*;
+  import cu_uc_pkg::*;
 #(
     parameter bit UOP_CACHE_EN = 1'b1,
     parameter bit PREFETCH_EN  = 1'b1,
@@ -147,6 +148,37 @@ module cu_ifu
   uopq_write_t     [DecodeWriteWidth-1:0]               uop_wr;
   logic                                                 cont_valid;
   cont_redirect_t                                       cont;
+  logic                                                 pd_early_valid;
+  early_redirect_t                                      pd_early;
+  logic                                                 pd_fill_valid;
+  pd_fill_t                                             pd_fill;
+  logic            [                 1:0]               ic_kill_valid;
+  uc_kill_set_t                                         ic_kill_set;
+  uc_kill_way_t                                         ic_kill_way;
+
+  // fast path
+  logic                                                 uc_enable;
+  logic                                                 steer_valid;
+  logic                                                 steer_fire;
+  logic                                                 fast_valid;
+  logic                                                 fast_ready;
+  logic                                                 uc_lookup_valid;
+  logic            [      VaddrWidth-1:0]               uc_lookup_start;
+  logic                                                 uc_hit_first;
+  logic                                                 uc_hit_full;
+  logic                                                 uc_wait_final;
+  logic                                                 uc_bounce;
+  logic                                                 fast_alloc_valid;
+  logic                                                 fast_alloc_ready;
+  uopq_alloc_t                                          fast_alloc;
+  uop_t            [    MaxBlockUops-1:0]               fast_uops;
+  logic                                                 fast_end_valid;
+  logic            [      VaddrWidth-1:0]               fast_end_pc;
+  logic                                                 fast_end_straddle;
+  logic                                                 fast_early_valid;
+  early_redirect_t                                      fast_early;
+  logic                                                 ev_uc_block;
+  logic                                                 ev_path_switch;
 
   // handshake outputs before the reset gate
   logic            [    DeliverWidth-1:0]               deliver_valid;
@@ -290,22 +322,22 @@ module cu_ifu
       .ev_miss_o       (ev_itlb_miss)
   );
 
-  assign event_inc[EvBlocks]      = {3'd0, ev_block};
-  assign event_inc[EvOverrides]   = {3'd0, ev_override};
-  assign event_inc[EvRedirects]   = {3'd0, ev_redirect};
-  assign event_inc[EvIcacheMiss]  = {3'd0, ev_ic_miss};
-  assign event_inc[EvUops]        = ev_uops;
-  assign event_inc[EvItlbMiss]    = {3'd0, ev_itlb_miss};
-  assign event_inc[EvEarlyRedir]  = {3'd0, ev_early};
-  assign event_inc[EvDeliverIdle] = {3'd0, ev_idle};
-  assign event_inc[EvUcBlocks]    = '0;
-  assign event_inc[EvPathSwitch]  = '0;
-  assign event_inc[EvIcacheStall] = '0;
-  assign event_inc[EvPrefetchReq] = '0;
+  assign event_inc[EvBlocks]       = {3'd0, ev_block};
+  assign event_inc[EvOverrides]    = {3'd0, ev_override};
+  assign event_inc[EvRedirects]    = {3'd0, ev_redirect};
+  assign event_inc[EvIcacheMiss]   = {3'd0, ev_ic_miss};
+  assign event_inc[EvUops]         = ev_uops;
+  assign event_inc[EvItlbMiss]     = {3'd0, ev_itlb_miss};
+  assign event_inc[EvEarlyRedir]   = {3'd0, ev_early};
+  assign event_inc[EvDeliverIdle]  = {3'd0, ev_idle};
+  assign event_inc[EvUcBlocks]     = {3'd0, ev_uc_block};
+  assign event_inc[EvPathSwitch]   = {3'd0, ev_path_switch};
+  assign event_inc[EvIcacheStall]  = '0;
+  assign event_inc[EvPrefetchReq]  = '0;
   assign event_inc[EvPrefetchDrop] = '0;
-  assign event_inc[EvPmpDeny]     = '0;
-  assign event_inc[EvReserved14]  = '0;
-  assign event_inc[EvReserved15]  = '0;
+  assign event_inc[EvPmpDeny]      = '0;
+  assign event_inc[EvReserved14]   = '0;
+  assign event_inc[EvReserved15]   = '0;
 
   cu_csr #(
       .UOP_CACHE_EN(UOP_CACHE_EN),
@@ -341,6 +373,21 @@ module cu_ifu
       .sp_valid_o        (sp_valid),
       .sp_ready_i        (sp_ready),
       .sp_block_o        (sp_block),
+      .fast_valid_o      (fast_valid),
+      .fast_ready_i      (fast_ready),
+      .steer_valid_o     (steer_valid),
+      .steer_fire_o      (steer_fire),
+      .p1_valid_i        (tage_p1_valid),
+      .p1_start_i        (tage_p1_pc),
+      .uc_lookup_valid_o (uc_lookup_valid),
+      .uc_lookup_start_o (uc_lookup_start),
+      .uc_hit_first_i    (uc_hit_first),
+      .uc_hit_full_i     (uc_hit_full),
+      .uc_wait_final_i   (uc_wait_final),
+      .uc_bounce_i       (uc_bounce),
+      .cont_valid_i      (cont_valid),
+      .cont_i            (cont),
+      .ev_path_switch_o  (ev_path_switch),
       .rd_ptr_i          (ftq_rd_ptr),
       .rd_entry_o        (ftq_rd_entry),
       .squash_i          (squash),
@@ -355,6 +402,17 @@ module cu_ifu
       .ras_commit_valid_o(ras_commit_valid),
       .ras_commit_op_o   (ras_commit_op),
       .ras_commit_addr_o (ras_commit_addr)
+  );
+
+  cu_early_arb u_early_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slow_valid_i (pd_early_valid),
+      .slow_i       (pd_early),
+      .fast_valid_i (fast_early_valid),
+      .fast_i       (fast_early),
+      .early_valid_o(early_valid),
+      .early_o      (early)
   );
 
   cu_recovery u_recovery (
@@ -399,6 +457,9 @@ module cu_ifu
       .inval_ready_o     (inval_ready),
       .inval_addr_i      (inval_addr_i),
       .fencei_i          (fencei),
+      .kill_valid_o      (ic_kill_valid),
+      .kill_set_o        (ic_kill_set),
+      .kill_way_o        (ic_kill_way),
       .m_axi_arvalid_o   (m_axi_arvalid),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_ar_o        (m_axi_ar_o),
@@ -409,29 +470,34 @@ module cu_ifu
   );
 
   cu_predecode u_predecode (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .blk_valid_i    (sp_valid),
-      .blk_ready_o    (sp_ready),
-      .blk_i          (sp_block),
-      .final_valid_i  (ftq_final_valid),
-      .final_i        (ftq_final),
-      .squash_i       (squash),
-      .ic_req_valid_o (ic_req_valid),
-      .ic_req_ready_i (ic_req_ready),
-      .ic_req_o       (ic_req),
-      .ic_resp_valid_i(ic_resp_valid),
-      .ic_resp_i      (ic_resp),
-      .ic_flush_o     (ic_flush),
-      .alloc_valid_o  (alloc_valid),
-      .alloc_ready_i  (alloc_ready),
-      .alloc_o        (alloc),
-      .alloc_slot_i   (alloc_slot),
-      .insn_valid_o   (pd_valid),
-      .insn_o         (pd_insn),
-      .insn_ready_i   (pd_ready),
-      .early_valid_o  (early_valid),
-      .early_o        (early)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .blk_valid_i        (sp_valid),
+      .blk_ready_o        (sp_ready),
+      .blk_i              (sp_block),
+      .final_valid_i      (ftq_final_valid),
+      .final_i            (ftq_final),
+      .squash_i           (squash),
+      .ic_req_valid_o     (ic_req_valid),
+      .ic_req_ready_i     (ic_req_ready),
+      .ic_req_o           (ic_req),
+      .ic_resp_valid_i    (ic_resp_valid),
+      .ic_resp_i          (ic_resp),
+      .ic_flush_o         (ic_flush),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_ready_i      (alloc_ready),
+      .alloc_o            (alloc),
+      .alloc_slot_i       (alloc_slot),
+      .insn_valid_o       (pd_valid),
+      .insn_o             (pd_insn),
+      .insn_ready_i       (pd_ready),
+      .early_valid_o      (pd_early_valid),
+      .early_o            (pd_early),
+      .fill_valid_o       (pd_fill_valid),
+      .fill_o             (pd_fill),
+      .fast_end_valid_i   (fast_end_valid),
+      .fast_end_pc_i      (fast_end_pc),
+      .fast_end_straddle_i(fast_end_straddle)
   );
 
   cu_decode u_decode (
@@ -446,6 +512,103 @@ module cu_ifu
   );
 
   // ---------------------------------------------------------------------------
+  // Micro-op cache
+  // ---------------------------------------------------------------------------
+  assign uc_enable = UOP_CACHE_EN && ctrl.uop_cache_en;
+
+  if (UOP_CACHE_EN) begin : g_uc
+    // fill unit requests into the arrays
+    logic              fill_tag_req_valid;
+    uc_index_t         fill_tag_req;
+    logic              fill_tag_req_ready;
+    logic              fill_tag_rsp_valid;
+    uc_tag_rsp_t       fill_tag_rsp;
+    logic              fill_inv_valid;
+    uc_inv_t           fill_inv;
+    logic              fill_wr_valid;
+    uc_fill_wr_t       fill_wr;
+    logic              fill_wr_ready;
+    uc_touch_t   [1:0] uc_touch;
+
+    cu_uc u_uc (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .enable_i            (uc_enable),
+        .lookup_valid_i      (uc_lookup_valid),
+        .lookup_start_i      (uc_lookup_start),
+        .steer_valid_i       (steer_valid),
+        .steer_block_i       (sp_block),
+        .steer_fire_i        (steer_fire),
+        .hit_first_o         (uc_hit_first),
+        .hit_full_o          (uc_hit_full),
+        .fast_valid_i        (fast_valid),
+        .fast_ready_o        (fast_ready),
+        .wait_final_o        (uc_wait_final),
+        .bounce_o            (uc_bounce),
+        .final_valid_i       (ftq_final_valid),
+        .final_i             (ftq_final),
+        .squash_i            (squash),
+        .alloc_valid_o       (fast_alloc_valid),
+        .alloc_ready_i       (fast_alloc_ready),
+        .alloc_o             (fast_alloc),
+        .alloc_uops_o        (fast_uops),
+        .end_valid_o         (fast_end_valid),
+        .end_pc_o            (fast_end_pc),
+        .end_straddle_o      (fast_end_straddle),
+        .early_valid_o       (fast_early_valid),
+        .early_o             (fast_early),
+        .kill_valid_i        (ic_kill_valid),
+        .kill_set_i          (ic_kill_set),
+        .kill_way_i          (ic_kill_way),
+        .fencei_i            (fencei),
+        .fill_tag_req_valid_i(fill_tag_req_valid),
+        .fill_tag_req_i      (fill_tag_req),
+        .fill_tag_req_ready_o(fill_tag_req_ready),
+        .fill_tag_rsp_valid_o(fill_tag_rsp_valid),
+        .fill_tag_rsp_o      (fill_tag_rsp),
+        .fill_inv_valid_i    (fill_inv_valid),
+        .fill_inv_i          (fill_inv),
+        .fill_wr_valid_i     (fill_wr_valid),
+        .fill_wr_i           (fill_wr),
+        .fill_wr_ready_o     (fill_wr_ready),
+        .touch_o             (uc_touch),
+        .ev_block_o          (ev_uc_block)
+    );
+
+    // The fill unit joins here; until then no line is ever written.
+    assign fill_tag_req_valid = 1'b0;
+    assign fill_tag_req       = '0;
+    assign fill_inv_valid     = 1'b0;
+    assign fill_inv           = '0;
+    assign fill_wr_valid      = 1'b0;
+    assign fill_wr            = '0;
+    logic unused_fill;
+    assign unused_fill = ^{fill_tag_req_ready, fill_tag_rsp_valid, fill_tag_rsp, fill_wr_ready,
+                           uc_touch, pd_fill_valid, pd_fill, uop_wr_valid, uop_wr};
+  end else begin : g_no_uc
+    // every block takes the slow path
+    assign uc_hit_first      = 1'b0;
+    assign uc_hit_full       = 1'b0;
+    assign fast_ready        = 1'b0;
+    assign uc_wait_final     = 1'b0;
+    assign uc_bounce         = 1'b0;
+    assign fast_alloc_valid  = 1'b0;
+    assign fast_alloc        = '0;
+    assign fast_uops         = '0;
+    assign fast_end_valid    = 1'b0;
+    assign fast_end_pc       = '0;
+    assign fast_end_straddle = 1'b0;
+    assign fast_early_valid  = 1'b0;
+    assign fast_early        = '0;
+    assign ev_uc_block       = 1'b0;
+
+    logic unused_uc;
+    assign unused_uc = ^{uc_enable, uc_lookup_valid, uc_lookup_start, steer_valid, steer_fire,
+                         fast_valid, fast_alloc_ready, ic_kill_valid, ic_kill_set, ic_kill_way,
+                         pd_fill_valid, pd_fill};
+  end
+
+  // ---------------------------------------------------------------------------
   // Micro-op queue
   // ---------------------------------------------------------------------------
   cu_uopq u_uopq (
@@ -455,6 +618,10 @@ module cu_ifu
       .alloc_ready_o  (alloc_ready),
       .alloc_i        (alloc),
       .alloc_slot_o   (alloc_slot),
+      .fast_valid_i   (fast_alloc_valid),
+      .fast_ready_o   (fast_alloc_ready),
+      .fast_i         (fast_alloc),
+      .fast_uops_i    (fast_uops),
       .wr_valid_i     (uop_wr_valid),
       .wr_i           (uop_wr),
       .squash_i       (squash),

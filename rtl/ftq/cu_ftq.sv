@@ -2,10 +2,10 @@
 
 // Fetch target queue. P2 enqueues each predicted block at the tail and P3
 // overwrites its range a cycle later with the final prediction. The steer stage
-// hands entries in order to the slow path, sending a block in its enqueue cycle
-// when the queue has nothing older to steer. Redirects read and annotate
-// entries by pointer, and committed entries are walked one a cycle into
-// training and freed as their training record is taken.
+// hands entries in order to the micro-op cache or the slow path, sending a block
+// in its enqueue cycle when the queue has nothing older to steer. Redirects read
+// and annotate entries by pointer, and committed entries are walked one a cycle
+// into training and freed as their training record is taken.
 module cu_ftq
   import cu_pkg::*;
 (
@@ -28,6 +28,23 @@ module cu_ftq
     output logic         sp_valid_o,
     input  logic         sp_ready_i,
     output fetch_block_t sp_block_o,
+    output logic         fast_valid_o,
+    input  logic         fast_ready_i,
+    output logic         steer_valid_o,
+    output logic         steer_fire_o,
+
+    // micro-op cache lookup of the block steered next cycle, and its result
+    input  logic                            p1_valid_i,
+    input  logic           [VaddrWidth-1:0] p1_start_i,
+    output logic                            uc_lookup_valid_o,
+    output logic           [VaddrWidth-1:0] uc_lookup_start_o,
+    input  logic                            uc_hit_first_i,
+    input  logic                            uc_hit_full_i,
+    input  logic                            uc_wait_final_i,
+    input  logic                            uc_bounce_i,
+    input  logic                            cont_valid_i,
+    input  cont_redirect_t                  cont_i,
+    output logic                            ev_path_switch_o,
 
     // recovery
     input  ftq_ptr_t   rd_ptr_i,
@@ -154,16 +171,31 @@ module cu_ftq
   assign final_seen_d = (final_seen_q & ~enq_we) | final_we;
 
   // Steer stage
+  ftq_ptr_t steer_at;
+  logic     steer_valid;
+  logic     force_slow;
+  logic     choose_fast;
+  logic     force_q;
+  ftq_ptr_t force_ptr_q;
+  logic     stick_slow_q;
+  logic     last_fast_q;
+  logic     last_known_q;
+
+  // A provisional fast-path block whose final range is not covered comes back in
+  // its P3 cycle. It is the block steered last, so the stage steps back one entry
+  // and sends it to the slow path now.
+  assign steer_at = uc_bounce_i ? ftq_dec(steer_ptr_q) : steer_ptr_q;
+
   always_comb begin
     ftq_entry_t steer_entry;
-    steer_entry = entries_q[steer_ptr_q.idx];
-    if (final_fire && (final_i.ptr == steer_ptr_q)) begin
+    steer_entry = entries_q[steer_at.idx];
+    if (final_fire && (final_i.ptr == steer_at)) begin
       steer_entry = apply_final(steer_entry, final_i);
     end
 
-    sp_block_o.ptr = steer_ptr_q;
-    if (steer_ptr_q == tail_ptr_q) begin
-      sp_valid_o             = enq_fire;
+    sp_block_o.ptr = steer_at;
+    if (steer_at == tail_ptr_q) begin
+      steer_valid            = enq_fire;
       sp_block_o.provisional = 1'b1;
       sp_block_o.start       = enq_i.start;
       sp_block_o.len         = enq_i.len;
@@ -174,9 +206,9 @@ module cu_ftq
       sp_block_o.trans       = enq_i.trans;
     end else begin
       // An entry whose P3 record is late (the return stack stalled P3) is still
-      // sent as provisional, so the slow path never mistakes its range for final.
-      sp_valid_o             = 1'b1;
-      sp_block_o.provisional = !final_seen_q[steer_ptr_q.idx] && !final_we[steer_ptr_q.idx];
+      // sent as provisional, so neither path mistakes its range for final.
+      steer_valid            = 1'b1;
+      sp_block_o.provisional = !final_seen_q[steer_at.idx] && !final_we[steer_at.idx];
       sp_block_o.start       = steer_entry.start;
       sp_block_o.len         = steer_entry.len;
       sp_block_o.slots       = steer_entry.slots;
@@ -185,9 +217,71 @@ module cu_ftq
       sp_block_o.target      = steer_entry.target;
       sp_block_o.trans       = steer_entry.trans;
     end
+
+    // The steer stage holds while the last fast-path block waits for its final range,
+    // so that a bounce only ever steps back one entry.
+    if (uc_wait_final_i) begin
+      steer_valid = 1'b0;
+    end
   end
 
-  assign steer_fire = sp_valid_o && sp_ready_i;
+  // Path choice. A provisional block goes fast when its first instruction is
+  // cached, a final block only when its whole range is. A block refused by the
+  // queue's continuity check, a bounced block and a block already offered to the
+  // slow path stay on the slow path.
+  assign force_slow = uc_bounce_i || stick_slow_q || (force_q && (steer_at == force_ptr_q));
+  assign choose_fast = !force_slow && (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i);
+  assign sp_valid_o = steer_valid && !choose_fast;
+  assign fast_valid_o = steer_valid && choose_fast;
+  assign steer_valid_o = steer_valid;
+  assign steer_fire = (sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i);
+  assign steer_fire_o = steer_fire;
+  assign ev_path_switch_o = steer_fire && last_known_q && (fast_valid_o != last_fast_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_q      <= 1'b0;
+      force_ptr_q  <= '0;
+      stick_slow_q <= 1'b0;
+      last_fast_q  <= 1'b0;
+      last_known_q <= 1'b0;
+    end else begin
+      if (cont_valid_i) begin
+        force_q     <= 1'b1;
+        force_ptr_q <= cont_i.ptr;
+      end else if (uc_bounce_i && !steer_fire) begin
+        force_q     <= 1'b1;
+        force_ptr_q <= steer_at;
+      end else if (steer_fire && (steer_at == force_ptr_q)) begin
+        force_q <= 1'b0;
+      end
+
+      if (squash_i.valid || steer_fire) begin
+        stick_slow_q <= 1'b0;
+      end else if (sp_valid_o) begin
+        stick_slow_q <= 1'b1;
+      end
+
+      if (steer_fire) begin
+        last_fast_q  <= fast_valid_o;
+        last_known_q <= 1'b1;
+      end
+    end
+  end
+
+  // Tag read for the block steered next cycle: the entry at the next steer
+  // pointer, the block enqueued now, or the block in P1.
+  always_comb begin
+    uc_lookup_valid_o = 1'b1;
+    if (steer_ptr_d == tail_ptr_d) begin
+      uc_lookup_valid_o = p1_valid_i;
+      uc_lookup_start_o = p1_start_i;
+    end else if (steer_ptr_d == tail_ptr_q) begin
+      uc_lookup_start_o = enq_i.start;
+    end else begin
+      uc_lookup_start_o = entries_q[steer_ptr_d.idx].start;
+    end
+  end
 
   // Redirect read port
   always_comb begin
@@ -247,7 +341,7 @@ module cu_ftq
     keep_next    = ftq_inc(squash_i.keep_ptr);
 
     tail_ptr_d   = enq_fire ? ftq_inc(tail_ptr_q) : tail_ptr_q;
-    steer_ptr_d  = steer_fire ? ftq_inc(steer_ptr_q) : steer_ptr_q;
+    steer_ptr_d  = steer_fire ? ftq_inc(steer_at) : steer_at;
     commit_ptr_d = commit_valid_i ? ftq_inc(commit_i.ptr) : commit_ptr_q;
     train_ptr_d  = train_fire ? ftq_inc(train_ptr_q) : train_ptr_q;
 
@@ -309,7 +403,19 @@ module cu_ftq
   `CU_ASSERT_KNOWN(TrainValidKnown, train_valid_o)
   `CU_ASSERT_KNOWN(RasCommitValidKnown, ras_commit_valid_o)
 
+  `CU_ASSERT(BounceStepsBack, uc_bounce_i |-> final_valid_i && (final_i.ptr == ftq_dec(steer_ptr_q
+                              )))
+  `CU_ASSERT(OnePath, !(sp_valid_o && fast_valid_o))
+  `CU_ASSERT(NoFastWhenForced, fast_valid_o |-> !force_slow)
+  `CU_ASSERT(
+      NoFastFault,
+      fast_valid_o |-> (sp_block_o.trans.fault0 == FaultNone) && (sp_block_o.trans.fault1 == FaultNone) && !sp_block_o.trans.pmp_deny0 && !sp_block_o.trans.pmp_deny1)
+  `CU_ASSERT(HoldWhileWaiting, uc_wait_final_i |-> !steer_fire)
+
   `CU_COVER(CoverFull, full)
+  `CU_COVER(CoverBounce, uc_bounce_i)
+  `CU_COVER(CoverFastToSlow, steer_fire && sp_valid_o && last_known_q && last_fast_q)
+  `CU_COVER(CoverSlowToFast, steer_fire && fast_valid_o && last_known_q && !last_fast_q)
   `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
   `CU_COVER(CoverFinalBypass, steer_fire && final_fire && (final_i.ptr == steer_ptr_q))
   `CU_COVER(CoverSquashWrap, squash_i.valid && (squash_i.keep_ptr.wrap != tail_ptr_q.wrap))

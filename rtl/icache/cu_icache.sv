@@ -31,6 +31,11 @@ module cu_icache
     // verilator lint_on UNUSEDSIGNAL
     input  logic                  fencei_i,
 
+    // valid lines lost to a fill's eviction [0] or to the invalidation port [1]
+    output logic [1:0]                     kill_valid_o,
+    output logic [1:0][IcacheSetWidth-1:0] kill_set_o,
+    output logic [1:0][IcacheWayWidth-1:0] kill_way_o,
+
     output logic    m_axi_arvalid_o,
     input  logic    m_axi_arready_i,
     output axi_ar_t m_axi_ar_o,
@@ -212,8 +217,8 @@ module cu_icache
     fetch_resp_o.data_hi = demand_first_q ? hit_data[HalfHi] : demand_data_q[HalfHi];
     fetch_resp_o.err_lo  = demand_q[HalfLo].err;
     fetch_resp_o.err_hi  = demand_q[HalfHi].err;
-    fetch_resp_o.way_lo  = '0;
-    fetch_resp_o.way_hi  = '0;
+    fetch_resp_o.way_lo  = way_encode(demand_q[HalfLo].hit_way);
+    fetch_resp_o.way_hi  = way_encode(demand_q[HalfHi].hit_way);
   end
 
   // MSHR lookup and allocation
@@ -327,8 +332,14 @@ module cu_icache
   way_mask_t [IcacheSets-1:0] valid_set;
   way_mask_t [IcacheSets-1:0] valid_clear;
 
-  // Eviction (fill_write over a valid fill_way) and invalidation (inval_match)
-  // are the events the micro-op cache will take its kills from.
+  // Kills for the micro-op cache's inclusion
+  assign kill_valid_o[0] = fill_write && fill_set_valid[fill_way];
+  assign kill_set_o[0]   = fill_set;
+  assign kill_way_o[0]   = fill_way;
+  assign kill_valid_o[1] = |inval_match;
+  assign kill_set_o[1]   = inval_set;
+  assign kill_way_o[1]   = way_encode(inval_match);
+
   always_comb begin
     valid_set   = '0;
     valid_clear = '0;
@@ -396,8 +407,9 @@ module cu_icache
       end else begin
         for (int h = 0; h < NumHalves; h++) begin
           if (fill_forward[h]) begin
-            demand_q[h].done <= 1'b1;
-            demand_q[h].err  <= fill_err;
+            demand_q[h].done    <= 1'b1;
+            demand_q[h].err     <= fill_err;
+            demand_q[h].hit_way <= way_mask_t'(1) << fill_way;
           end
           if (miss_event[h]) demand_q[h].counted <= 1'b1;
         end

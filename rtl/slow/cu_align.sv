@@ -33,12 +33,15 @@ module cu_align
     output logic     ic_flush_o,
 
     // aligned block to S2
-    output logic                                          out_valid_o,
-    input  logic                                          out_ready_i,
-    output fetch_block_t                                  out_blk_o,
-    output logic         [BlockParcels:0][ParcelBits-1:0] out_parcels_o,
-    output fault_e                                        out_fault_lo_o,
-    output fault_e                                        out_fault_hi_o
+    output logic                                              out_valid_o,
+    input  logic                                              out_ready_i,
+    output fetch_block_t                                      out_blk_o,
+    output logic         [    BlockParcels:0][ParcelBits-1:0] out_parcels_o,
+    output fault_e                                            out_fault_lo_o,
+    output fault_e                                            out_fault_hi_o,
+    output logic         [IcacheWayWidth-1:0]                 out_way_lo_o,
+    output logic         [IcacheWayWidth-1:0]                 out_way_hi_o,
+    output logic                                              out_hi_used_o
 );
 
   localparam int unsigned AlignParcels = BlockParcels + 1;
@@ -377,9 +380,20 @@ module cu_align
   logic unused_final;
   assign unused_final = ^{final_i.override, final_i.meta, final_i.ras};
 
-  // the ways are for the micro-op cache's fill unit
-  logic unused_resp_way;
-  assign unused_resp_way = ^{ic_resp_i.way_lo, ic_resp_i.way_hi};
+  // I-cache ways of each entry, for the micro-op cache's fill unit
+  logic [Entries-1:0][IcacheWayWidth-1:0] ent_way_lo_q;
+  logic [Entries-1:0][IcacheWayWidth-1:0] ent_way_hi_q;
+
+  always_ff @(posedge clk_i) begin
+    if (resp_take) begin
+      ent_way_lo_q[pending_idx_q] <= ic_resp_i.way_lo;
+      ent_way_hi_q[pending_idx_q] <= ic_resp_i.way_hi;
+    end
+  end
+
+  assign out_way_lo_o  = head_resp ? ic_resp_i.way_lo : ent_way_lo_q[head_q];
+  assign out_way_hi_o  = head_resp ? ic_resp_i.way_hi : ent_way_hi_q[head_q];
+  assign out_hi_used_o = ent_req_hi_q[head_q];
 
   // ---------------------------------------------------------------------------
   // Assertions

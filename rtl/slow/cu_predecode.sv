@@ -43,18 +43,30 @@ module cu_predecode
     input  logic                         insn_ready_i,
 
     output logic            early_valid_o,
-    output early_redirect_t early_o
+    output early_redirect_t early_o,
+
+    // fill tap of the micro-op cache, one record per allocated block
+    output logic     fill_valid_o,
+    output pd_fill_t fill_o,
+
+    // end of a block allocated by the fast path, which the next block may straddle into
+    input logic                  fast_end_valid_i,
+    input logic [VaddrWidth-1:0] fast_end_pc_i,
+    input logic                  fast_end_straddle_i
 );
 
   // ---------------------------------------------------------------------------
   // S1
   // ---------------------------------------------------------------------------
-  logic                                          s1_valid;
-  logic                                          s1_ready;
-  fetch_block_t                                  s1_blk;
-  logic         [BlockParcels:0][ParcelBits-1:0] s1_parcels;
-  fault_e                                        s1_fault_lo;
-  fault_e                                        s1_fault_hi;
+  logic                                              s1_valid;
+  logic                                              s1_ready;
+  fetch_block_t                                      s1_blk;
+  logic         [    BlockParcels:0][ParcelBits-1:0] s1_parcels;
+  fault_e                                            s1_fault_lo;
+  fault_e                                            s1_fault_hi;
+  logic         [IcacheWayWidth-1:0]                 s1_way_lo;
+  logic         [IcacheWayWidth-1:0]                 s1_way_hi;
+  logic                                              s1_hi_used;
 
   cu_align u_align (
       .clk_i          (clk_i),
@@ -76,7 +88,10 @@ module cu_predecode
       .out_blk_o      (s1_blk),
       .out_parcels_o  (s1_parcels),
       .out_fault_lo_o (s1_fault_lo),
-      .out_fault_hi_o (s1_fault_hi)
+      .out_fault_hi_o (s1_fault_hi),
+      .out_way_lo_o   (s1_way_lo),
+      .out_way_hi_o   (s1_way_hi),
+      .out_hi_used_o  (s1_hi_used)
   );
 
   // ---------------------------------------------------------------------------
@@ -87,6 +102,9 @@ module cu_predecode
   logic         [      BlockParcels:0][ParcelBits-1:0] s2_parcels_q;
   fault_e                                              s2_fault_lo_q;
   fault_e                                              s2_fault_hi_q;
+  logic         [  IcacheWayWidth-1:0]                 s2_way_lo_q;
+  logic         [  IcacheWayWidth-1:0]                 s2_way_hi_q;
+  logic                                                s2_hi_used_q;
   logic                                                s2_early_done_q;
   logic                                                prev_straddle_q;
   logic         [      VaddrWidth-1:0]                 prev_end_q;
@@ -142,6 +160,9 @@ module cu_predecode
       end else if (s2_fire && !s2_drop) begin
         prev_straddle_q <= pd_straddle;
         prev_end_q      <= pd_end_pc;
+      end else if (fast_end_valid_i) begin
+        prev_straddle_q <= fast_end_straddle_i;
+        prev_end_q      <= fast_end_pc_i;
       end
     end
   end
@@ -152,6 +173,9 @@ module cu_predecode
       s2_parcels_q  <= s1_parcels;
       s2_fault_lo_q <= s1_fault_lo;
       s2_fault_hi_q <= s1_fault_hi;
+      s2_way_lo_q   <= s1_way_lo;
+      s2_way_hi_q   <= s1_way_hi;
+      s2_hi_used_q  <= s1_hi_used;
     end
   end
 
@@ -192,7 +216,36 @@ module cu_predecode
   assign alloc_o.from_fast    = 1'b0;
 
   assign insn_valid_o         = pd_insn_valid & {MaxBlockInsns{s2_valid_q && alloc_ready_i}};
-  assign early_valid_o        = pd_early_valid && !s2_early_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Fill tap
+  // ---------------------------------------------------------------------------
+  // A block that reaches past its page, or holds a fault, is never cached, so we
+  // do not need to find the instruction that crosses the page.
+  logic [  BlockLenWidth:0] exit_parcels;
+  logic [PageOffsetWidth:0] exit_reach;
+
+  assign exit_parcels = (BlockLenWidth + 1)'(pd_exit_pc[LineOffsetWidth:1] -
+                                             s2_blk_q.start[LineOffsetWidth:1]);
+  assign exit_reach = {1'b0, s2_blk_q.start[PageOffsetWidth-1:0]} +
+      (PageOffsetWidth + 1)'({exit_parcels, 1'b0});
+
+  assign fill_valid_o = s2_fire && !s2_drop;
+  assign fill_o.ptr = s2_blk_q.ptr;
+  assign fill_o.start = s2_blk_q.start;
+  assign fill_o.paddr = {s2_blk_q.trans.ppn0, s2_blk_q.start[PageOffsetWidth-1:0]};
+  assign fill_o.ppn_next = s2_blk_q.trans.ppn1;
+  assign fill_o.entry_parcel = entry;
+  assign fill_o.exit_parcels = exit_parcels;
+  assign fill_o.count = pd_count;
+  assign fill_o.way_lo = s2_way_lo_q;
+  assign fill_o.way_hi = s2_way_hi_q;
+  assign fill_o.hi_used = s2_hi_used_q;
+  assign fill_o.cacheable = (s2_fault_lo_q == FaultNone) && (s2_fault_hi_q == FaultNone) &&
+      (s2_blk_q.trans.fault0 == FaultNone) && (s2_blk_q.trans.fault1 == FaultNone) &&
+      !s2_blk_q.trans.pmp_deny0 && !s2_blk_q.trans.pmp_deny1 &&
+      (exit_reach <= (PageOffsetWidth + 1)'(1 << PageOffsetWidth));
+  assign early_valid_o = pd_early_valid && !s2_early_done_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -204,6 +257,7 @@ module cu_predecode
   `CU_ASSERT(InsnWithAlloc, |insn_valid_o && insn_ready_i |-> alloc_valid_o && alloc_ready_i)
   `CU_ASSERT(EarlyNamesS2, early_valid_o |-> s2_valid_q && early_o.ptr == s2_blk_q.ptr)
   `CU_ASSERT(LoadIntoFree, s2_load |-> !s2_valid_q || s2_fire)
+  `CU_ASSERT(OneBlockEnds, !(s2_fire && fast_end_valid_i))
   `CU_COVER(ZeroUopBlock, alloc_valid_o && alloc_ready_i && alloc_o.count == '0)
   `CU_COVER(EntryParcelOne, s2_valid_q && entry)
 

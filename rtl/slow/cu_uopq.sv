@@ -1,9 +1,11 @@
 `include "cu_assert.svh"
 
-// Micro-op queue. Blocks reserve placeholders at the tail in FTQ order, the decoders
-// fill them in any order, and up to eight filled entries leave from the head each
-// cycle, stopping at the first unfilled one. At allocation we also check that a block
-// starts where the previous one fell through to, and refuse it when it does not.
+// Micro-op queue. Blocks reserve placeholders at the tail in FTQ order, from the slow
+// path at predecode and from the fast path with all their micro-ops at once. The
+// decoders fill slow-path placeholders in any order, and up to eight filled entries
+// leave from the head each cycle, stopping at the first unfilled one. At allocation we
+// also check that a block starts where the previous one fell through to, and refuse it
+// when it does not.
 module cu_uopq
   import cu_pkg::*;
 #(
@@ -20,6 +22,11 @@ module cu_uopq
     output logic        alloc_ready_o,
     input  uopq_alloc_t alloc_i,
     output uopq_ptr_t   alloc_slot_o,
+
+    input  logic                           fast_valid_i,
+    output logic                           fast_ready_o,
+    input  uopq_alloc_t                    fast_i,
+    input  uop_t        [MaxBlockUops-1:0] fast_uops_i,
 
     input logic        [DecodeWriteWidth-1:0] wr_valid_i,
     input uopq_write_t [DecodeWriteWidth-1:0] wr_i,
@@ -55,6 +62,7 @@ module cu_uopq
   logic      [VaddrWidth-1:0] prev_exit_q;
   logic                       last_valid_q;
   ftq_ptr_t                   last_ptr_q;
+  ftq_ptr_t                   next_ptr_q;
   uopq_ptr_t                  tail_after_q [ FtqDepth];
 
   logic      [  PtrWidth-1:0] used;
@@ -66,29 +74,49 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // Allocation and continuity check
   // ---------------------------------------------------------------------------
-  logic mismatch;
-  logic alloc_drop;
-  logic alloc_fire;
+  // Both paths offer blocks, and only the one holding the next block in FTQ order
+  // is served, so placeholders stay in FTQ order whichever path is ahead.
+  logic        slow_next;
+  logic        fast_next;
+  uopq_alloc_t alloc;
+  logic        alloc_valid;
+  logic        mismatch;
+  logic        room_ok;
+  logic        alloc_drop;
+  logic        alloc_fire;
+  logic        fast_fire;
 
-  assign mismatch = prev_ft_q && (alloc_i.first_pc != prev_exit_q);
-  assign alloc_ready_o = (room >= PtrWidth'(alloc_i.count)) && !mismatch;
+  assign slow_next = alloc_valid_i && (alloc_i.ptr == next_ptr_q);
+  assign fast_next = fast_valid_i && (fast_i.ptr == next_ptr_q);
+  assign alloc = fast_next ? fast_i : alloc_i;
+  assign alloc_valid = slow_next || fast_next;
+
+  assign mismatch = prev_ft_q && (alloc.first_pc != prev_exit_q);
+  assign room_ok = (room >= PtrWidth'(alloc.count)) && !mismatch;
+  assign alloc_ready_o = slow_next && room_ok;
+  assign fast_ready_o = fast_next && room_ok;
   assign alloc_slot_o = tail_q;
-  assign cont_valid_o = alloc_valid_i && mismatch;
-  assign cont_o.ptr = alloc_i.ptr;
+  assign cont_valid_o = alloc_valid && mismatch;
+  assign cont_o.ptr = alloc.ptr;
 
-  assign alloc_drop = squash_i.valid && (squash_i.all || ftq_younger(
-      alloc_i.ptr, squash_i.keep_ptr
-  ));
-  assign alloc_fire = alloc_valid_i && alloc_ready_o && !alloc_drop;
+  // the path flag only steers the write, which fast_next already does
+  logic unused_alloc;
+  assign unused_alloc = alloc.from_fast;
+
+  assign alloc_drop = squash_i.valid && (squash_i.all || ftq_younger(alloc.ptr, squash_i.keep_ptr));
+  assign alloc_fire = alloc_valid && room_ok && !alloc_drop;
+  assign fast_fire = alloc_fire && fast_next;
 
   // placeholders of this allocation
-  logic [UopqDepth-1:0] alloc_mask;
+  logic [UopqDepth-1:0]                       alloc_mask;
+  logic [UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
 
   always_comb begin
     for (int i = 0; i < UopqDepth; i++) begin
       logic [UopqIdxWidth-1:0] distance;
       distance = UopqIdxWidth'(i) - tail_q.idx;
-      alloc_mask[i] = alloc_fire && (PtrWidth'(distance) < PtrWidth'(alloc_i.count));
+      alloc_mask[i] = alloc_fire && (PtrWidth'(distance) < PtrWidth'(alloc.count));
+      fast_lane[i] = distance[BlockUopCntWidth-1:0];
     end
   end
 
@@ -124,6 +152,7 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   uopq_ptr_t head_d;
   uopq_ptr_t tail_d;
+  ftq_ptr_t  next_ptr_d;
   logic      restore;
 
   // A partial squash that drops allocated blocks moves the tail back to the end of
@@ -140,7 +169,7 @@ module cu_uopq
 
     tail_d = tail_q;
     if (alloc_fire) begin
-      tail_d = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc_i.count));
+      tail_d = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc.count));
     end
     if (restore) begin
       tail_d = tail_after_q[squash_i.keep_ptr.idx];
@@ -160,13 +189,14 @@ module cu_uopq
       prev_exit_q  <= '0;
       last_valid_q <= 1'b0;
       last_ptr_q   <= '0;
+      next_ptr_q   <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
 
       for (int i = 0; i < UopqDepth; i++) begin
         if (alloc_mask[i]) begin
-          filled_q[i] <= 1'b0;
+          filled_q[i] <= fast_next;
         end
       end
       for (int w = 0; w < DecodeWriteWidth; w++) begin
@@ -190,13 +220,24 @@ module cu_uopq
         prev_ft_q  <= 1'b0;
         last_ptr_q <= squash_i.keep_ptr;
       end else if (alloc_fire) begin
-        prev_ft_q    <= alloc_i.fell_through;
-        prev_exit_q  <= alloc_i.exit_pc;
+        prev_ft_q    <= alloc.fell_through;
+        prev_exit_q  <= alloc.exit_pc;
         last_valid_q <= 1'b1;
-        last_ptr_q   <= alloc_i.ptr;
+        last_ptr_q   <= alloc.ptr;
+      end
+
+      // next block to allocate, kept in step with the FTQ's steer pointer
+      if (squash_i.valid && (squash_i.all || ftq_younger(
+              next_ptr_d, ftq_inc(squash_i.keep_ptr)
+          ))) begin
+        next_ptr_q <= ftq_inc(squash_i.keep_ptr);
+      end else begin
+        next_ptr_q <= next_ptr_d;
       end
     end
   end
+
+  assign next_ptr_d = alloc_fire ? ftq_inc(alloc.ptr) : next_ptr_q;
 
   // micro-op payloads and the block table need no reset
   always_ff @(posedge clk_i) begin
@@ -205,8 +246,13 @@ module cu_uopq
         mem_q[wr_i[w].slot.idx] <= wr_i[w].uop;
       end
     end
+    for (int i = 0; i < UopqDepth; i++) begin
+      if (fast_fire && alloc_mask[i]) begin
+        mem_q[i] <= fast_uops_i[fast_lane[i]];
+      end
+    end
     if (alloc_fire) begin
-      tail_after_q[alloc_i.ptr.idx] <= uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc_i.count));
+      tail_after_q[alloc.ptr.idx] <= uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc.count));
     end
   end
 
@@ -218,9 +264,12 @@ module cu_uopq
   `CU_ASSERT_KNOWN(DeliverValidKnown, deliver_valid_o)
   `CU_ASSERT(UsedInRange, used <= PtrWidth'(UopqDepth))
   `CU_ASSERT(AllocCountMax, alloc_valid_i |-> alloc_i.count <= BlockUopCntWidth'(MaxBlockUops))
-  `CU_ASSERT(AllocNoOverflow,
-             alloc_fire |-> used + PtrWidth'(alloc_i.count) <= PtrWidth'(UopqDepth))
-  `CU_ASSERT(AllocSlotFast, alloc_valid_i |-> !alloc_i.from_fast)
+  `CU_ASSERT(FastCountMax, fast_valid_i |-> fast_i.count <= BlockUopCntWidth'(MaxBlockUops))
+  `CU_ASSERT(AllocNoOverflow, alloc_fire |-> used + PtrWidth'(alloc.count) <= PtrWidth'(UopqDepth))
+  `CU_ASSERT(AllocSlowFlag, alloc_valid_i |-> !alloc_i.from_fast)
+  `CU_ASSERT(AllocFastFlag, fast_valid_i |-> fast_i.from_fast)
+  `CU_ASSERT(OnePathAtHead, !(slow_next && fast_next))
+  `CU_ASSERT(AllocInFtqOrder, alloc_fire |-> (alloc.ptr == next_ptr_q))
   `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
   `CU_ASSERT(DeliverWithinQueue, PtrWidth'(deliver_count) <= used)
   `CU_ASSERT(RestoreWithinQueue, restore |-> (ptr_bits(tail_after_q[squash_i.keep_ptr.idx]
@@ -244,5 +293,8 @@ module cu_uopq
   `CU_COVER(QueueFull, used == PtrWidth'(UopqDepth))
   `CU_COVER(DeliverEight, deliver_ready_i && deliver_valid_o[DeliverWidth-1])
   `CU_COVER(ContinuityRefused, cont_valid_o)
+  `CU_COVER(FastAllocated, fast_fire)
+  `CU_COVER(FastWaitsForSlow, fast_valid_i && !fast_next && alloc_valid_i)
+  `CU_COVER(FastSeventeen, fast_fire && (fast_i.count == BlockUopCntWidth'(MaxBlockUops)))
 
 endmodule

@@ -53,10 +53,10 @@ module cu_uc
     output early_redirect_t early_o,
 
     // inclusion
-    input logic                      kill_valid_i,
-    input logic [IcacheSetWidth-1:0] kill_set_i,
-    input logic [IcacheWayWidth-1:0] kill_way_i,
-    input logic                      fencei_i,
+    input logic         [1:0] kill_valid_i,
+    input uc_kill_set_t       kill_set_i,
+    input uc_kill_way_t       kill_way_i,
+    input logic               fencei_i,
 
     // fill unit
     input  logic              fill_tag_req_valid_i,
@@ -133,23 +133,30 @@ module cu_uc
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  logic                 lookup_read;
-  logic                 fill_tag_grant;
-  logic                 fill_wr_grant;
-  logic                 fast_fire;
-  logic                 read_hold;
-  logic                 read_ready;
-  logic [WaitWidth-1:0] tag_wait_q;
-  logic [WaitWidth-1:0] wr_wait_q;
-  logic                 tag_steal;
-  logic                 wr_steal;
-  logic                 wr_blocked;
+  logic                                 lookup_read;
+  logic                                 fill_tag_grant;
+  logic                                 fill_wr_grant;
+  logic                                 fast_fire;
+  logic                                 read_hold;
+  logic                                 read_ready;
+  logic [  UcBanks-1:0][UcRowWidth-1:0] lookup_row;
+  logic [  UcBanks-1:0]                 read_ok_q;
+  logic [  UcBanks-1:0][UcRowWidth-1:0] read_row_q;
+  logic [WaitWidth-1:0]                 tag_wait_q;
+  logic [WaitWidth-1:0]                 wr_wait_q;
+  logic                                 tag_steal;
+  logic                                 wr_steal;
+  logic                                 wr_blocked;
 
   // A fill that has waited WaitWidth'max cycles takes the arrays; the lookup in
   // that cycle is simply lost and its block takes the slow path.
   assign tag_steal = fill_tag_req_valid_i && (&tag_wait_q);
   assign wr_steal = fill_wr_valid_i && (&wr_wait_q) && !read_hold;
-  assign lookup_read = lookup_valid_i && enable_i && !tag_steal && !wr_steal;
+  // The tag read data stays in the arrays' output registers, so a row that is
+  // already there is not read again. This leaves the tags to the fill unit
+  // while the steer stage waits on one block.
+  assign lookup_read = lookup_valid_i && enable_i && !tag_steal && !wr_steal &&
+      !((&read_ok_q) && (read_row_q == lookup_row));
 
   assign fill_tag_grant = fill_tag_req_valid_i && !lookup_read && !wr_steal;
   assign wr_blocked = lookup_read || fast_fire || read_hold || fill_tag_grant;
@@ -178,12 +185,9 @@ module cu_uc
   // ---------------------------------------------------------------------------
   // Tag read for the next block
   // ---------------------------------------------------------------------------
-  logic [   UcBanks-1:0][UcRowWidth-1:0] lookup_row;
-  logic [   UcBanks-1:0]                 read_ok_q;
-  logic [   UcBanks-1:0][UcRowWidth-1:0] read_row_q;
-  logic                                  fill_rsp_q;
-  logic                                  fill_rsp_bank_q;
-  logic [UcRowWidth-1:0]                 fill_rsp_row_q;
+  logic                  fill_rsp_q;
+  logic                  fill_rsp_bank_q;
+  logic [UcRowWidth-1:0] fill_rsp_row_q;
 
   function automatic logic [UcBanks-1:0][UcRowWidth-1:0] bank_rows(logic [VaddrWidth-1:0] start);
     logic [UcBanks-1:0][UcRowWidth-1:0] rows;
@@ -392,8 +396,7 @@ module cu_uc
 
 
   assign hit_first_o = steer_valid_i && !blocked_fault &&
-      starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+UcPosWidth'(entry_guess)] &&
-      (|hit_way[0]);
+      starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+UcPosWidth'(entry_guess)];
   assign full_cover = uc_covers(
       span_cover,
       starts,
@@ -504,8 +507,9 @@ module cu_uc
   // ---------------------------------------------------------------------------
   // Valid bits and owners
   // ---------------------------------------------------------------------------
-  logic [IcacheSetWidth-1:0] kill_prev_set;
-  assign kill_prev_set = kill_set_i - 1'b1;
+  logic [1:0][IcacheSetWidth-1:0] kill_prev_set;
+  assign kill_prev_set[0] = kill_set_i[0] - 1'b1;
+  assign kill_prev_set[1] = kill_set_i[1] - 1'b1;
 
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
@@ -524,14 +528,19 @@ module cu_uc
           next_valid = write_here ? fill_wr_i.next_valid : next_valid_q[b][r][w];
           next_way = write_here ? fill_wr_i.next_way : next_way_q[b][r][w];
 
-          // Both windows of the killed line, and a high window whose last
+          // Both windows of a killed line, and a high window whose last
           // instruction straddles into it
-          killed = kill_valid_i && (
-              ((kill_set_i[UcRowWidth-1:0] == UcRowWidth'(r)) &&
-               (set_high == kill_set_i[IcacheSetWidth-1]) && (owner == kill_way_i)) ||
-              ((b == 1) && (kill_prev_set[UcRowWidth-1:0] == UcRowWidth'(r)) &&
-               (set_high == kill_prev_set[IcacheSetWidth-1]) && next_valid &&
-               (next_way == kill_way_i)));
+          killed = 1'b0;
+          for (int k = 0; k < 2; k++) begin
+            if (kill_valid_i[k] && (
+                ((kill_set_i[k][UcRowWidth-1:0] == UcRowWidth'(r)) &&
+                 (set_high == kill_set_i[k][IcacheSetWidth-1]) && (owner == kill_way_i[k])) ||
+                ((b == 1) && (kill_prev_set[k][UcRowWidth-1:0] == UcRowWidth'(r)) &&
+                 (set_high == kill_prev_set[k][IcacheSetWidth-1]) && next_valid &&
+                 (next_way == kill_way_i[k])))) begin
+              killed = 1'b1;
+            end
+          end
 
           valid_d[b][r][w] = valid_q[b][r][w];
           if (fill_inv_valid_i && (fill_inv_i.index.bank == 1'(b)) &&
@@ -603,6 +612,7 @@ module cu_uc
   `CU_COVER(CoverEntryParcel, fast_fire && entry_guess)
   `CU_COVER(CoverTagSteal, tag_steal)
   `CU_COVER(CoverWriteSteal, wr_steal && fill_wr_grant)
-  `CU_COVER(CoverKill, kill_valid_i && (valid_q != valid_d))
+  `CU_COVER(CoverKill, (|kill_valid_i) && (valid_q != valid_d))
+  `CU_COVER(CoverTwoKills, &kill_valid_i)
 
 endmodule

@@ -101,6 +101,10 @@ package cu_uc_pkg;
     logic [UcWays-1:0] ways;
   } uc_inv_t;
 
+  // I-cache kills, one for a fill's eviction and one for the invalidation port
+  typedef logic [1:0][IcacheSetWidth-1:0] uc_kill_set_t;
+  typedef logic [1:0][IcacheWayWidth-1:0] uc_kill_way_t;
+
   // Ways read by a fast-path block, for replacement
   typedef struct packed {
     logic              valid;

@@ -36,6 +36,23 @@ module cu_tb_ftq;
   ras_op_e ras_commit_op_o;
   addr_t ras_commit_addr_o;
 
+  // the micro-op cache never hits here, so every block takes the slow path
+  logic fast_valid_o;
+  logic fast_ready_i = 1'b0;
+  logic steer_valid_o;
+  logic steer_fire_o;
+  logic p1_valid_i = 1'b0;
+  addr_t p1_start_i = '0;
+  logic uc_lookup_valid_o;
+  addr_t uc_lookup_start_o;
+  logic uc_hit_first_i = 1'b0;
+  logic uc_hit_full_i = 1'b0;
+  logic uc_wait_final_i = 1'b0;
+  logic uc_bounce_i = 1'b0;
+  logic cont_valid_i = 1'b0;
+  cont_redirect_t cont_i = '0;
+  logic ev_path_switch_o;
+
   cu_ftq dut (.*);
 
   // Model: pointers count blocks since reset, entries are indexed by pointer index

@@ -26,6 +26,10 @@ module cu_tb_icache;
   logic inval_ready_o;
   logic [PaddrWidth-1:0] inval_addr_i;
   logic fencei_i;
+  // kills for the micro-op cache, not checked here
+  logic [1:0] kill_valid_o;
+  logic [1:0][IcacheSetWidth-1:0] kill_set_o;
+  logic [1:0][IcacheWayWidth-1:0] kill_way_o;
   logic m_axi_arvalid_o;
   logic m_axi_arready_i;
   axi_ar_t m_axi_ar_o;

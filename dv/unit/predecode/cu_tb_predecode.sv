@@ -37,6 +37,12 @@ module cu_tb_predecode;
   logic insn_ready_i;
   logic early_valid_o;
   early_redirect_t early_o;
+  // fill tap and the fast path's block end, unused here
+  logic fill_valid_o;
+  pd_fill_t fill_o;
+  logic fast_end_valid_i = 1'b0;
+  logic [VaddrWidth-1:0] fast_end_pc_i = '0;
+  logic fast_end_straddle_i = 1'b0;
 
   cu_predecode dut (.*);
 

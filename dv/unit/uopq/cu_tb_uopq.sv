@@ -27,6 +27,11 @@ module cu_tb_uopq;
   logic alloc_ready_o;
   uopq_alloc_t alloc_i;
   uopq_ptr_t alloc_slot_o;
+  // fast-path allocation port, idle here
+  logic fast_valid_i = 1'b0;
+  logic fast_ready_o;
+  uopq_alloc_t fast_i = '0;
+  uop_t [MaxBlockUops-1:0] fast_uops_i = '0;
   logic [DecodeWriteWidth-1:0] wr_valid_i;
   uopq_write_t [DecodeWriteWidth-1:0] wr_i;
   squash_t squash_i;
@@ -497,6 +502,8 @@ module cu_tb_uopq;
       int r;
       if (n == reset_at) begin
         do_reset(1 + $urandom() % 4);
+        // blocks are allocated in FTQ order, which starts again at entry 0
+        next_ptr  = '0;
         next_fell = 0;
       end
       if (n % 400 == 0) begin

@@ -65,8 +65,9 @@ every pointer by its age from the train pointer (0 to 95) and compares ages.
 Steer stage
 -----------
 
-The steer stage sends one block a cycle in order to the slow path
-(``sp_valid_o``, ``sp_block_o``). When the steer pointer has caught up with
+The steer stage sends one block a cycle in order, to the fast path
+(``fast_valid_o``) or to the slow path (``sp_valid_o``), with the same record
+``sp_block_o`` for both. When the steer pointer has caught up with
 the tail and P2 is enqueuing a block in this cycle, that block goes out in
 the same cycle straight from ``enq_i`` with ``provisional`` set, so the
 instruction cache read starts at P2. The slow path then takes the final range
@@ -81,6 +82,37 @@ carries its final range.
 ``sp_valid_o`` depends on ``enq_valid_i`` but never on ``sp_ready_i``. While a
 block waits, its pointer and start are held. A final block is held whole,
 while a provisional one may change its range to the final one.
+
+Path choice
+~~~~~~~~~~~
+
+In the cycle before the steer cycle the queue names the block that will be
+offered next (``uc_lookup_start_o``): the entry at the next steer pointer,
+the block enqueued in this cycle, or the block in P1 (``p1_start_i``) when
+the queue will be empty. The micro-op cache reads that block's tags and
+answers in the steer cycle with ``uc_hit_first_i`` (the first instruction is
+cached) and ``uc_hit_full_i`` (the whole range is). The block goes to the
+fast path when
+
+* it is provisional and ``uc_hit_first_i`` is set, or it is final and
+  ``uc_hit_full_i`` is set, and
+* it is not forced to the slow path.
+
+A block is forced to the slow path when the micro-op queue's continuity check
+refused it (the next block steered with that pointer is the refetch), when it
+bounces, and once it has been offered to the slow path without being taken,
+so the slow path's handshake stays stable. A block with any fault status
+never hits.
+
+A provisional fast-path block waits in the cache's F1 stage for its P3
+record. While it waits (``uc_wait_final_i``) the steer stage offers nothing.
+When the record arrives and the final range is not covered, ``uc_bounce_i``
+is raised in that cycle, and the steer stage steps back to that block (the
+one steered last) and offers it to the slow path, with the final range, in
+the same cycle.
+
+``ev_path_switch_o`` pulses for every steered block whose path differs from
+the previous steered block's. The first block after reset does not count.
 
 Squash
 ------
@@ -111,7 +143,9 @@ a pop.
 Recovery
 --------
 
-Three sources can redirect, in age order, which is also their priority. Only
+Three sources can redirect, in age order, which is also their priority. The
+early redirects of predecode and of the fast path's F2 stage come through
+``cu_early_arb``, which passes the one with the older FTQ pointer. Only
 the oldest valid one takes effect, and the others are dropped for the cycle.
 Everything happens in the redirect cycle: ``cu_recovery`` drives
 ``ftq_rd_ptr_o`` with the named pointer, reads the entry combinationally,

@@ -17,6 +17,7 @@ verified.
    itlb
    icache
    slow_path
+   uop_cache
    verification
    unit_benches
    mutants

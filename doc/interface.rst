@@ -23,7 +23,7 @@ in the first cycle after.
 ==================  =======  ===============================================
 Parameter           Default  Effect
 ==================  =======  ===============================================
-``UOP_CACHE_EN``    1        micro-op cache present (not built yet, no effect)
+``UOP_CACHE_EN``    1        micro-op cache and its fill unit present
 ``PREFETCH_EN``     1        prefetcher present (not built yet, no effect)
 ``INDIRECT_EN``     1        indirect target table present (not built yet,
                              no effect)
@@ -279,6 +279,10 @@ Address    Name                      Access  Meaning
 ``0xFC6``  ``cuearly``               RO      predecode early redirects
 ``0xFC7``  ``cuidle``                RO      cycles with the back end ready and no
                                              micro-op delivered
+``0xFC8``  ``cuucblocks``            RO      blocks allocated by the micro-op cache
+                                             path
+``0xFC9``  ``cupathswitch``          RO      steered blocks whose path differs from
+                                             the previous steered block's
 =========  ========================  ======  ======================================
 
 The C header ``sw/cu_ifu_regs.h`` gives these addresses and fields.
@@ -302,4 +306,13 @@ satp write and blocks already translated    those blocks keep the old translatio
                                             the back end's redirect refetches them
 CSR write and read of one register          accesses complete in handshake order
 two outstanding misses on one line          merged into one request
+fence.i and micro-op cache hits in flight   the hits are squashed by the fence.i
+                                            redirect and the cache is cleared in
+                                            that cycle
+invalidation of a line the micro-op cache   the line's windows are killed in the
+holds                                       invalidation's handshake cycle; a block
+                                            steered before may deliver the old
+                                            micro-ops
+``cuctrl`` bit 0 written to 0               the micro-op cache is emptied and stays
+                                            empty until the bit is set again
 ==========================================  ===============================================

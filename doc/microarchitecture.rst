@@ -3,17 +3,19 @@ Microarchitecture
 
 Culiacan-IFU is a decoupled front end. The predictor runs ahead of fetch and
 writes one fetch block a cycle into the 48-entry fetch target queue (FTQ). The
-steer stage hands queued blocks, in order, to the slow path, which reads the
-instruction cache, predecodes, aligns and decodes. The micro-op queue gives
+steer stage hands queued blocks, in order, to the micro-op cache (the fast
+path) when their micro-ops are cached, and otherwise to the slow path, which
+reads the instruction cache, predecodes, aligns and decodes. The micro-op queue gives
 every block its placeholders in FTQ order and delivers up to eight micro-ops a
 cycle in order. Recovery arbitrates every redirect, squashes younger work in
 all units and restores the predictor from the checkpoint of the named block.
 
 This page describes the units, their timing and the contracts between them.
-What is seen at the top-level ports is specified in :doc:`interface`. The
-micro-op cache, the fetch-directed prefetcher, the indirect target table, the
-tagged TAGE tables and PMP are not built yet (see the known issues in the
-README), and the parts below that mention them describe where they attach.
+What is seen at the top-level ports is specified in :doc:`interface`, and the
+fast path in :doc:`uop_cache`. The fetch-directed prefetcher, the indirect
+target table, the tagged TAGE tables and PMP are not built yet (see the known
+issues in the README), and the parts below that mention them describe where
+they attach.
 
 Terms
 -----
@@ -58,7 +60,14 @@ Module            Job
 ``cu_ftq``        48 entries, enqueue, final write, steer stage with
                   provisional dispatch, redirect read port, resolve write,
                   commit and training walk
-``cu_recovery``   arbitration of back-end, continuity and predecode redirects,
+``cu_uc``         micro-op cache tags and data, valid and owner flops, lookup
+                  and coverage in the steer cycle, kills, fill arbitration
+``cu_uc_read``    fast-path stages F1 (line select, lanes, P3 confirm) and F2
+                  (prediction check, allocation and write)
+``cu_uc_fill``    fill unit: collects slow-path micro-ops by window and writes
+                  lines
+``cu_early_arb``  merges the early redirects of predecode and F2, older first
+``cu_recovery``   arbitration of back-end, continuity and early redirects,
                   squash broadcast, predictor restart, fence.i, sfence.vma and
                   privilege updates
 ``cu_itlb``       48-entry fully associative ITLB, walker port, permission and
@@ -70,7 +79,9 @@ Module            Job
                   (predecode, prediction check, allocation)
 ``cu_decode``     instruction buffer and six decoders writing up to eight
                   micro-ops a cycle
-``cu_uopq``       64-entry micro-op queue, continuity check, in-order delivery
+``cu_uopq``       64-entry micro-op queue, allocation in FTQ order from both
+                  paths, 17-wide fast-path write, continuity check, in-order
+                  delivery
 ``cu_ram_1p``     one-port RAM wrapper (no write mask, read data one cycle
                   after the request)
 ================  ==============================================================
@@ -100,6 +111,10 @@ Cycle  Stage           Work
 
 A redirect to an instruction-cache hit therefore delivers its first micro-op
 six cycles after the redirect cycle (limit 9). An override costs two bubbles.
+On a micro-op cache hit the block is read in cycle 3 (F1), allocated and
+written in cycle 4 (F2) and delivered in cycle 5. The fast path delivers a
+block three cycles after its dispatch and the slow path four, so a switch
+between paths costs at most one bubble (see :doc:`uop_cache`).
 
 Prediction
 ----------
@@ -196,7 +211,8 @@ entries. The P3 final record is written into the entry enqueued in the
 previous cycle. A resolve record (from a back-end or predecode redirect) is
 written into the named entry and kept for training.
 
-The steer stage hands one block a cycle to the slow path. When the steer
+The steer stage hands one block a cycle to the fast path or the slow path
+(see :doc:`ftq` for the choice). When the steer
 pointer equals the tail and a block is being enqueued, that block is
 dispatched in the same cycle with ``provisional`` set, so the instruction
 cache read starts at P2. The slow path then takes the final range from the
@@ -215,7 +231,8 @@ Recovery
 --------
 
 Sources in priority order, which is also their age order: the back end, the
-continuity check of the micro-op queue and the early redirect of predecode.
+continuity check of the micro-op queue and the early redirects of predecode
+and of the fast path, of which ``cu_early_arb`` passes the older one.
 An override is handled inside ``cu_pred``. Only one redirect takes effect per
 cycle.
 
@@ -273,24 +290,19 @@ At allocation the queue compares the block's first instruction address with
 the exit of the previously allocated block, when that block fell through.
 A mismatch refuses the allocation and raises the continuity redirect.
 
-Rules for the units still to come
----------------------------------
+Fast path
+---------
 
-The micro-op cache, its fill unit and the prefetcher are not built yet. The
-rules below were settled in review and bind them when they are.
+The micro-op cache is looked up for the block that the steer stage hands out
+next, and a hit reads all micro-ops of the block, up to 17, in one cycle and
+writes them into the queue in the cycle after. The fast path runs the same
+prediction check as predecode on the cached instructions, so a predicted slot
+that holds no control transfer of its type at an instruction start, or an
+unpredicted ``jal``, ends the block there with the same early redirect. Every
+micro-op it writes has ``from_uc`` set. The fill unit builds lines from the
+slow path's micro-ops, and the cache stays inclusive of the instruction cache
+through the kills that the cache sends for every valid line it loses.
+:doc:`uop_cache` gives the timing, the coverage rule and the kill rules.
 
-* When micro-ops are selected on the fast path, every predicted slot up to
-  the block's exit must hold a control transfer of the slot's type at an
-  instruction start. Otherwise the block ends after the instruction holding
-  that parcel and the same early redirect as predecode is raised, so a stale
-  BTB entry (for example one trained by another process at the same virtual
-  address) can never skip code.
-* A block holds at most 17 micro-ops (15 compressed instructions and an AMO
-  whose first parcel is the block's last one). The fast-path selection, the
-  window's line budget and the queue's fast-path write port are sized for 17.
-* A provisional fast-path dispatch also starts the instruction cache read of
-  the block. At P3 the path that the final range selects is kept and the
-  other is dropped, so a block whose final range is not covered costs no more
-  than a plain slow-path dispatch.
-* The prefetcher takes every block at its pointer, whatever its path, and
-  never holds the FTQ.
+The prefetcher is not built yet. It will take every block at its pointer,
+whatever its path, and never hold the FTQ.

@@ -38,6 +38,8 @@ Field             Value
                   AMO only, 0 on the first half)
 ``block_end``     copied from the instruction (on the second half of a cracked
                   AMO only, 0 on the first half)
+``from_uc``       1 when the micro-op cache path wrote the micro-op, 0 from the
+                  decoders. Every other field is the same on both paths.
 ================  ============================================================
 
 The remaining fields (``uclass``, ``fn``, ``word``, the register references

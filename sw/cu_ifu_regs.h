@@ -32,5 +32,7 @@
 #define CU_ITLBMISS_ADDR 0xFC5u
 #define CU_EARLY_ADDR 0xFC6u
 #define CU_IDLE_ADDR 0xFC7u
+#define CU_UCBLOCKS_ADDR 0xFC8u
+#define CU_PATHSWITCH_ADDR 0xFC9u
 
 #endif /* CU_IFU_REGS_H */

@@ -1,0 +1,308 @@
+Micro-op cache and fast path
+============================
+
+The micro-op cache (``cu_uc``) keeps decoded micro-ops of hot code, so a
+block that hits skips the instruction cache, predecode and the decoders and
+reaches the micro-op queue two cycles after it is steered. It holds 4,096
+micro-ops in 512 lines of eight. A line belongs to one physical 32-byte
+window, and a window can own up to three lines. The fill unit
+(``cu_uc_fill``, described in its own page) builds the lines from the slow
+path's micro-ops. This page covers the lookup, the read stages, the steer
+stage's path choice and the rules that keep the cache inclusive of the
+instruction cache.
+
+Organization
+------------
+
+The cache has 64 sets of 8 ways. The set is physical address bits 10:5, which
+lie in the page offset and therefore equal the virtual bits. Bit 5, the
+window's parity, selects one of two banks and bits 10:6 select one of 32 rows
+in it. The two windows that a block can touch always have different parities,
+so both are looked up in the same cycle.
+
+=====================  ===============================  ====================
+Array                  Organization                     Implementation
+=====================  ===============================  ====================
+tags                   2 banks x 8 ways, 32 x 78 bits   ``cu_ram_1p``, flops
+data                   2 banks x 8 ways, 32 x 1,096     ``cu_ram_1p``, SRAM
+                       bits                             macros
+valid, owner ways      2 x 32 x 8 entries               flops
+=====================  ===============================  ====================
+
+A tag (``uc_tag_t``) holds the physical address bits 47:11 of the window and
+describes what the line holds, so coverage and micro-op counts never need a
+data read:
+
+=============  =================================================================
+Field          Meaning
+=============  =================================================================
+``ptag``       physical address bits 47:11 (bit 11 is the top bit of the
+               I-cache set)
+``first``      window parcel of the line's first instruction
+``last_end``   parcel after the line's last instruction, 17 when that
+               instruction starts at parcel 15 and straddles into the next
+               window
+``starts``     one bit per parcel where an instruction of the line starts
+``cracks``     one bit per start whose instruction became two micro-ops
+=============  =================================================================
+
+A line holds ``popcount(starts) + popcount(cracks)`` micro-ops in program
+order in slots 0 up. A stored micro-op (``uc_uop_t``) drops the fields that
+are rebuilt at read (pc, FTQ index, block offset, prediction bits, fault
+fields) and adds the window parcel of its instruction and the original low
+parcel (``raw``), because ``insn`` holds the expanded form of a compressed
+instruction.
+
+The lines of one window never overlap in parcels. Lines that meet end to start
+form a chain, and a window may hold several chains (a loop that jumps over
+part of a window enters it twice). The fill unit keeps this rule, and the
+lookup checks it with an assertion.
+
+Per line, the valid bit, the I-cache way that holds the window's 64-byte line
+and, for a high window whose last instruction straddles into the next line,
+that line's way are flops. Bit 11 of the window comes from the tag and is kept
+in a flop too. A kill therefore needs no array access.
+
+Lookup
+------
+
+The FTQ names the block it will steer in the next cycle
+(``uc_lookup_start_o``): the entry at the next steer pointer, the block being
+enqueued, or the block in P1. Both banks' tags of the two windows after that
+start are read one cycle ahead of the steer cycle. In the steer cycle the
+tags are compared with the physical windows of the block, which come from the
+block's translation (``ppn0``, and ``ppn1`` for a second window in the next
+page). A way hits when its valid bit is set, the tag matches and the row read
+in the previous cycle is the row of the block. A read that was lost to the
+fill unit, or that named another block, gives no hit and the block takes the
+slow path.
+
+Coverage
+--------
+
+The hit lines of the two windows are merged into masks over the block's
+32-parcel span, with the first window at parcels 0 to 16 and the second at
+16 to 31. A block starting at parcel ``s`` of its first window, of length
+``len`` parcels and with entry parcel ``e`` is covered when:
+
+* an instruction of a hit line starts at ``s + e``,
+* every parcel from ``s + e`` up to ``s + len - 1`` lies in a hit line, and
+* when the block reaches the second window and a line of the first window
+  straddles into it, no hit line of the second window starts at its parcel 0.
+
+For example, a window holding a chain of two lines over parcels 0 to 9 and 9
+to 16, and nothing in the next window, covers a block ``[s = 2, len = 12)``
+and a block ``[2, 14)`` whose last instruction starts at parcel 15 and
+straddles. It does not cover ``[2, 16)``, because parcels 16 and 17 belong to
+the next window.
+
+The entry parcel ``e`` is one when the previous block fell through (as
+predicted) and the cached lines have no instruction at ``s`` but one at
+``s + 1``, which is the straddle of the previous block's last instruction.
+The guess is checked by the micro-op queue's continuity check at allocation.
+After any squash the first block has ``e = 0``.
+
+Steer stage and path choice
+---------------------------
+
+A block with any fault status (``fault0``, ``fault1``, either PMP deny) always
+takes the slow path. Otherwise:
+
+* a block steered from the queue with its final range goes to the fast path
+  when its whole range is covered (``hit_full_o``),
+* a provisional block, steered at P2 with the micro-BTB's guess of its range,
+  goes to the fast path when its first instruction is covered
+  (``hit_first_o``), because the guess is often short after a redirect,
+* a block that the continuity check refused is fetched again on the slow
+  path, and a block offered to the slow path stays there until taken.
+
+A provisional fast-path block waits in F1 for its P3 record, which normally
+arrives in the next cycle. If the final range is covered the block goes on.
+If not, the block bounces (``bounce_o``): F1 drops it and the steer stage,
+which holds while F1 waits, steps back one entry and sends it to the slow path
+in the same cycle. The steer stage also holds when P3 is late, so a bounce
+only ever concerns the block steered last.
+
+Fast-path timing
+----------------
+
+Counted from the steer cycle ``d`` of a fast-path block:
+
+=========  ====================================================================
+Cycle      Work
+=========  ====================================================================
+``d - 1``  tag read of both windows' rows (P1 for a block steered at P2)
+``d``      tag compare, coverage, dispatch, data read of the hit ways
+``d + 1``  F1: P3 record, line select, micro-ops into 17 lanes, parcels rebuilt
+``d + 2``  F2: prediction check, placeholder allocation and write of all
+           micro-ops of the block in one cycle
+``d + 3``  first micro-op can leave the queue
+=========  ====================================================================
+
+The slow path delivers a block steered at ``d`` at ``d + 4``. A switch from
+the fast path to the slow path therefore costs one bubble (fast block at
+``d`` leaves at ``d + 3``, slow block steered at ``d + 1`` leaves at
+``d + 5``), and a switch from the slow path to the fast path costs none (the
+fast block's micro-ops are written at ``d + 3`` and wait behind the slow
+block's). A bounced block is steered to the slow path one cycle after its
+provisional dispatch and leaves at ``d + 5``, so a bounce at a switch costs
+two bubbles.
+
+Counted from a back-end redirect in cycle 0, with recovery acting on the
+registered port in cycle 1, the redirected block is in P1 in cycle 2 and is
+steered at P2 in cycle 3. A fast-path hit then leaves the queue in cycle 6,
+which is exactly the limit of the requirements, so no cycle may be added to
+the fast path. The hit must not depend on the micro-BTB knowing the block,
+which is why a provisional block only needs its first instruction cached.
+
+What a hit delivers
+-------------------
+
+F1 selects up to three hit lines per window (lowest way first) and gives
+every micro-op a lane, counted from the first micro-op at or after the block
+start. Lane ``n`` takes slot ``n - base`` of the line whose ``base`` (the
+number of cached micro-ops between the block start and the line's first
+instruction) places it there. Up to 17 micro-ops (``MaxBlockUops``) are
+selected, which covers 15 compressed instructions and an AMO at parcel 15.
+
+F2 runs the same check as predecode (``cu_pdcheck``) on the rebuilt parcels.
+It finds the micro-op count, the first and exit PCs for the continuity check
+and the straddle into the next block, sets ``pred_taken`` and ``block_end``,
+and cuts the block at the first instruction that disagrees with the
+prediction. A predicted-taken slot that is not a control transfer of its type
+at an instruction start, and an unpredicted ``jal`` or ``j``, raise the same
+early redirect as on the slow path. The early redirects of F2 and predecode
+are merged by ``cu_early_arb``, where the older FTQ pointer wins, before
+recovery.
+
+Every micro-op written by the fast path has:
+
+==================  ===========================================================
+Field               Value
+==================  ===========================================================
+``pc``              start of the block plus twice the parcel offset,
+                    sign-extended from bit 47
+``ftq``             the block's FTQ pointer
+``offset``          parcel offset from the block start
+``pred_taken``,     as predecode sets them, on the last micro-op of an
+``block_end``       instruction
+``fault``           ``FaultNone``, ``fault_second`` 0
+``from_uc``         1 (the decoders write 0)
+==================  ===========================================================
+
+All other fields are the decoders' values stored at fill.
+
+Allocation order
+----------------
+
+The micro-op queue serves only the path that holds the next block in FTQ
+order, so placeholders stay in order whichever path is ahead. A fast-path
+block allocates its exact count and writes all its micro-ops in the
+allocation cycle. A slow-path block allocates at predecode and its micro-ops
+follow from the decoders. When a fast-path block allocates, predecode's record
+of the previous block's end is updated, so a slow-path block after it finds
+its entry parcel.
+
+Inclusion, fence.i and the enable bit
+-------------------------------------
+
+The instruction cache reports every valid line it loses, up to two per cycle
+(``kill_valid_o[0]`` for a fill's eviction, ``kill_valid_o[1]`` for the
+invalidation port), with its set and way. A kill of set ``k``, way ``w``
+clears:
+
+* the lines of both banks in row ``k[4:0]`` whose window bit 11 equals
+  ``k[5]`` and whose owner way is ``w``, and
+* the lines of bank 1 in the row of set ``k - 1`` whose last instruction
+  straddles into the next line held in way ``w``.
+
+fence.i clears every valid bit in the cycle of the back-end redirect. A block
+already dispatched to the fast path is squashed by the same redirect. When a
+clear or kill meets a fill write of the same line in one cycle, the clear
+wins. With ``ctrl.uop_cache_en`` at 0 every valid bit is cleared in each
+cycle and nothing hits, so the cache is empty when the bit is set again. The
+build without the micro-op cache (``UOP_CACHE_EN = 0``) has no arrays and
+sends every block to the slow path.
+
+Fill access
+-----------
+
+The fill unit reads the tags of one bank row, invalidates ways (valid bits
+only, always accepted) and writes lines (tag, eight micro-ops and owner
+ways). Tag reads and line writes are granted in cycles when the lookup does
+not use the arrays. A request that has waited seven cycles is granted in the
+next one, and the lookup of that cycle is lost (its block takes the slow
+path). A line write is never granted while F1 holds read data that it has not
+used yet.
+
+Events
+------
+
+==================  ==========================================================
+Event               Counts
+==================  ==========================================================
+``EvUcBlocks``      blocks allocated by the fast path
+``EvPathSwitch``    steered blocks whose path differs from the previous steered
+                    block's (a bounced block counts as steered to the slow
+                    path)
+==================  ==========================================================
+
+Ports of ``cu_uc``
+------------------
+
+=========================  ====  ==============================================
+Port                       Dir   Meaning
+=========================  ====  ==============================================
+``enable_i``               in    ``UOP_CACHE_EN`` and ``ctrl.uop_cache_en``
+``lookup_valid_i``,        in    tag read for the block steered next cycle
+``lookup_start_i``
+``steer_valid_i``,         in    block offered by the steer stage, either path
+``steer_block_i``
+``steer_fire_i``           in    the steer stage handed a block to a path
+``hit_first_o``            out   first instruction of the offered block covered
+``hit_full_o``             out   whole range of the offered block covered
+``fast_valid_i``,          in,   dispatch to the fast path
+``fast_ready_o``           out
+``wait_final_o``           out   F1 waits for a P3 record, steer holds
+``bounce_o``               out   the F1 block's final range is not covered
+``final_valid_i``,         in    P3 record
+``final_i``
+``squash_i``               in    squash broadcast
+``alloc_valid_o``,         out,  allocation of an F2 block, with its micro-ops
+``alloc_ready_i``,         in,   in ``alloc_uops_o`` (lanes below
+``alloc_o``,               out   ``alloc_o.count`` are valid)
+``alloc_uops_o``
+``end_valid_o``,           out   end PC and straddle of a block as it allocates
+``end_pc_o``,
+``end_straddle_o``
+``early_valid_o``,         out   early redirect of the F2 block
+``early_o``
+``kill_valid_i``,          in    I-cache kills, two per cycle
+``kill_set_i``,
+``kill_way_i``
+``fencei_i``               in    clear all
+``fill_*``, ``touch_o``    both  fill unit access (see the fill unit's page)
+``ev_block_o``             out   one fast-path block allocated
+=========================  ====  ==============================================
+
+Assertions
+----------
+
+The cache checks that no block with a fault is dispatched to the fast path,
+that a fast dispatch always has its first instruction covered, that a window
+has at most three hit lines and that they are disjoint, that fill grants
+exclude each other and the lookup, that a write goes into a free way, that
+fill requests hold while they wait, and that fence.i and the enable bit leave
+every valid bit clear. The read stages check that only final blocks move to
+F2, that every lane below the count is filled, and that an early redirect
+names the F2 block. The FTQ checks that a bounce names the block steered last
+and that one block goes to at most one path, and the micro-op queue that
+allocations follow FTQ order.
+
+What is not done
+----------------
+
+A provisional fast-path dispatch does not start the instruction cache read,
+so a bounced block reaches the slow path a cycle late. The entry parcel after
+a slow-path block is guessed from the cached starts rather than handed over
+by the steer stage, and a wrong guess costs a continuity redirect.

@@ -3,6 +3,7 @@ rtl/pkg/cu_pkg.sv
 rtl/icache/cu_icache_pkg.sv
 rtl/pred/cu_pred_pkg.sv
 rtl/uc/cu_uc_pkg.sv
+rtl/uc/cu_uc_fill_pkg.sv
 rtl/mem/cu_ram_1p.sv
 rtl/pred/cu_ubtb.sv
 rtl/pred/cu_btb.sv
@@ -26,6 +27,10 @@ rtl/slow/cu_predecode.sv
 rtl/decode/cu_rvc_expand.sv
 rtl/decode/cu_decoder.sv
 rtl/decode/cu_decode.sv
+rtl/uc/cu_uc_fill_lru.sv
+rtl/uc/cu_uc_fill_collect.sv
+rtl/uc/cu_uc_fill_write.sv
+rtl/uc/cu_uc_fill.sv
 rtl/uc/cu_uc_read.sv
 rtl/uc/cu_uc.sv
 rtl/slow/cu_uopq.sv

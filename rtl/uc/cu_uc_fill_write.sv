@@ -1,0 +1,552 @@
+`include "cu_assert.svh"
+
+// Writes closed windows into the micro-op cache. We read the tags of the
+// window's bank row, drop the window's chains that disagree with the fill on
+// instruction starts, trim the parts that remaining chains already hold, pack
+// the rest into up to three lines and pick their ways, evicting the window's
+// least recently used chains past three lines. Each stage holds one window, and
+// a row is never in two stages at once, so every plan sees the row as the
+// previous write left it.
+module cu_uc_fill_write
+  import cu_pkg::*;
+  import cu_uc_pkg::*;
+  import cu_uc_fill_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros sample rst_ni synchronously in their disable condition,
+    // next to the asynchronous reset of the flops, which is intended.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic flush_i,
+
+    input logic [FillKills-1:0]                     kill_valid_i,
+    input logic [FillKills-1:0][IcacheSetWidth-1:0] kill_set_i,
+    input logic [FillKills-1:0][IcacheWayWidth-1:0] kill_way_i,
+
+    input  logic         window_valid_i,
+    input  fill_window_t window_i,
+    output logic         window_pop_o,
+
+    output logic      hold_valid_o,
+    output ring_ptr_t hold_ptr_o,
+    output ring_ptr_t read_ptr_o,
+    input  uc_line_t  read_line_i,
+
+    output logic        tag_req_valid_o,
+    output uc_index_t   tag_req_o,
+    input  logic        tag_req_ready_i,
+    input  logic        tag_rsp_valid_i,
+    input  uc_tag_rsp_t tag_rsp_i,
+
+    output logic    inv_valid_o,
+    output uc_inv_t inv_o,
+
+    output logic        wr_valid_o,
+    output uc_fill_wr_t wr_o,
+    input  logic        wr_ready_i,
+
+    output uc_index_t lru_index_o,
+    input  lru_age_t  lru_age_i,
+    output logic      lru_write_valid_o
+);
+
+  localparam int unsigned Lines = UcMaxWindowLines;
+  localparam int unsigned UopCntWidth = WindowUopCntWidth;
+
+  typedef logic [UcWays-1:0] way_mask_t;
+
+  // running counts stop at parcel 16, which never starts an instruction
+  function automatic logic [UcEndWidth-1:0] parcel_cap(logic [UcEndWidth-1:0] parcel);
+    return (parcel > UcEndWidth'(UcWindowParcels)) ? UcEndWidth'(UcWindowParcels) : parcel;
+  endfunction
+
+  function automatic logic killed(fill_window_t window);
+    return window_killed(window, kill_valid_i, kill_set_i, kill_way_i);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+  // tag read request, held until granted
+  logic                                            req_valid_q;
+  logic                                            req_dead_q;
+  fill_window_t                                    req_window_q;
+  // granted, response next cycle
+  logic                                            wait_valid_q;
+  fill_window_t                                    wait_window_q;
+  logic                                            rsp_expect_q;
+  // response
+  logic                                            read_valid_q;
+  fill_window_t                                    read_window_q;
+  uc_tag_rsp_t                                     read_rsp_q;
+  // lines of the window and their agreement with the fill
+  logic                                            check_valid_q;
+  fill_window_t                                    check_window_q;
+  way_mask_t                                       check_ways_q;
+  way_mask_t                                       check_lines_q;
+  way_mask_t                                       check_clash_q;
+  way_mask_t    [      UcWays-1:0]                 check_adj_q;
+  logic         [      UcWays-1:0][UcEndWidth-1:0] check_lo_q;
+  logic         [      UcWays-1:0][UcEndWidth-1:0] check_hi_q;
+  // trimmed and packed fill
+  logic                                            trim_valid_q;
+  fill_window_t                                    trim_window_q;
+  way_mask_t                                       trim_ways_q;
+  way_mask_t                                       trim_keep_q;
+  way_mask_t                                       trim_remove_q;
+  way_mask_t    [      UcWays-1:0]                 trim_conn_q;
+  logic         [LineCntWidth-1:0]                 trim_lines_q;
+  fill_line_t   [       Lines-1:0]                 trim_line_q;
+  // line writes
+  logic                                            write_busy_q;
+  logic                                            write_inv_q;
+  fill_window_t                                    write_window_q;
+  way_mask_t                                       write_kill_ways_q;
+  logic         [LineCntWidth-1:0]                 write_lines_q;
+  logic         [LineCntWidth-1:0]                 write_idx_q;
+  fill_line_t   [       Lines-1:0]                 write_line_q;
+
+  // ---------------------------------------------------------------------------
+  // Flow
+  // ---------------------------------------------------------------------------
+  logic                                            req_grant;
+  logic                                            write_grant;
+  logic                                            write_last;
+  logic                                            write_free;
+  logic                                            trim_skip;
+  logic                                            trim_adv;
+  logic                                            check_adv;
+  logic                                            read_adv;
+  logic                                            req_load;
+
+  assign tag_req_valid_o = req_valid_q;
+  assign tag_req_o = window_index(req_window_q.addr);
+  assign req_grant = req_valid_q && tag_req_ready_i;
+
+  assign write_grant = wr_valid_o && wr_ready_i;
+  assign write_last = write_idx_q == write_lines_q - 1'b1;
+  assign write_free = !write_busy_q || (write_grant && write_last);
+  assign trim_adv = trim_valid_q && (trim_skip || write_free);
+  assign check_adv = check_valid_q && (!trim_valid_q || trim_adv);
+  assign read_adv = read_valid_q && (!check_valid_q || check_adv);
+
+  // A new window takes the request stage only when its row is in no stage and
+  // the stages after the grant have room for its response.
+  logic hazard;
+  logic [2:0] in_flight;
+  uc_index_t load_index;
+
+  always_comb begin
+    load_index = window_index(window_i.addr);
+    hazard = (req_valid_q && window_index(req_window_q.addr) == load_index) ||
+        (wait_valid_q && window_index(wait_window_q.addr) == load_index) ||
+        (read_valid_q && window_index(read_window_q.addr) == load_index) ||
+        (check_valid_q && window_index(check_window_q.addr) == load_index) ||
+        (trim_valid_q && window_index(trim_window_q.addr) == load_index) ||
+        (write_busy_q && window_index(write_window_q.addr) == load_index);
+    in_flight = 3'(wait_valid_q) + 3'(read_valid_q) + 3'(check_valid_q) + 3'(trim_valid_q) +
+        3'(write_busy_q) + 3'(req_valid_q && !req_dead_q);
+    req_load = window_valid_i && (!req_valid_q || req_grant) && !hazard && !flush_i &&
+        in_flight <= 3'(FillInFlight);
+  end
+
+  assign window_pop_o = req_load;
+
+  // ---------------------------------------------------------------------------
+  // Check: the window's lines and whether they agree with the fill
+  // ---------------------------------------------------------------------------
+  way_mask_t                              chk_lines;
+  way_mask_t                              chk_clash;
+  way_mask_t [UcWays-1:0]                 chk_adj;
+  logic      [UcWays-1:0][UcEndWidth-1:0] chk_lo;
+  logic      [UcWays-1:0][UcEndWidth-1:0] chk_hi;
+  logic                                   chk_overlap;
+
+  always_comb begin
+    logic [UcEndWidth-1:0] fill_lo;
+    logic [UcEndWidth-1:0] fill_hi;
+    fill_lo = {1'b0, read_window_q.first};
+    fill_hi = read_window_q.last_end;
+    for (int w = 0; w < UcWays; w++) begin
+      logic [UcEndWidth-1:0] lo;
+      logic [UcEndWidth-1:0] hi;
+      logic overlap;
+      lo = {1'b0, read_rsp_q.tags[w].first};
+      hi = read_rsp_q.tags[w].last_end;
+      chk_lo[w] = lo;
+      chk_hi[w] = hi;
+      chk_lines[w] = read_rsp_q.valid[w] &&
+          read_rsp_q.tags[w].ptag == window_ptag(read_window_q.addr);
+      overlap = lo < fill_hi && fill_lo < hi;
+      chk_clash[w] = chk_lines[w] && overlap &&
+          (((read_rsp_q.tags[w].starts ^ read_window_q.starts) &
+            parcel_mask((lo > fill_lo) ? lo : fill_lo, (hi < fill_hi) ? hi : fill_hi)) != '0);
+    end
+    chk_overlap = 1'b0;
+    for (int w = 0; w < UcWays; w++) begin
+      for (int v = 0; v < UcWays; v++) begin
+        chk_adj[w][v] = (w != v) && chk_lines[w] && chk_lines[v] && chk_hi[w] == chk_lo[v];
+        if (w != v && chk_lines[w] && chk_lines[v] && chk_lo[w] < chk_hi[v] &&
+            chk_lo[v] < chk_hi[w]) begin
+          chk_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trim: drop clashing chains, cut off what the kept chains hold, pack
+  // ---------------------------------------------------------------------------
+  way_mask_t                     trm_remove;
+  way_mask_t                     trm_keep;
+  way_mask_t  [      UcWays-1:0] trm_conn;
+  logic       [LineCntWidth-1:0] trm_lines;
+  fill_line_t [       Lines-1:0] trm_line;
+
+  always_comb begin
+    logic [     UcEndWidth-1:0]                  lo;
+    logic [     UcEndWidth-1:0]                  hi;
+    logic                                        middle;
+    logic [UcWindowParcels-1:0]                  range;
+    logic [  UcWindowParcels:0][UopCntWidth-1:0] cum;
+    logic [UcWindowParcels-1:0][            1:0] uops;
+    logic [    UopCntWidth-1:0]                  skipped;
+    logic [            Lines:0][ UcEndWidth-1:0] cut;
+    logic [    UopCntWidth-1:0]                  base;
+    logic [    UopCntWidth-1:0]                  running;
+
+    for (int w = 0; w < UcWays; w++) begin
+      for (int v = 0; v < UcWays; v++) begin
+        trm_conn[w][v] = check_adj_q[w][v] || check_adj_q[v][w];
+      end
+    end
+
+    // whole chains go with a clashing line
+    trm_remove = check_clash_q;
+    for (int step = 0; step < Lines - 1; step++) begin
+      way_mask_t grown;
+      grown = trm_remove;
+      for (int w = 0; w < UcWays; w++) begin
+        for (int v = 0; v < UcWays; v++) begin
+          if (trm_remove[v] && trm_conn[v][w]) grown[w] = 1'b1;
+        end
+      end
+      trm_remove = grown;
+    end
+    trm_keep = check_lines_q & ~trm_remove;
+
+    // covered head and tail
+    lo = {1'b0, check_window_q.first};
+    hi = check_window_q.last_end;
+    for (int step = 0; step < Lines; step++) begin
+      for (int w = 0; w < UcWays; w++) begin
+        if (trm_keep[w] && check_lo_q[w] <= lo && lo < check_hi_q[w]) lo = check_hi_q[w];
+      end
+    end
+    for (int step = 0; step < Lines; step++) begin
+      for (int w = 0; w < UcWays; w++) begin
+        if (trm_keep[w] && lo < hi && check_lo_q[w] < hi && hi <= check_hi_q[w]) begin
+          hi = check_lo_q[w];
+        end
+      end
+    end
+    middle = 1'b0;
+    for (int w = 0; w < UcWays; w++) begin
+      if (trm_keep[w] && check_lo_q[w] < hi && lo < check_hi_q[w]) middle = 1'b1;
+    end
+
+    // micro-ops per parcel and their running count over the trimmed range
+    range   = parcel_mask(lo, hi);
+    skipped = '0;
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      uops[p] = check_window_q.starts[p] ? (check_window_q.cracks[p] ? 2'd2 : 2'd1) : 2'd0;
+      if (UcEndWidth'(p) < lo) skipped = skipped + UopCntWidth'(uops[p]);
+    end
+    running = '0;
+    for (int p = 0; p <= UcWindowParcels; p++) begin
+      cum[p] = running;
+      if (p < UcWindowParcels && range[p]) running = running + UopCntWidth'(uops[p]);
+    end
+
+    // A line ends before the first instruction that would take it past eight
+    // micro-ops, so a cracked pair never splits.
+    cut[0] = lo;
+    for (int j = 1; j <= Lines; j++) begin
+      logic found;
+      cut[j] = hi;
+      found  = 1'b0;
+      base   = cum[parcel_cap(cut[j-1])];
+      for (int p = 0; p < UcWindowParcels; p++) begin
+        if (!found && range[p] && check_window_q.starts[p] && UcEndWidth'(p) >= cut[j-1] &&
+            cum[p] + UopCntWidth'(uops[p]) - base > UopCntWidth'(UcLineUops)) begin
+          cut[j] = UcEndWidth'(p);
+          found  = 1'b1;
+        end
+      end
+    end
+
+    trm_lines = '0;
+    if (lo < hi && !middle) begin
+      trm_lines = (cut[1] >= hi) ? 2'd1 : (cut[2] >= hi) ? 2'd2 : 2'd3;
+    end
+    for (int j = 0; j < Lines; j++) begin
+      trm_line[j].way      = '0;
+      trm_line[j].offset   = skipped + cum[parcel_cap(cut[j])];
+      trm_line[j].first    = cut[j][UcParcelWidth-1:0];
+      trm_line[j].last_end = cut[j+1];
+      trm_line[j].starts   = check_window_q.starts & parcel_mask(cut[j], cut[j+1]);
+      trm_line[j].cracks   = check_window_q.cracks & parcel_mask(cut[j], cut[j+1]);
+    end
+  end
+
+  assign trim_skip = trim_lines_q == '0;
+
+  // ---------------------------------------------------------------------------
+  // Plan: evict least recently used chains past three lines, pick the ways
+  // ---------------------------------------------------------------------------
+  way_mask_t              pln_evict;
+  way_mask_t              pln_inv;
+  fill_line_t [Lines-1:0] pln_line;
+
+  assign lru_index_o = window_index(trim_window_q.addr);
+
+  always_comb begin
+    way_mask_t                  kept;
+    way_mask_t                  picked;
+    way_mask_t                  free;
+    way_mask_t                  avail;
+    way_mask_t                  choice;
+    way_mask_t [    UcWays-1:0] chain;
+    way_mask_t                  newest;
+    way_mask_t                  victim;
+    logic      [LineCntWidth:0] held;
+    logic                       oldest;
+
+    oldest = 1'b0;
+    avail = '0;
+    choice = '0;
+    kept = trim_keep_q;
+    pln_evict = '0;
+    for (int step = 0; step < Lines; step++) begin
+      held = '0;
+      for (int w = 0; w < UcWays; w++) held = held + (LineCntWidth + 1)'(kept[w]);
+      // chains of up to three lines are connected in two steps
+      for (int w = 0; w < UcWays; w++) begin
+        chain[w] = '0;
+        chain[w][w] = kept[w];
+        for (int v = 0; v < UcWays; v++) begin
+          if (kept[w] && kept[v] && trim_conn_q[w][v]) chain[w][v] = 1'b1;
+          for (int u = 0; u < UcWays; u++) begin
+            if (kept[w] && kept[u] && trim_conn_q[w][v] && trim_conn_q[v][u]) chain[w][u] = 1'b1;
+          end
+        end
+      end
+      // a chain is as recent as its newest line
+      for (int w = 0; w < UcWays; w++) begin
+        newest[w] = kept[w];
+        for (int v = 0; v < UcWays; v++) begin
+          if (chain[w][v] && v != w && lru_older(lru_age_i, w, v)) newest[w] = 1'b0;
+        end
+      end
+      victim = '0;
+      if (held + (LineCntWidth + 1)'(trim_lines_q) > (LineCntWidth + 1)'(Lines)) begin
+        for (int w = 0; w < UcWays; w++) begin
+          oldest = newest[w];
+          for (int v = 0; v < UcWays; v++) begin
+            if (newest[v] && v != w && !lru_older(lru_age_i, w, v)) oldest = 1'b0;
+          end
+          if (oldest) victim = chain[w];
+        end
+      end
+      pln_evict |= victim;
+      kept &= ~victim;
+    end
+
+    // invalid and freed ways first, then the least recently used other way
+    free = ~trim_ways_q | trim_remove_q | pln_evict;
+    picked = '0;
+    pln_line = trim_line_q;
+    for (int j = 0; j < Lines; j++) begin
+      avail  = ~kept & ~picked;
+      choice = '0;
+      for (int w = UcWays - 1; w >= 0; w--) begin
+        if (avail[w] && free[w]) choice = way_mask_t'(1) << w;
+      end
+      if (choice == '0) begin
+        for (int w = 0; w < UcWays; w++) begin
+          oldest = avail[w];
+          for (int v = 0; v < UcWays; v++) begin
+            if (avail[v] && v != w && !lru_older(lru_age_i, w, v)) oldest = 1'b0;
+          end
+          if (oldest && choice == '0) choice[w] = 1'b1;
+        end
+      end
+      if (j < int'(trim_lines_q)) begin
+        picked |= choice;
+        for (int w = 0; w < UcWays; w++) begin
+          if (choice[w]) pln_line[j].way = UcWayWidth'(w);
+        end
+      end
+    end
+    pln_inv = trim_remove_q | pln_evict | (picked & trim_ways_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line writes
+  // ---------------------------------------------------------------------------
+  fill_line_t write_line;
+
+  assign write_line  = write_line_q[write_idx_q];
+  assign read_ptr_o  = write_window_q.ring_start + FillRingPtrWidth'(write_line.offset);
+
+  assign inv_valid_o = write_busy_q && write_inv_q && write_kill_ways_q != '0;
+  assign inv_o.index = window_index(write_window_q.addr);
+  assign inv_o.ways  = write_kill_ways_q;
+
+  assign wr_valid_o  = write_busy_q;
+  always_comb begin
+    wr_o.index = window_index(write_window_q.addr);
+    wr_o.way = write_line.way;
+    wr_o.tag.ptag = window_ptag(write_window_q.addr);
+    wr_o.tag.first = write_line.first;
+    wr_o.tag.last_end = write_line.last_end;
+    wr_o.tag.starts = write_line.starts;
+    wr_o.tag.cracks = write_line.cracks;
+    wr_o.owner_way = write_window_q.owner_way;
+    wr_o.next_valid     = write_window_q.next_valid &&
+        write_line.last_end > UcEndWidth'(UcWindowParcels);
+    wr_o.next_way = write_window_q.next_way;
+    wr_o.line = read_line_i;
+  end
+
+  assign lru_write_valid_o = write_grant;
+
+  // ---------------------------------------------------------------------------
+  // Ring hold: the oldest live window's first micro-op
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    hold_valid_o = 1'b1;
+    if (write_busy_q) hold_ptr_o = write_window_q.ring_start;
+    else if (trim_valid_q) hold_ptr_o = trim_window_q.ring_start;
+    else if (check_valid_q) hold_ptr_o = check_window_q.ring_start;
+    else if (read_valid_q) hold_ptr_o = read_window_q.ring_start;
+    else if (wait_valid_q) hold_ptr_o = wait_window_q.ring_start;
+    else if (req_valid_q && !req_dead_q) hold_ptr_o = req_window_q.ring_start;
+    else begin
+      hold_valid_o = 1'b0;
+      hold_ptr_o   = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q   <= 1'b0;
+      req_dead_q    <= 1'b0;
+      wait_valid_q  <= 1'b0;
+      rsp_expect_q  <= 1'b0;
+      read_valid_q  <= 1'b0;
+      check_valid_q <= 1'b0;
+      trim_valid_q  <= 1'b0;
+      write_busy_q  <= 1'b0;
+      write_inv_q   <= 1'b0;
+      write_idx_q   <= '0;
+    end else begin
+      // request: held until granted, even once its window is dropped
+      if (req_load) begin
+        req_valid_q <= 1'b1;
+        req_dead_q  <= killed(window_i);
+      end else if (req_grant) begin
+        req_valid_q <= 1'b0;
+        req_dead_q  <= 1'b0;
+      end else if (req_valid_q && (flush_i || killed(req_window_q))) begin
+        req_dead_q <= 1'b1;
+      end
+      rsp_expect_q <= req_grant;
+      wait_valid_q <= req_grant && !req_dead_q && !flush_i && !killed(req_window_q);
+
+      if (wait_valid_q && tag_rsp_valid_i) begin
+        read_valid_q <= !flush_i && !killed(wait_window_q);
+      end else if (read_adv || flush_i || (read_valid_q && killed(read_window_q))) begin
+        read_valid_q <= 1'b0;
+      end
+
+      if (read_adv) check_valid_q <= !flush_i && !killed(read_window_q);
+      else if (check_adv || flush_i || (check_valid_q && killed(check_window_q))) begin
+        check_valid_q <= 1'b0;
+      end
+
+      if (check_adv) trim_valid_q <= !flush_i && !killed(check_window_q);
+      else if (trim_adv || flush_i || (trim_valid_q && killed(trim_window_q))) begin
+        trim_valid_q <= 1'b0;
+      end
+
+      if (trim_adv && !trim_skip) begin
+        write_busy_q <= !flush_i && !killed(trim_window_q);
+        write_inv_q  <= 1'b1;
+        write_idx_q  <= '0;
+      end else begin
+        write_inv_q <= 1'b0;
+        if (write_grant) write_idx_q <= write_idx_q + 1'b1;
+        // a kill, fence.i or redirect withdraws the remaining lines
+        if ((write_grant && write_last) || flush_i || (write_busy_q && killed(
+                write_window_q
+            ))) begin
+          write_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) req_window_q <= window_i;
+    if (req_grant) wait_window_q <= req_window_q;
+    if (wait_valid_q && tag_rsp_valid_i) begin
+      read_window_q <= wait_window_q;
+      read_rsp_q    <= tag_rsp_i;
+    end
+    if (read_adv) begin
+      check_window_q <= read_window_q;
+      check_ways_q   <= read_rsp_q.valid;
+      check_lines_q  <= chk_lines;
+      check_clash_q  <= chk_clash;
+      check_adj_q    <= chk_adj;
+      check_lo_q     <= chk_lo;
+      check_hi_q     <= chk_hi;
+    end
+    if (check_adv) begin
+      trim_window_q <= check_window_q;
+      trim_ways_q   <= check_ways_q;
+      trim_keep_q   <= trm_keep;
+      trim_remove_q <= trm_remove;
+      trim_conn_q   <= trm_conn;
+      trim_lines_q  <= trm_lines;
+      trim_line_q   <= trm_line;
+    end
+    if (trim_adv && !trim_skip) begin
+      write_window_q    <= trim_window_q;
+      write_kill_ways_q <= pln_inv;
+      write_lines_q     <= trim_lines_q;
+      write_line_q      <= pln_line;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CU_ASSERT_KNOWN(TagReadyKnown, tag_req_ready_i)
+  `CU_ASSERT_KNOWN(WriteReadyKnown, wr_ready_i)
+  `CU_ASSERT(ResponseAfterGrant, tag_rsp_valid_i == rsp_expect_q)
+  `CU_ASSERT(ResponseFindsRoom, !(wait_valid_q && tag_rsp_valid_i) || !read_valid_q || read_adv)
+  `CU_ASSERT_STABLE_HS(TagRequestHeld, tag_req_valid_o, tag_req_ready_i, tag_req_o)
+  `CU_ASSERT(AtMostThreeLines, !read_valid_q || $countones(chk_lines) <= Lines)
+  `CU_ASSERT(ReadLinesDisjoint, !read_valid_q || !chk_overlap)
+  `CU_ASSERT(LinesFit, !write_busy_q || write_lines_q != '0)
+  `CU_ASSERT(LineUopsFit, !write_busy_q || $countones(write_line.starts) + $countones
+             (write_line.cracks) <= UcLineUops)
+
+endmodule

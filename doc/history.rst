@@ -236,8 +236,10 @@ Correlated branch
 
 Each iteration steps a 16-bit LFSR (as in ``branchy.S``) and branches with
 ``X`` on one of its bits over one instruction. Every path then passes through
-an unconditional ``j``, after which one or more branches ``Y`` test the same
-bit again, either way round. ``X`` is random, so every predictor mispredicts
+an unconditional ``j`` over at least one instruction, after which one or more
+branches ``Y`` test the same bit again, either way round. (The back-end model
+tells a taken jump by its target, so a ``j`` to the next instruction would be
+counted as mispredicted.) ``X`` is random, so every predictor mispredicts
 it half the time. The base holds one counter per ``Y`` and mispredicts each one
 half the time too. TAGE finds ``X``'s direction among the newest history bits of
 each ``Y``'s block and, after warm-up, mispredicts only ``X``. With ``I``

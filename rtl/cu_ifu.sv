@@ -166,8 +166,8 @@ module cu_ifu
   logic            [      VaddrWidth-1:0]               uc_lookup_start;
   logic                                                 uc_hit_first;
   logic                                                 uc_hit_full;
-  logic                                                 uc_wait_final;
-  logic                                                 uc_bounce;
+  logic                                                 uc_cancel_valid;
+  ftq_ptr_t                                             uc_cancel_ptr;
   logic                                                 fast_alloc_valid;
   logic                                                 fast_alloc_ready;
   uopq_alloc_t                                          fast_alloc;
@@ -383,8 +383,6 @@ module cu_ifu
       .uc_lookup_start_o (uc_lookup_start),
       .uc_hit_first_i    (uc_hit_first),
       .uc_hit_full_i     (uc_hit_full),
-      .uc_wait_final_i   (uc_wait_final),
-      .uc_bounce_i       (uc_bounce),
       .cont_valid_i      (cont_valid),
       .cont_i            (cont),
       .ev_path_switch_o  (ev_path_switch),
@@ -478,6 +476,11 @@ module cu_ifu
       .final_valid_i      (ftq_final_valid),
       .final_i            (ftq_final),
       .squash_i           (squash),
+      .cancel_valid_i     (uc_cancel_valid),
+      .cancel_ptr_i       (uc_cancel_ptr),
+      .kill_valid_i       (ic_kill_valid),
+      .kill_set_i         (ic_kill_set),
+      .kill_way_i         (ic_kill_way),
       .ic_req_valid_o     (ic_req_valid),
       .ic_req_ready_i     (ic_req_ready),
       .ic_req_o           (ic_req),
@@ -543,8 +546,8 @@ module cu_ifu
         .hit_full_o          (uc_hit_full),
         .fast_valid_i        (fast_valid),
         .fast_ready_o        (fast_ready),
-        .wait_final_o        (uc_wait_final),
-        .bounce_o            (uc_bounce),
+        .cancel_valid_o      (uc_cancel_valid),
+        .cancel_ptr_o        (uc_cancel_ptr),
         .final_valid_i       (ftq_final_valid),
         .final_i             (ftq_final),
         .squash_i            (squash),
@@ -575,23 +578,38 @@ module cu_ifu
         .ev_block_o          (ev_uc_block)
     );
 
-    // The fill unit joins here; until then no line is ever written.
-    assign fill_tag_req_valid = 1'b0;
-    assign fill_tag_req       = '0;
-    assign fill_inv_valid     = 1'b0;
-    assign fill_inv           = '0;
-    assign fill_wr_valid      = 1'b0;
-    assign fill_wr            = '0;
-    logic unused_fill;
-    assign unused_fill = ^{fill_tag_req_ready, fill_tag_rsp_valid, fill_tag_rsp, fill_wr_ready,
-                           uc_touch, pd_fill_valid, pd_fill, uop_wr_valid, uop_wr};
+    cu_uc_fill u_fill (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .enable_i       (uc_enable),
+        .pd_fill_valid_i(pd_fill_valid),
+        .pd_fill_i      (pd_fill),
+        .uop_wr_valid_i (uop_wr_valid),
+        .uop_wr_i       (uop_wr),
+        .kill_valid_i   (ic_kill_valid),
+        .kill_set_i     (ic_kill_set),
+        .kill_way_i     (ic_kill_way),
+        .fencei_i       (fencei),
+        .squash_i       (squash),
+        .tag_req_valid_o(fill_tag_req_valid),
+        .tag_req_o      (fill_tag_req),
+        .tag_req_ready_i(fill_tag_req_ready),
+        .tag_rsp_valid_i(fill_tag_rsp_valid),
+        .tag_rsp_i      (fill_tag_rsp),
+        .inv_valid_o    (fill_inv_valid),
+        .inv_o          (fill_inv),
+        .wr_valid_o     (fill_wr_valid),
+        .wr_o           (fill_wr),
+        .wr_ready_i     (fill_wr_ready),
+        .touch_i        (uc_touch)
+    );
   end else begin : g_no_uc
     // every block takes the slow path
     assign uc_hit_first      = 1'b0;
     assign uc_hit_full       = 1'b0;
     assign fast_ready        = 1'b0;
-    assign uc_wait_final     = 1'b0;
-    assign uc_bounce         = 1'b0;
+    assign uc_cancel_valid   = 1'b0;
+    assign uc_cancel_ptr     = '0;
     assign fast_alloc_valid  = 1'b0;
     assign fast_alloc        = '0;
     assign fast_uops         = '0;

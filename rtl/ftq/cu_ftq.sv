@@ -40,8 +40,6 @@ module cu_ftq
     output logic           [VaddrWidth-1:0] uc_lookup_start_o,
     input  logic                            uc_hit_first_i,
     input  logic                            uc_hit_full_i,
-    input  logic                            uc_wait_final_i,
-    input  logic                            uc_bounce_i,
     input  logic                            cont_valid_i,
     input  cont_redirect_t                  cont_i,
     output logic                            ev_path_switch_o,
@@ -171,30 +169,25 @@ module cu_ftq
   assign final_seen_d = (final_seen_q & ~enq_we) | final_we;
 
   // Steer stage
-  ftq_ptr_t steer_at;
   logic     steer_valid;
   logic     force_slow;
   logic     choose_fast;
+  logic     dual;
   logic     force_q;
   ftq_ptr_t force_ptr_q;
   logic     stick_slow_q;
   logic     last_fast_q;
   logic     last_known_q;
 
-  // A provisional fast-path block whose final range is not covered comes back in
-  // its P3 cycle. It is the block steered last, so the stage steps back one entry
-  // and sends it to the slow path now.
-  assign steer_at = uc_bounce_i ? ftq_dec(steer_ptr_q) : steer_ptr_q;
-
   always_comb begin
     ftq_entry_t steer_entry;
-    steer_entry = entries_q[steer_at.idx];
-    if (final_fire && (final_i.ptr == steer_at)) begin
+    steer_entry = entries_q[steer_ptr_q.idx];
+    if (final_fire && (final_i.ptr == steer_ptr_q)) begin
       steer_entry = apply_final(steer_entry, final_i);
     end
 
-    sp_block_o.ptr = steer_at;
-    if (steer_at == tail_ptr_q) begin
+    sp_block_o.ptr = steer_ptr_q;
+    if (steer_ptr_q == tail_ptr_q) begin
       steer_valid            = enq_fire;
       sp_block_o.provisional = 1'b1;
       sp_block_o.start       = enq_i.start;
@@ -208,7 +201,7 @@ module cu_ftq
       // An entry whose P3 record is late (the return stack stalled P3) is still
       // sent as provisional, so neither path mistakes its range for final.
       steer_valid            = 1'b1;
-      sp_block_o.provisional = !final_seen_q[steer_at.idx] && !final_we[steer_at.idx];
+      sp_block_o.provisional = !final_seen_q[steer_ptr_q.idx] && !final_we[steer_ptr_q.idx];
       sp_block_o.start       = steer_entry.start;
       sp_block_o.len         = steer_entry.len;
       sp_block_o.slots       = steer_entry.slots;
@@ -217,26 +210,25 @@ module cu_ftq
       sp_block_o.target      = steer_entry.target;
       sp_block_o.trans       = steer_entry.trans;
     end
-
-    // The steer stage holds while the last fast-path block waits for its final range,
-    // so that a bounce only ever steps back one entry.
-    if (uc_wait_final_i) begin
-      steer_valid = 1'b0;
-    end
   end
 
   // Path choice. A provisional block goes fast when its first instruction is
   // cached, a final block only when its whole range is. A block refused by the
-  // queue's continuity check, a bounced block and a block already offered to the
-  // slow path stay on the slow path.
-  assign force_slow = uc_bounce_i || stick_slow_q || (force_q && (steer_at == force_ptr_q));
+  // queue's continuity check, and a block already offered to the slow path alone,
+  // stay on the slow path.
+  assign force_slow = stick_slow_q || (force_q && (steer_ptr_q == force_ptr_q));
   assign choose_fast = !force_slow && (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i);
-  assign sp_valid_o = steer_valid && !choose_fast;
-  assign fast_valid_o = steer_valid && choose_fast;
+
+  // A provisional fast-path block goes to both paths at once, so the slow path has
+  // its cache read under way when P3 finds the final range uncovered. Each path
+  // is offered the block only when the other can take it too.
+  assign dual = choose_fast && sp_block_o.provisional;
+  assign sp_valid_o = steer_valid && (!choose_fast || (dual && fast_ready_i));
+  assign fast_valid_o = steer_valid && choose_fast && (!dual || sp_ready_i);
   assign steer_valid_o = steer_valid;
   assign steer_fire = (sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i);
   assign steer_fire_o = steer_fire;
-  assign ev_path_switch_o = steer_fire && last_known_q && (fast_valid_o != last_fast_q);
+  assign ev_path_switch_o = steer_fire && last_known_q && (choose_fast != last_fast_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,21 +241,18 @@ module cu_ftq
       if (cont_valid_i) begin
         force_q     <= 1'b1;
         force_ptr_q <= cont_i.ptr;
-      end else if (uc_bounce_i && !steer_fire) begin
-        force_q     <= 1'b1;
-        force_ptr_q <= steer_at;
-      end else if (steer_fire && (steer_at == force_ptr_q)) begin
+      end else if (steer_fire && (steer_ptr_q == force_ptr_q)) begin
         force_q <= 1'b0;
       end
 
       if (squash_i.valid || steer_fire) begin
         stick_slow_q <= 1'b0;
-      end else if (sp_valid_o) begin
+      end else if (sp_valid_o && !dual) begin
         stick_slow_q <= 1'b1;
       end
 
       if (steer_fire) begin
-        last_fast_q  <= fast_valid_o;
+        last_fast_q  <= choose_fast;
         last_known_q <= 1'b1;
       end
     end
@@ -341,7 +330,7 @@ module cu_ftq
     keep_next    = ftq_inc(squash_i.keep_ptr);
 
     tail_ptr_d   = enq_fire ? ftq_inc(tail_ptr_q) : tail_ptr_q;
-    steer_ptr_d  = steer_fire ? ftq_inc(steer_at) : steer_at;
+    steer_ptr_d  = steer_fire ? ftq_inc(steer_ptr_q) : steer_ptr_q;
     commit_ptr_d = commit_valid_i ? ftq_inc(commit_i.ptr) : commit_ptr_q;
     train_ptr_d  = train_fire ? ftq_inc(train_ptr_q) : train_ptr_q;
 
@@ -392,10 +381,10 @@ module cu_ftq
   // so only its identity is held; a final block is held whole.
   `CU_ASSERT(
       SpBlockStable,
-      (sp_valid_o && !sp_ready_i && !squash_i.valid && !sp_block_o.provisional) |=> (sp_valid_o && $stable
+      (sp_valid_o && !sp_ready_i && !squash_i.valid && !sp_block_o.provisional && !dual) |=> (sp_valid_o && $stable
       (sp_block_o)))
   `CU_ASSERT(SpBlockIdentityStable,
-             (sp_valid_o && !sp_ready_i && !squash_i.valid) |=> (sp_valid_o && $stable
+             (sp_valid_o && !sp_ready_i && !squash_i.valid && !dual) |=> (sp_valid_o && $stable
              (sp_block_o.ptr) && $stable(sp_block_o.start)))
   `CU_ASSERT_STABLE_HS(TrainStable, train_valid_o, train_ready_i, train_o)
   `CU_ASSERT_KNOWN(SpValidKnown, sp_valid_o)
@@ -403,19 +392,18 @@ module cu_ftq
   `CU_ASSERT_KNOWN(TrainValidKnown, train_valid_o)
   `CU_ASSERT_KNOWN(RasCommitValidKnown, ras_commit_valid_o)
 
-  `CU_ASSERT(BounceStepsBack, uc_bounce_i |-> final_valid_i && (final_i.ptr == ftq_dec(steer_ptr_q
-                              )))
-  `CU_ASSERT(OnePath, !(sp_valid_o && fast_valid_o))
+  `CU_ASSERT(DualTakesBoth, (steer_fire && dual) |-> (sp_ready_i && fast_ready_i))
+  `CU_ASSERT(FastOnlyChosen, fast_valid_o |-> choose_fast)
   `CU_ASSERT(NoFastWhenForced, fast_valid_o |-> !force_slow)
   `CU_ASSERT(
       NoFastFault,
       fast_valid_o |-> (sp_block_o.trans.fault0 == FaultNone) && (sp_block_o.trans.fault1 == FaultNone) && !sp_block_o.trans.pmp_deny0 && !sp_block_o.trans.pmp_deny1)
-  `CU_ASSERT(HoldWhileWaiting, uc_wait_final_i |-> !steer_fire)
 
   `CU_COVER(CoverFull, full)
-  `CU_COVER(CoverBounce, uc_bounce_i)
-  `CU_COVER(CoverFastToSlow, steer_fire && sp_valid_o && last_known_q && last_fast_q)
-  `CU_COVER(CoverSlowToFast, steer_fire && fast_valid_o && last_known_q && !last_fast_q)
+  `CU_COVER(CoverDual, steer_fire && dual)
+  `CU_COVER(CoverDualWaitsSlow, steer_valid && dual && fast_ready_i && !sp_ready_i)
+  `CU_COVER(CoverFastToSlow, steer_fire && !choose_fast && last_known_q && last_fast_q)
+  `CU_COVER(CoverSlowToFast, steer_fire && choose_fast && last_known_q && !last_fast_q)
   `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
   `CU_COVER(CoverFinalBypass, steer_fire && final_fire && (final_i.ptr == steer_ptr_q))
   `CU_COVER(CoverSquashWrap, squash_i.valid && (squash_i.keep_ptr.wrap != tail_ptr_q.wrap))

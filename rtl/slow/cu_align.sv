@@ -24,6 +24,15 @@ module cu_align
 
     input squash_t squash_i,
 
+    // the micro-op cache path keeps this provisional block, so its copy here goes
+    input logic     cancel_valid_i,
+    input ftq_ptr_t cancel_ptr_i,
+
+    // I-cache kills, to mark blocks whose lines left the cache after the read
+    input logic                    [1:0] kill_valid_i,
+    input cu_uc_pkg::uc_kill_set_t       kill_set_i,
+    input cu_uc_pkg::uc_kill_way_t       kill_way_i,
+
     // instruction cache fetch port
     output logic     ic_req_valid_o,
     input  logic     ic_req_ready_i,
@@ -41,7 +50,8 @@ module cu_align
     output fault_e                                            out_fault_hi_o,
     output logic         [IcacheWayWidth-1:0]                 out_way_lo_o,
     output logic         [IcacheWayWidth-1:0]                 out_way_hi_o,
-    output logic                                              out_hi_used_o
+    output logic                                              out_hi_used_o,
+    output logic                                              out_killed_o
 );
 
   localparam int unsigned AlignParcels = BlockParcels + 1;
@@ -149,7 +159,8 @@ module cu_align
         blk_now[e].trans.ppn1,
         blk_now[e].trans.fault1
       ).need_hi;
-      ent_drop[e] = ent_valid_q[e] && dropped(ent_blk_q[e].ptr, squash_i);
+      ent_drop[e] = ent_valid_q[e] && (dropped(ent_blk_q[e].ptr, squash_i) ||
+                                       (cancel_valid_i && (ent_blk_q[e].ptr == cancel_ptr_i)));
     end
   end
 
@@ -256,12 +267,17 @@ module cu_align
   logic head_resp;
   logic head_final_ok;
   logic out_fire;
+  logic cancel_head;
 
   assign head_resp = resp_take && (pending_idx_q == head_q);
   assign head_final_ok = !ent_wait_q[head_q] || (final_hit[head_q] && !final_more[head_q]);
   assign out_valid_o = ent_valid_q[head_q] && !ent_reissue_q[head_q] && head_final_ok &&
       (ent_data_q[head_q] || head_resp) && !ent_drop[head_q];
   assign out_fire = out_valid_o && out_ready_i;
+  assign cancel_head = cancel_valid_i && ent_valid_q[head_q] &&
+      (ent_blk_q[head_q].ptr == cancel_ptr_i) && !dropped(
+      ent_blk_q[head_q].ptr, squash_i
+  );
 
   assign out_blk_o = blk_now[head_q];
   assign out_parcels_o = head_resp ? resp_rotated : ent_parcels_q[head_q];
@@ -308,8 +324,8 @@ module cu_align
       pending_d = 1'b0;
     end
 
-    // head moves to S2
-    if (out_fire) begin
+    // head moves to S2, or is cancelled
+    if (out_fire || cancel_head) begin
       ent_valid_d[head_q] = 1'b0;
       head_d = ~head_q;
     end
@@ -383,6 +399,7 @@ module cu_align
   // I-cache ways of each entry, for the micro-op cache's fill unit
   logic [Entries-1:0][IcacheWayWidth-1:0] ent_way_lo_q;
   logic [Entries-1:0][IcacheWayWidth-1:0] ent_way_hi_q;
+  logic                                   resp_killed;
 
   always_ff @(posedge clk_i) begin
     if (resp_take) begin
@@ -391,8 +408,46 @@ module cu_align
     end
   end
 
-  assign out_way_lo_o  = head_resp ? ic_resp_i.way_lo : ent_way_lo_q[head_q];
-  assign out_way_hi_o  = head_resp ? ic_resp_i.way_hi : ent_way_hi_q[head_q];
+  logic [Entries-1:0] ent_killed_q;
+  logic [Entries-1:0] ent_kill_now;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      ent_kill_now[e] = cu_uc_pkg::uc_read_killed(
+        ent_blk_q[e].start[PageOffsetWidth-1:0],
+        ent_way_lo_q[e],
+        ent_way_hi_q[e],
+        ent_req_hi_q[e],
+        kill_valid_i,
+        kill_set_i,
+        kill_way_i
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (resp_take && (pending_idx_q == 1'(e))) begin
+        ent_killed_q[e] <= resp_killed;
+      end else if (ent_data_q[e] && ent_kill_now[e]) begin
+        ent_killed_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  assign resp_killed = cu_uc_pkg::uc_read_killed(
+      ent_blk_q[pending_idx_q].start[PageOffsetWidth-1:0],
+      ic_resp_i.way_lo,
+      ic_resp_i.way_hi,
+      ent_req_hi_q[pending_idx_q],
+      kill_valid_i,
+      kill_set_i,
+      kill_way_i
+  );
+  assign out_killed_o = head_resp ? resp_killed : (ent_killed_q[head_q] || ent_kill_now[head_q]);
+
+  assign out_way_lo_o = head_resp ? ic_resp_i.way_lo : ent_way_lo_q[head_q];
+  assign out_way_hi_o = head_resp ? ic_resp_i.way_hi : ent_way_hi_q[head_q];
   assign out_hi_used_o = ent_req_hi_q[head_q];
 
   // ---------------------------------------------------------------------------
@@ -410,5 +465,7 @@ module cu_align
   `CU_COVER(BothEntries, &ent_valid_q)
   `CU_COVER(Reissue, reissue_fire)
   `CU_COVER(Flush, ic_flush_o)
+  `CU_COVER(CancelHead, cancel_head)
+  `CU_ASSERT(CancelWaiting, cancel_valid_i && !squash_i.valid |-> (ent_valid_q & ent_wait_q) != '0)
 
 endmodule

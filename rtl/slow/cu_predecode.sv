@@ -25,6 +25,12 @@ module cu_predecode
     input ftq_final_t final_i,
 
     input squash_t squash_i,
+    input logic    cancel_valid_i,
+    input ftq_ptr_t cancel_ptr_i,
+
+    input logic                    [1:0] kill_valid_i,
+    input cu_uc_pkg::uc_kill_set_t       kill_set_i,
+    input cu_uc_pkg::uc_kill_way_t       kill_way_i,
 
     output logic     ic_req_valid_o,
     input  logic     ic_req_ready_i,
@@ -67,6 +73,7 @@ module cu_predecode
   logic         [IcacheWayWidth-1:0]                 s1_way_lo;
   logic         [IcacheWayWidth-1:0]                 s1_way_hi;
   logic                                              s1_hi_used;
+  logic                                              s1_killed;
 
   cu_align u_align (
       .clk_i          (clk_i),
@@ -77,6 +84,11 @@ module cu_predecode
       .final_valid_i  (final_valid_i),
       .final_i        (final_i),
       .squash_i       (squash_i),
+      .cancel_valid_i (cancel_valid_i),
+      .cancel_ptr_i   (cancel_ptr_i),
+      .kill_valid_i   (kill_valid_i),
+      .kill_set_i     (kill_set_i),
+      .kill_way_i     (kill_way_i),
       .ic_req_valid_o (ic_req_valid_o),
       .ic_req_ready_i (ic_req_ready_i),
       .ic_req_o       (ic_req_o),
@@ -91,7 +103,8 @@ module cu_predecode
       .out_fault_hi_o (s1_fault_hi),
       .out_way_lo_o   (s1_way_lo),
       .out_way_hi_o   (s1_way_hi),
-      .out_hi_used_o  (s1_hi_used)
+      .out_hi_used_o  (s1_hi_used),
+      .out_killed_o   (s1_killed)
   );
 
   // ---------------------------------------------------------------------------
@@ -105,6 +118,8 @@ module cu_predecode
   logic         [  IcacheWayWidth-1:0]                 s2_way_lo_q;
   logic         [  IcacheWayWidth-1:0]                 s2_way_hi_q;
   logic                                                s2_hi_used_q;
+  logic                                                s2_killed_q;
+  logic                                                s2_kill_now;
   logic                                                s2_early_done_q;
   logic                                                prev_straddle_q;
   logic         [      VaddrWidth-1:0]                 prev_end_q;
@@ -179,6 +194,25 @@ module cu_predecode
     end
   end
 
+  // lines read by the S2 block that were lost since
+  assign s2_kill_now = cu_uc_pkg::uc_read_killed(
+      s2_blk_q.start[PageOffsetWidth-1:0],
+      s2_way_lo_q,
+      s2_way_hi_q,
+      s2_hi_used_q,
+      kill_valid_i,
+      kill_set_i,
+      kill_way_i
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (s2_load) begin
+      s2_killed_q <= s1_killed;
+    end else if (s2_kill_now) begin
+      s2_killed_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S2 predecode and check
   // ---------------------------------------------------------------------------
@@ -241,7 +275,7 @@ module cu_predecode
   assign fill_o.way_lo = s2_way_lo_q;
   assign fill_o.way_hi = s2_way_hi_q;
   assign fill_o.hi_used = s2_hi_used_q;
-  assign fill_o.cacheable = (s2_fault_lo_q == FaultNone) && (s2_fault_hi_q == FaultNone) &&
+  assign fill_o.cacheable = !s2_killed_q && !s2_kill_now && (s2_fault_lo_q == FaultNone) && (s2_fault_hi_q == FaultNone) &&
       (s2_blk_q.trans.fault0 == FaultNone) && (s2_blk_q.trans.fault1 == FaultNone) &&
       !s2_blk_q.trans.pmp_deny0 && !s2_blk_q.trans.pmp_deny1 &&
       (exit_reach <= (PageOffsetWidth + 1)'(1 << PageOffsetWidth));

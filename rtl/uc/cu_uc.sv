@@ -31,8 +31,8 @@ module cu_uc
     output logic         hit_full_o,
     input  logic         fast_valid_i,
     output logic         fast_ready_o,
-    output logic         wait_final_o,
-    output logic         bounce_o,
+    output logic         cancel_valid_o,
+    output ftq_ptr_t     cancel_ptr_o,
 
     input logic       final_valid_i,
     input ftq_final_t final_i,
@@ -486,8 +486,8 @@ module cu_uc
       .second_starts_zero_i(window_starts[1][0]),
       .ready_o             (read_ready),
       .hold_o              (read_hold),
-      .wait_final_o        (wait_final_o),
-      .bounce_o            (bounce_o),
+      .cancel_valid_o      (cancel_valid_o),
+      .cancel_ptr_o        (cancel_ptr_o),
       .bank_data_i         (data_rdata),
       .final_valid_i       (final_valid_i),
       .final_i             (final_i),
@@ -592,8 +592,14 @@ module cu_uc
   `CU_ASSERT(
       WriteIntoFreeWay,
       fill_wr_grant && !(fill_inv_valid_i && (fill_inv_i.index == fill_wr_i.index) && fill_inv_i.ways[fill_wr_i.way]) |-> !valid_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way])
-  `CU_ASSERT_STABLE_HS(FillTagReqStable, fill_tag_req_valid_i, fill_tag_req_ready_o, fill_tag_req_i)
-  `CU_ASSERT_STABLE_HS(FillWriteStable, fill_wr_valid_i, fill_wr_ready_o, fill_wr_i)
+  // A fill request may be withdrawn (its window was killed or flushed), and the
+  // data of unused line slots may change while a write waits.
+  `CU_ASSERT(FillTagReqStable,
+             (fill_tag_req_valid_i && !fill_tag_req_ready_o) |=> (!fill_tag_req_valid_i || $stable
+             (fill_tag_req_i)))
+  `CU_ASSERT(FillWriteStable,
+             (fill_wr_valid_i && !fill_wr_ready_o) |=> (!fill_wr_valid_i || ($stable
+             (fill_wr_i.index) && $stable(fill_wr_i.way) && $stable(fill_wr_i.tag))))
   `CU_ASSERT(FenceClears, fencei_i |=> (valid_q == '0))
   `CU_ASSERT(DisabledEmpty, !enable_i |=> (valid_q == '0))
 

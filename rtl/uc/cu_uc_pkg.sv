@@ -30,6 +30,10 @@ package cu_uc_pkg;
   localparam int unsigned UcPosWidth = $clog2(UcSpanParcels);
   localparam int unsigned UcLaneWidth = $clog2(2 * UcMaxWindowLines * UcLineUops + 1) + 1;
 
+  // I-cache kills, one for a fill's eviction and one for the invalidation port
+  typedef logic [1:0][IcacheSetWidth-1:0] uc_kill_set_t;
+  typedef logic [1:0][IcacheWayWidth-1:0] uc_kill_way_t;
+
   // ---------------------------------------------------------------------------
   // Array records
   // ---------------------------------------------------------------------------
@@ -101,10 +105,6 @@ package cu_uc_pkg;
     logic [UcWays-1:0] ways;
   } uc_inv_t;
 
-  // I-cache kills, one for a fill's eviction and one for the invalidation port
-  typedef logic [1:0][IcacheSetWidth-1:0] uc_kill_set_t;
-  typedef logic [1:0][IcacheWayWidth-1:0] uc_kill_way_t;
-
   // Ways read by a fast-path block, for replacement
   typedef struct packed {
     logic              valid;
@@ -120,6 +120,28 @@ package cu_uc_pkg;
     index.bank = addr[UcIndexLow];
     index.row  = addr[UcTagLow-1:UcIndexLow+1];
     return index;
+  endfunction
+
+  // A kill of a line that a slow-path block has read, before its fill record,
+  // keeps the block out of the cache. The lines are those of the block start's
+  // half-line and, when used, of the next half-line.
+  function automatic logic uc_read_killed(
+      logic [PageOffsetWidth-1:0] start, logic [IcacheWayWidth-1:0] way_lo,
+      logic [IcacheWayWidth-1:0] way_hi, logic hi_used, logic [1:0] kill_valid,
+      uc_kill_set_t kill_set, uc_kill_way_t kill_way);
+    logic [IcacheSetWidth-1:0] set_lo;
+    logic [IcacheSetWidth-1:0] set_hi;
+    logic                      killed;
+    set_lo = start[PageOffsetWidth-1:LineOffsetWidth];
+    set_hi = start[UcIndexLow] ? set_lo + 1'b1 : set_lo;
+    killed = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (kill_valid[k] && (((kill_set[k] == set_lo) && (kill_way[k] == way_lo)) ||
+                            (hi_used && (kill_set[k] == set_hi) && (kill_way[k] == way_hi)))) begin
+        killed = 1'b1;
+      end
+    end
+    return killed;
   endfunction
 
   // The index bits of the address are not part of the tag.

@@ -32,8 +32,8 @@ module cu_uc_read
     input logic second_starts_zero_i,
     output logic ready_o,
     output logic hold_o,
-    output logic wait_final_o,
-    output logic bounce_o,
+    output logic cancel_valid_o,
+    output ftq_ptr_t cancel_ptr_o,
 
     input uc_line_t [UcBanks-1:0][UcWays-1:0] bank_data_i,
 
@@ -76,6 +76,43 @@ module cu_uc_read
   /* verilator lint_on UNUSEDSIGNAL */
 
 
+  // The stored micro-op of a compressed instruction holds its expansion, not the
+  // fetched parcel. For the prediction check we only need the parcel's size, its
+  // control-transfer type and target, so we encode a compressed instruction with
+  // exactly those (c.j, c.jr, c.jalr, c.beqz, c.bnez) and a c.nop for the rest.
+  // An illegal compressed instruction keeps its own parcel. The function reads
+  // only the fields that decide those, so the rest stays unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ParcelBits-1:0] rvc_parcel(uc_uop_t uop);
+    logic [ParcelBits-1:0] parcel;
+    logic [          31:0] imm;
+    imm    = uop.imm;
+    parcel = 16'h0001;
+    unique case (uop.uclass)
+      UcJal: begin
+        parcel = {
+          3'b101, imm[11], imm[4], imm[9:8], imm[10], imm[6], imm[7], imm[3:1], imm[5], 2'b01
+        };
+      end
+      UcJalr: begin
+        parcel = {3'b100, (uop.rd.idx != 5'd0), uop.rs1.idx, 5'd0, 2'b10};
+      end
+      UcBranch: begin
+        parcel = {
+          2'b11, (uop.fn == FnBne), imm[8], imm[4:3], 3'd0, imm[7:6], imm[2:1], imm[5], 2'b01
+        };
+      end
+      UcIllegal: begin
+        parcel = uop.insn[ParcelBits-1:0];
+      end
+      default: begin
+        parcel = 16'h0001;
+      end
+    endcase
+    return parcel;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // F1 register
   // ---------------------------------------------------------------------------
@@ -96,6 +133,7 @@ module cu_uc_read
   logic f1_covered;
   logic f1_drop;
   logic f1_move;
+  logic bounce;
 
   logic f2_valid_q;
   logic f2_free;
@@ -115,12 +153,14 @@ module cu_uc_read
       f1_block_q.ptr, squash_i.keep_ptr
   ));
 
-  // A provisional block waits here for its final range. If the range is not
-  // covered the block bounces back to the steer stage, which sends it to the slow
-  // path in the same cycle.
-  assign bounce_o = f1_valid_q && f1_block_q.provisional && f1_final_now && !f1_covered && !f1_drop;
-  assign wait_final_o = f1_valid_q && f1_block_q.provisional && !f1_final_now && !f1_drop;
-  assign f1_move = f1_valid_q && !f1_drop && !bounce_o && !f1_block.provisional && f2_free;
+  // A provisional block, which the slow path holds too, waits here for its final
+  // range. When the range is covered the slow path drops its copy, otherwise we
+  // drop ours (a bounce).
+  assign bounce = f1_valid_q && f1_block_q.provisional && f1_final_now && !f1_covered && !f1_drop;
+  assign cancel_valid_o = f1_valid_q && f1_block_q.provisional && f1_final_now && f1_covered &&
+      !f1_drop;
+  assign cancel_ptr_o = f1_block_q.ptr;
+  assign f1_move = f1_valid_q && !f1_drop && !bounce && !f1_block.provisional && f2_free;
   assign ready_o = !f1_valid_q || f1_move;
   assign hold_o = f1_valid_q && !f1_move;
 
@@ -129,7 +169,7 @@ module cu_uc_read
       f1_valid_q <= 1'b0;
     end else if (fire_i) begin
       f1_valid_q <= 1'b1;
-    end else if (f1_move || f1_drop || bounce_o) begin
+    end else if (f1_move || f1_drop || bounce) begin
       f1_valid_q <= 1'b0;
     end
   end
@@ -201,7 +241,8 @@ module cu_uc_read
       for (int n = 0; n < Lanes; n++) begin
         if (lane_valid[n] && !lane_uop[n].crack_idx) begin
           if ((UcPosWidth + 1)'(lane_pos[n]) == at) begin
-            parcels[q] = parcels[q] | (lane_uop[n].rvc ? lane_uop[n].raw : lane_uop[n].insn[15:0]);
+            parcels[q] = parcels[q] |
+                (lane_uop[n].rvc ? rvc_parcel(lane_uop[n]) : lane_uop[n].insn[15:0]);
           end
           if (!lane_uop[n].rvc && ((UcPosWidth + 1)'(lane_pos[n]) + 1'b1 == at)) begin
             parcels[q] = parcels[q] | lane_uop[n].insn[31:16];
@@ -379,7 +420,7 @@ module cu_uc_read
   `CU_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `CU_ASSERT(FireIntoFree, fire_i |-> ready_o)
-  `CU_ASSERT(NoBounceOfFinal, bounce_o |-> f1_block_q.provisional)
+  `CU_ASSERT(CancelOrBounce, !(cancel_valid_o && bounce))
   `CU_ASSERT(MoveOnlyFinal, f1_move |-> !f1_block.provisional)
   `CU_ASSERT(F2Final, f2_valid_q |-> !f2_block_q.provisional)
   `CU_ASSERT(AllocFromFast, alloc_valid_o |-> alloc_o.from_fast)
@@ -387,7 +428,8 @@ module cu_uc_read
   `CU_ASSERT(LanesCoverCount, f2_valid_q |-> &(f2_lane_valid_q | ~lanes_used))
   `CU_ASSERT(EarlyNamesF2, early_valid_o |-> f2_valid_q && (early_o.ptr == f2_block_q.ptr))
   `CU_ASSERT_STABLE_HS(AllocStable, alloc_valid_o && !f2_drop, alloc_ready_i, alloc_o.ptr)
-  `CU_COVER(CoverBounce, bounce_o)
+  `CU_COVER(CoverBounce, bounce)
+  `CU_COVER(CoverCancel, cancel_valid_o)
   `CU_COVER(CoverFullBlock, f2_fire && (pd_count == BlockUopCntWidth'(MaxBlockUops)))
   `CU_COVER(CoverFastEarly, early_valid_o)
   `CU_COVER(CoverF2Wait, f2_valid_q && !alloc_ready_i)

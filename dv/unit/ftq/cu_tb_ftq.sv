@@ -47,8 +47,6 @@ module cu_tb_ftq;
   addr_t uc_lookup_start_o;
   logic uc_hit_first_i = 1'b0;
   logic uc_hit_full_i = 1'b0;
-  logic uc_wait_final_i = 1'b0;
-  logic uc_bounce_i = 1'b0;
   logic cont_valid_i = 1'b0;
   cont_redirect_t cont_i = '0;
   logic ev_path_switch_o;

@@ -41,6 +41,11 @@ module cu_tb_predecode;
   logic fill_valid_o;
   pd_fill_t fill_o;
   logic fast_end_valid_i = 1'b0;
+  logic cancel_valid_i = 1'b0;
+  logic [1:0] kill_valid_i = '0;
+  cu_uc_pkg::uc_kill_set_t kill_set_i = '0;
+  cu_uc_pkg::uc_kill_way_t kill_way_i = '0;
+  ftq_ptr_t cancel_ptr_i = '0;
   logic [VaddrWidth-1:0] fast_end_pc_i = '0;
   logic fast_end_straddle_i = 1'b0;
 

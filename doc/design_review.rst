@@ -25,11 +25,12 @@ page under "Rules for the units still to come".
      - high
      - The path is decided on the final range. Dispatch at P2 is provisional
        and P3 confirms it. The slow path takes the final range from the P3
-       record in the next cycle. An uncovered final range on the fast path
-       restarts the block on the slow path (fast path not built yet).
+       record in the next cycle. A provisional fast-path block is also on the
+       slow path, which keeps it when its final range is not covered.
      - Slow path: the random top-level tests, which override in both
        directions, and ``unit_predecode`` (provisional blocks whose final
-       range needs another half-line). Fast path: not built yet.
+       range needs another half-line). Fast path: assertions in ``cu_uc_read``
+       (only final blocks leave F1); top-level tests not run yet.
    * - Steer on the micro-BTB guess. After a redirect to X, which the micro-BTB
        does not hold, P1 guesses [X, X+32). A cached chain ends at the real
        branch at X+12, so coverage fails and a micro-op cache hit takes the
@@ -37,7 +38,8 @@ page under "Rules for the units still to come".
      - high
      - Provisional dispatch goes to the fast path whenever the cached lines
        cover the block's first instruction. P3 decides on the final range.
-     - Not built yet (micro-op cache).
+     - Built (``hit_first_o``). The redirect-latency measurement on micro-op
+       cache hits is not run yet.
    * - Fast-to-slow switch. A fast block dispatched at t leaves at t+3 and a
        slow block dispatched at t+1 leaves at t+7, three bubbles against one.
      - medium
@@ -45,7 +47,7 @@ page under "Rules for the units still to come".
        select and align; predecode and allocate; decode and write; deliver.
      - ``perf_redirect`` measures a redirect to the first micro-op on cache
        hits (mean 6.05 cycles, dispatch two cycles after the redirect). The
-       switch itself is not built yet.
+       switch is built; its bubble measurement is not run yet.
    * - Uncompressed 17-instruction loop. Seventeen 4-byte instructions need
        three 32-byte blocks, 5.67 micro-ops a cycle.
      - medium
@@ -59,7 +61,8 @@ page under "Rules for the units still to come".
      - medium
      - A window may hold several chains in its three lines. Only a chain that
        overlaps a fill with different instruction starts is replaced.
-     - Not built yet (micro-op cache).
+     - Lookup built (several chains per window, lines checked disjoint by
+       assertion); the residency test is not run yet.
    * - Return-stack slot reuse. Function g calls a leaf 40 times; commits free
        every speculative slot and the 32nd call overwrites g's return.
      - medium
@@ -115,15 +118,17 @@ page under "Rules for the units still to come".
        block ends there with the same early redirect as predecode. The slow
        path already checks this.
      - Slow path: ``unit_predecode`` (false slot, slot at a parcel that is
-       not an instruction start, slot of the wrong kind). Fast path: not
-       built yet.
+       not an instruction start, slot of the wrong kind). The fast path runs
+       the same check (``cu_pdcheck`` in F2); the two-address-space test is
+       not run yet.
    * - Second review, case 2. A block of 15 compressed instructions whose
        last parcel starts an AMO holds 17 micro-ops, but the fast path and
        queue write were sized for 16.
      - high
      - Blocks and windows are sized for 17 micro-ops (``MaxBlockUops``).
      - ``amo_17_uops`` and ``unit_predecode`` (the 17-micro-op block),
-       ``unit_uopq``. Fast path: not built yet.
+       ``unit_uopq``. The fast path reads and writes 17 lanes; the cached
+       17-micro-op block is not run yet.
    * - Second review, case 3. An Sv48 512 GiB leaf installed as two 1 GiB
        entries; sfence.vma by the address of one leaves the other.
      - high
@@ -137,4 +142,6 @@ page under "Rules for the units still to come".
      - medium
      - A provisional fast-path dispatch also starts the instruction cache
        read, and P3 keeps the path that the final range selects.
-     - Not built yet (micro-op cache).
+     - Built: the block goes to both paths and the cache cancels the slow
+       path's copy when P3 confirms coverage. The switch measurement is not
+       run yet.

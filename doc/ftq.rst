@@ -99,17 +99,15 @@ fast path when
 * it is not forced to the slow path.
 
 A block is forced to the slow path when the micro-op queue's continuity check
-refused it (the next block steered with that pointer is the refetch), when it
-bounces, and once it has been offered to the slow path without being taken,
-so the slow path's handshake stays stable. A block with any fault status
-never hits.
+refused it (the next block steered with that pointer is the refetch), and once
+it has been offered to the slow path alone without being taken, so the slow
+path's handshake stays stable. A block with any fault status never hits.
 
-A provisional fast-path block waits in the cache's F1 stage for its P3
-record. While it waits (``uc_wait_final_i``) the steer stage offers nothing.
-When the record arrives and the final range is not covered, ``uc_bounce_i``
-is raised in that cycle, and the steer stage steps back to that block (the
-one steered last) and offers it to the slow path, with the final range, in
-the same cycle.
+A provisional block that goes fast is handed to both paths in one cycle:
+``sp_valid_o`` is raised with ``fast_ready_i`` and ``fast_valid_o`` with
+``sp_ready_i``, so both take it or neither does. The micro-op cache keeps it
+or cancels the slow path's copy once the P3 record shows whether its final
+range is covered (see :doc:`uop_cache`).
 
 ``ev_path_switch_o`` pulses for every steered block whose path differs from
 the previous steered block's. The first block after reset does not count.

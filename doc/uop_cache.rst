@@ -114,14 +114,16 @@ takes the slow path. Otherwise:
   goes to the fast path when its first instruction is covered
   (``hit_first_o``), because the guess is often short after a redirect,
 * a block that the continuity check refused is fetched again on the slow
-  path, and a block offered to the slow path stays there until taken.
+  path, and a block offered to the slow path alone stays there until taken.
 
-A provisional fast-path block waits in F1 for its P3 record, which normally
-arrives in the next cycle. If the final range is covered the block goes on.
-If not, the block bounces (``bounce_o``): F1 drops it and the steer stage,
-which holds while F1 waits, steps back one entry and sends it to the slow path
-in the same cycle. The steer stage also holds when P3 is late, so a bounce
-only ever concerns the block steered last.
+A provisional fast-path block is handed to both paths in the same cycle, so
+its instruction cache read starts with its line read. Each path is offered
+the block only while the other can take it too. The block waits in F1 for its
+P3 record, which normally arrives in the next cycle. If the final range is
+covered, the cache cancels the slow path's copy (``cancel_valid_o``,
+``cancel_ptr_o``), which is still in S1 waiting for the same record. If not,
+F1 drops its copy (a bounce) and the slow path goes on with the final range,
+exactly as for a block steered to it alone.
 
 Fast-path timing
 ----------------
@@ -144,9 +146,15 @@ the fast path to the slow path therefore costs one bubble (fast block at
 ``d`` leaves at ``d + 3``, slow block steered at ``d + 1`` leaves at
 ``d + 5``), and a switch from the slow path to the fast path costs none (the
 fast block's micro-ops are written at ``d + 3`` and wait behind the slow
-block's). A bounced block is steered to the slow path one cycle after its
-provisional dispatch and leaves at ``d + 5``, so a bounce at a switch costs
-two bubbles.
+block's). A bounced block has been on the slow path since ``d`` and leaves at
+``d + 4``, so a bounce costs no more than a plain slow-path dispatch.
+
+A bubble is a cycle with ``deliver_ready_i`` high and no valid lane between
+the last micro-op of one block and the first micro-op of the next block in
+FTQ order, when the two come from different paths (``from_uc`` differs), no
+back-end redirect lies between them, and neither waits on an instruction
+cache miss or a full queue. These figures hold for blocks that are steered in
+consecutive cycles.
 
 Counted from a back-end redirect in cycle 0, with recovery acting on the
 registered port in cycle 1, the redirected block is in P1 in cycle 2 and is
@@ -216,6 +224,10 @@ clears:
 * the lines of bank 1 in the row of set ``k - 1`` whose last instruction
   straddles into the next line held in way ``w``.
 
+A slow-path block whose lines are killed between its cache read and its
+allocation is marked not cacheable in its fill record, so the fill unit never
+writes micro-ops read from a line that has left the cache.
+
 fence.i clears every valid bit in the cycle of the back-end redirect. A block
 already dispatched to the fast path is squashed by the same redirect. When a
 clear or kill meets a fill write of the same line in one cycle, the clear
@@ -243,8 +255,8 @@ Event               Counts
 ==================  ==========================================================
 ``EvUcBlocks``      blocks allocated by the fast path
 ``EvPathSwitch``    steered blocks whose path differs from the previous steered
-                    block's (a bounced block counts as steered to the slow
-                    path)
+                    block's (a block handed to both paths counts as fast, and
+                    its bounce is not counted again)
 ==================  ==========================================================
 
 Ports of ``cu_uc``
@@ -263,8 +275,8 @@ Port                       Dir   Meaning
 ``hit_full_o``             out   whole range of the offered block covered
 ``fast_valid_i``,          in,   dispatch to the fast path
 ``fast_ready_o``           out
-``wait_final_o``           out   F1 waits for a P3 record, steer holds
-``bounce_o``               out   the F1 block's final range is not covered
+``cancel_valid_o``,        out   the F1 block's final range is covered, so the
+``cancel_ptr_o``                 slow path drops its copy of that block
 ``final_valid_i``,         in    P3 record
 ``final_i``
 ``squash_i``               in    squash broadcast
@@ -295,14 +307,15 @@ exclude each other and the lookup, that a write goes into a free way, that
 fill requests hold while they wait, and that fence.i and the enable bit leave
 every valid bit clear. The read stages check that only final blocks move to
 F2, that every lane below the count is filled, and that an early redirect
-names the F2 block. The FTQ checks that a bounce names the block steered last
-and that one block goes to at most one path, and the micro-op queue that
-allocations follow FTQ order.
+names the F2 block. The FTQ checks that a block handed to both paths is taken
+by both in the same cycle, and the micro-op queue that allocations follow FTQ
+order. The aligner checks that a cancel finds a block waiting for its final
+range.
 
 What is not done
 ----------------
 
-A provisional fast-path dispatch does not start the instruction cache read,
-so a bounced block reaches the slow path a cycle late. The entry parcel after
-a slow-path block is guessed from the cached starts rather than handed over
-by the steer stage, and a wrong guess costs a continuity redirect.
+The entry parcel after a slow-path block is guessed from the cached starts
+rather than handed over by the steer stage, and a wrong guess costs a
+continuity redirect. A provisional fast-path block waits for the slow path to
+have room, and a block steered while F1 is full waits for F1.

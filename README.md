@@ -52,14 +52,21 @@ micro-ops a cycle to rename.
   per-page fault status and second-half faults.
 - Six RV64GC decoders (RV64IMAFD, C, Zicsr, Zifencei) with RVC expansion and
   AMO cracking into the internal micro-op format.
-- 64-entry micro-op queue with in-order placeholders, out-of-order fill and
-  in-order delivery of eight micro-ops a cycle.
+- 4,096-micro-op cache (64 sets of 8 ways, lines of eight micro-ops, two banks
+  by window parity) looked up in the steer cycle, reading a whole block of up
+  to 17 micro-ops in one cycle, kept inclusive of the I-cache by kills.
+- Steer stage choosing the micro-op cache or the slow path per block, with a
+  provisional block handed to both paths until P3 settles its range.
+- 64-entry micro-op queue with in-order placeholders allocated in FTQ order
+  from both paths, out-of-order fill and in-order delivery of eight
+  micro-ops a cycle.
 - Register unit (satp shadow, control register, event counters) with the C
   header `sw/cu_ifu_regs.h`.
 
 The build parameters `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` exist and
-each reduced build lints and passes its tests, but the three units they remove
-are not built yet, so today they change nothing.
+each reduced build lints and passes its tests. `UOP_CACHE_EN = 0` removes the
+micro-op cache and sends every block down the slow path. The units removed by
+the other two are not built yet, so today they change nothing.
 
 ## Using it
 
@@ -100,12 +107,16 @@ compiling the four builds. `make mutants` settles all 30 mutants of the table
 
 ## Known issues
 
-- Not built: the micro-op cache and its fill unit with path switching, the
-  fetch-directed prefetcher, the indirect target table, the six tagged TAGE
-  tables and PMP. The rules they must follow, settled in review, are in
-  `doc/microarchitecture.rst`. Until they exist the build parameters
-  `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` change nothing, and the
-  micro-op cache, path-switch and prefetch targets are not measured.
+- Not built: the fetch-directed prefetcher, the indirect target table, the
+  six tagged TAGE tables and PMP. The rules they must follow, settled in
+  review, are in `doc/microarchitecture.rst`. Until they exist the build
+  parameters `PREFETCH_EN` and `INDIRECT_EN` change nothing, and the prefetch
+  target is not measured.
+- The micro-op cache delivery, its redirect latency and the path-switch
+  bubbles are not measured yet. The entry parcel of a fast-path block after
+  a slow-path block that straddles into it is guessed from the cached
+  instruction starts, and a wrong guess costs a continuity redirect
+  (`doc/uop_cache.rst`).
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.

@@ -81,7 +81,24 @@ module cu_ftq
   ftq_ptr_t steer_ptr_q, steer_ptr_d;
   ftq_ptr_t tail_ptr_q, tail_ptr_d;
 
-  ftq_entry_t                entries_q    [FtqDepth];
+  // The prediction metadata is kept in its own array: each array stays under
+  // the synthesis limit on flop memories, and the metadata is written only by
+  // the final record.
+  typedef struct packed {
+    logic [VaddrWidth-1:0]    start;
+    logic [BlockLenWidth-1:0] len;
+    br_slot_t [NumSlots-1:0]  slots;
+    logic                     taken;
+    logic                     taken_slot;
+    logic [VaddrWidth-1:0]    target;
+    trans_t                   trans;
+    hist_ckpt_t               hist;
+    ras_ckpt_t                ras;
+    resolve_t                 resolve;
+  } body_t;
+
+  body_t                     entries_q    [FtqDepth];
+  pred_meta_t                meta_q       [FtqDepth];
   logic       [FtqDepth-1:0] final_seen_q;
   logic       [FtqDepth-1:0] final_seen_d;
 
@@ -127,6 +144,22 @@ module cu_ftq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic ftq_entry_t entry_of(body_t body, pred_meta_t meta);
+    ftq_entry_t entry;
+    entry.start      = body.start;
+    entry.len        = body.len;
+    entry.slots      = body.slots;
+    entry.taken      = body.taken;
+    entry.taken_slot = body.taken_slot;
+    entry.target     = body.target;
+    entry.trans      = body.trans;
+    entry.hist       = body.hist;
+    entry.meta       = meta;
+    entry.ras        = body.ras;
+    entry.resolve    = body.resolve;
+    return entry;
+  endfunction
+
   // Occupancy and handshakes
   assign occupancy = ptr_age(tail_ptr_q, train_ptr_q);
   assign commit_age = ptr_age(commit_ptr_q, train_ptr_q);
@@ -165,7 +198,13 @@ module cu_ftq
         entries_q[i].resolve    <= '0;
       end
       if (final_we[i]) begin
-        entries_q[i] <= apply_final(entries_q[i], final_i);
+        entries_q[i].len        <= final_i.len;
+        entries_q[i].slots      <= final_i.slots;
+        entries_q[i].taken      <= final_i.taken;
+        entries_q[i].taken_slot <= final_i.taken_slot;
+        entries_q[i].target     <= final_i.target;
+        entries_q[i].ras        <= final_i.ras;
+        meta_q[i]               <= final_i.meta;
       end
       if (resolve_we[i]) begin
         entries_q[i].resolve <= resolve_i;
@@ -188,7 +227,7 @@ module cu_ftq
 
   always_comb begin
     ftq_entry_t steer_entry;
-    steer_entry = entries_q[steer_ptr_q.idx];
+    steer_entry = entry_of(entries_q[steer_ptr_q.idx], meta_q[steer_ptr_q.idx]);
     if (final_fire && (final_i.ptr == steer_ptr_q)) begin
       steer_entry = apply_final(steer_entry, final_i);
     end
@@ -281,7 +320,7 @@ module cu_ftq
 
   // Redirect read port
   always_comb begin
-    rd_entry_o = entries_q[rd_ptr_i.idx];
+    rd_entry_o = entry_of(entries_q[rd_ptr_i.idx], meta_q[rd_ptr_i.idx]);
     if (final_fire && (final_i.ptr == rd_ptr_i)) begin
       rd_entry_o = apply_final(rd_entry_o, final_i);
     end
@@ -296,7 +335,7 @@ module cu_ftq
   // Training walk
   assign train_valid_o = (train_ptr_q != commit_ptr_q);
   assign train_o.ptr = train_ptr_q;
-  assign train_o.entry = entries_q[train_ptr_q.idx];
+  assign train_o.entry = entry_of(entries_q[train_ptr_q.idx], meta_q[train_ptr_q.idx]);
   assign train_fire = train_valid_o && train_ready_i;
 
   // Committed exit for the return stack

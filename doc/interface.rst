@@ -93,11 +93,12 @@ Back-end redirect
 A redirect is presented for one cycle. It names the FTQ entry (``ptr``) and
 the parcel offset (``offset``) within that block of the instruction that
 resolves, that is, the micro-op's ``ftq`` and ``offset`` fields. ``target`` is
-the address to fetch next. At the end of the redirect cycle the unit drops
-every undelivered micro-op and every block younger than ``ptr``. Micro-ops
-taken in the redirect cycle itself still belong to the old path, and the back
-end discards them. The first micro-op delivered after the redirect cycle has
-``pc == target``.
+the address to fetch next. The unit registers the redirect and acts on it one
+cycle later: at the end of the cycle after the redirect cycle it drops every
+undelivered micro-op and every block younger than ``ptr``. Micro-ops taken in
+the redirect cycle itself still belong to the old path, and the back end
+discards them. In the cycle after the redirect cycle no lane is valid. The
+first micro-op delivered after the redirect cycle has ``pc == target``.
 
 ========================  ======================================================
 Field                     Meaning
@@ -126,7 +127,7 @@ last three cases ``target`` is the next instruction, so that younger blocks
 are fetched and translated again. A redirect must name an entry whose
 micro-ops the back end has received and not yet committed past.
 
-Effects at the end of the redirect cycle:
+Effects at the end of the cycle after the redirect cycle:
 
 * ``CauseFenceI`` clears the instruction cache, marks every outstanding line
   request stale and drops all fills in progress.
@@ -188,7 +189,9 @@ Block commit
 all its micro-ops retired, or discarded by a redirect. Commit is cumulative
 and names entries in order; naming the same entry twice is allowed. The
 committed blocks train the predictors in order. A block is committed only
-after every redirect that names it.
+after every redirect that names it. Like the redirect, a commit is registered
+and takes effect one cycle after its handshake, so a redirect and a commit
+keep the order in which they were presented.
 
 AXI4 read master
 ----------------
@@ -289,10 +292,11 @@ Requests that meet
 ==========================================  ===============================================
 Meeting                                     Outcome
 ==========================================  ===============================================
-back-end redirect and commit in one cycle   both apply; the commit must not name an entry
-                                            younger than the redirect's
+back-end redirect and commit in one cycle   both apply one cycle later; the commit must not
+                                            name an entry younger than the redirect's
 redirect and delivery in one cycle          the lanes of that cycle are taken and
                                             discarded by the back end
+delivery in the cycle after a redirect      no lane is valid
 two redirects                               impossible at the port (one record a cycle)
 invalidation and fill of one line           the invalidation wins
 invalidation and a fetch reading the line   the fetch may deliver the old bytes

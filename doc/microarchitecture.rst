@@ -78,28 +78,42 @@ Module            Job
 Pipeline timing
 ---------------
 
-Cycle 0 is the cycle in which a back-end redirect is presented. The redirect
-drives the next-PC mux in that cycle, so the redirected block is in P1 in
-cycle 1.
+Cycle A is the cycle in which a back-end redirect is presented. The top level
+registers the redirect port and the commit port, so recovery acts on the
+redirect in cycle A+1 exactly as it would have acted on the port. The restart
+drives the next-PC mux in A+1, and the redirected block is in P1 in A+2.
 
 =====  ==============  ==========================================================
 Cycle  Stage           Work
 =====  ==============  ==========================================================
-0      P0              next-PC mux: restart, override, micro-BTB target, sequential
-1      P1              micro-BTB lookup, BTB and bimodal RAM read, ITLB search,
+A      port register   redirect and commit registered
+A+1    recovery, P0    arbitration, FTQ read, squash, next-PC mux: restart,
+                       override, micro-BTB target, sequential
+A+2    P1              micro-BTB lookup, BTB and bimodal RAM read, ITLB search,
                        speculative history update from the micro-BTB's guess
-2      P2              BTB data, translation, FTQ enqueue, provisional dispatch
+A+3    P2              BTB data, translation, FTQ enqueue, provisional dispatch
                        to the slow path and instruction cache RAM read issued
-3      P3 and S1       final prediction and override; cache tag compare, way
+A+4    P3 and S1       final prediction and override; cache tag compare, way
                        select and align
-4      S2              predecode, prediction check, early redirect, placeholder
+A+5    S2              predecode, prediction check, early redirect, placeholder
                        allocation
-5      decode          six decoders, micro-op queue write
-6      deliver         first micro-op leaves the queue
+A+6    decode          six decoders, micro-op queue write
+A+7    deliver         first micro-op leaves the queue
 =====  ==============  ==========================================================
 
 A redirect to an instruction-cache hit therefore delivers its first micro-op
-six cycles after the redirect cycle (limit 9). An override costs two bubbles.
+seven cycles after the redirect cycle (limit 9). The fast path also
+dispatches at P2 (cycle d), reads the micro-op lines in d+1, writes the queue
+in d+2 and delivers in d+3, so a redirect to a micro-op cache hit delivers in
+A+6 (limit 6). From dispatch the slow path takes four cycles and the fast path
+three, so a switch between the paths costs at most one bubble. No stage may be
+added to the slow path without a matching change to the fast path.
+
+In A+1 the micro-op queue still holds the old path, so delivery is held off
+for that cycle with the registered redirect valid. An override costs two
+bubbles. A provisional block whose final range needs the second half-line
+requests it again from S1 in the cycle the final record arrives, which costs
+one cycle on a hit.
 
 Prediction
 ----------
@@ -214,10 +228,13 @@ is trained.
 Recovery
 --------
 
-Sources in priority order, which is also their age order: the back end, the
-continuity check of the micro-op queue and the early redirect of predecode.
-An override is handled inside ``cu_pred``. Only one redirect takes effect per
-cycle.
+Every source reaches recovery from a register, so the arbitration, the squash
+and the FTQ read address come from flops. The back-end port is registered at
+the top level, the early redirect of predecode is registered between
+predecode and recovery, and recovery registers the continuity redirect of the
+micro-op queue itself. The oldest source wins and only one redirect takes
+effect per cycle. A source that loses always names a block that the winner
+drops, so it is simply forgotten. An override is handled inside ``cu_pred``.
 
 ==================  ========  ============  ========================================
 Source              keep_ptr  ``all``       Restart PC
@@ -228,12 +245,32 @@ continuity check    named-1   0             the named block's start, checkpoints
 predecode           named     0             the corrected target or fallthrough
 ==================  ========  ============  ========================================
 
+A back-end redirect names a delivered micro-op, so it is older than any block
+that is still in predecode or waiting to allocate. Between the two internal
+sources the one naming the older block wins, and on the same block the
+continuity redirect wins because it drops that block.
+
+An early redirect takes effect one cycle after predecode raises it. Predecode
+keeps raising it until a squash keeps its block, so the register takes a raise
+only when the squash of that cycle neither drops the block nor keeps exactly
+that block. A block younger than the one named can reach S2 in the cycle the
+redirect takes effect, but it is dropped there before it allocates, so no
+younger micro-op is delivered. The continuity redirect is handled the same way
+and also takes effect one cycle later. The queue refuses the block for as long
+as the mismatch lasts, so nothing younger is allocated meanwhile.
+
 With ``all`` set, the slow path, the decoders and the micro-op queue drop
 everything they hold. Without it they drop what belongs to blocks younger
 than ``keep_ptr``. A back-end redirect also writes the resolve record, and
 applies fence.i (instruction cache cleared), sfence.vma (ITLB entries removed
 as the redirect names) and a new privilege. All of these take effect at the
-end of the redirect cycle.
+end of the cycle in which recovery acts.
+
+The restart record is described under Restart after a redirect. The return
+offset (``2 * k`` plus the size), the stack operation and the history pattern
+come from the registered redirect alone. After the FTQ read only two six-bit
+adds on the low bits of the start remain, with the upper bits incremented in
+parallel, so the record is ready shortly after the read.
 
 Slow path
 ---------

@@ -136,6 +136,11 @@ module cu_ifu
   logic                                                 ic_flush;
   logic                                                 early_valid;
   early_redirect_t                                      early;
+  logic                                                 pd_early_valid;
+  early_redirect_t                                      pd_early;
+  logic                                                 pd_early_load;
+  logic                                                 pd_early_q_valid;
+  early_redirect_t                                      pd_early_q;
   logic                                                 alloc_valid;
   logic                                                 alloc_ready;
   uopq_alloc_t                                          alloc;
@@ -147,6 +152,12 @@ module cu_ifu
   uopq_write_t     [DecodeWriteWidth-1:0]               uop_wr;
   logic                                                 cont_valid;
   cont_redirect_t                                       cont;
+
+  // back-end port registers
+  logic                                                 be_q_valid;
+  redirect_t                                            be_q;
+  logic                                                 commit_q_valid;
+  commit_t                                              commit_q;
 
   // handshake outputs before the reset gate
   logic            [    DeliverWidth-1:0]               deliver_valid;
@@ -171,6 +182,31 @@ module cu_ifu
   logic                                                 ev_itlb_miss;
   logic                                                 ev_early;
   logic                                                 ev_idle;
+
+  // ---------------------------------------------------------------------------
+  // Back-end port registers
+  // ---------------------------------------------------------------------------
+  // The redirect and the commit are each registered once, so both take effect
+  // one cycle after their handshake and keep their order. Recovery acts on the
+  // registered redirect as it would on the port's.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      be_q_valid     <= 1'b0;
+      commit_q_valid <= 1'b0;
+    end else begin
+      be_q_valid     <= be_redirect_valid_i;
+      commit_q_valid <= commit_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (be_redirect_valid_i) begin
+      be_q <= be_redirect_i;
+    end
+    if (commit_valid_i) begin
+      commit_q <= commit_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Prediction
@@ -294,10 +330,10 @@ module cu_ifu
   assign event_inc[EvOverrides]   = {3'd0, ev_override};
   assign event_inc[EvRedirects]   = {3'd0, ev_redirect};
   assign event_inc[EvIcacheMiss]  = {3'd0, ev_ic_miss};
-  assign event_inc[EvUops]        = ev_uops;
+  assign event_inc[EvUops]        = be_q_valid ? '0 : ev_uops;
   assign event_inc[EvItlbMiss]    = {3'd0, ev_itlb_miss};
   assign event_inc[EvEarlyRedir]  = {3'd0, ev_early};
-  assign event_inc[EvDeliverIdle] = {3'd0, ev_idle};
+  assign event_inc[EvDeliverIdle] = {3'd0, ev_idle || (deliver_ready_i && be_q_valid)};
   assign event_inc[EvUcBlocks]    = '0;
   assign event_inc[EvPathSwitch]  = '0;
   assign event_inc[EvIcacheStall] = '0;
@@ -347,8 +383,8 @@ module cu_ifu
       .resolve_valid_i   (resolve_valid),
       .resolve_ptr_i     (resolve_ptr),
       .resolve_i         (resolve),
-      .commit_valid_i    (commit_valid_i),
-      .commit_i          (commit_i),
+      .commit_valid_i    (commit_q_valid),
+      .commit_i          (commit_q),
       .train_valid_o     (train_valid),
       .train_o           (train),
       .train_ready_i     (train_ready),
@@ -360,8 +396,8 @@ module cu_ifu
   cu_recovery u_recovery (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .be_redirect_valid_i(be_redirect_valid_i),
-      .be_redirect_i      (be_redirect_i),
+      .be_redirect_valid_i(be_q_valid),
+      .be_redirect_i      (be_q),
       .early_valid_i      (early_valid),
       .early_i            (early),
       .cont_valid_i       (cont_valid),
@@ -430,9 +466,34 @@ module cu_ifu
       .insn_valid_o   (pd_valid),
       .insn_o         (pd_insn),
       .insn_ready_i   (pd_ready),
-      .early_valid_o  (early_valid),
-      .early_o        (early)
+      .early_valid_o  (pd_early_valid),
+      .early_o        (pd_early)
   );
+
+  // The early redirect is registered on its way to recovery and takes effect one
+  // cycle after predecode raises it. Predecode keeps raising it until a squash
+  // keeps its block, so a raise is not taken when this cycle's squash drops the
+  // block or keeps exactly that block (our own registered redirect taking
+  // effect); the register therefore never holds a redirect for more than a cycle.
+  assign pd_early_load = pd_early_valid && (!squash.valid ||
+      (!squash.all && ftq_younger(squash.keep_ptr, pd_early.ptr)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_early_q_valid <= 1'b0;
+    end else begin
+      pd_early_q_valid <= pd_early_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pd_early_load) begin
+      pd_early_q <= pd_early;
+    end
+  end
+
+  assign early_valid = pd_early_q_valid;
+  assign early       = pd_early_q;
 
   cu_decode u_decode (
       .clk_i       (clk_i),
@@ -473,7 +534,9 @@ module cu_ifu
   // An asynchronous reset that is already low at power-up has no falling edge,
   // so the flops only clear at the first clock edge. Gating every valid and
   // ready output with rst_ni keeps the ports quiet from the first instant.
-  assign deliver_valid_o  = deliver_valid & {DeliverWidth{rst_ni}};
+  // Nothing is delivered while the registered back-end redirect takes effect:
+  // every micro-op in the queue then belongs to the path it squashes.
+  assign deliver_valid_o  = deliver_valid & {DeliverWidth{rst_ni && !be_q_valid}};
   assign trace_valid_o    = trace_valid && rst_ni;
   assign ptw_req_valid_o  = ptw_req_valid && rst_ni;
   assign csr_ready_o      = csr_ready && rst_ni;
@@ -490,6 +553,8 @@ module cu_ifu
       QuietInReset,
       !rst_ni |-> !(inval_ready_o || csr_ready_o || m_axi_rready_o || m_axi_arvalid_o || ptw_req_valid_o || csr_resp_valid_o || trace_valid_o || (|deliver_valid_o)),
       clk_i, 1'b1)
+  `CU_ASSERT(NoDeliveryWhileRedirecting, be_q_valid |-> (deliver_valid_o == '0))
+  `CU_ASSERT(EarlyRegisteredOnce, pd_early_q_valid |-> !pd_early_load)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
 

@@ -150,11 +150,10 @@ the result is held in flops while P2 waits. On a hit, every indirect slot of
 the BTB entry takes the table's target, and at P3 the block ends at the first
 taken slot as usual. An entry with ``fall`` set makes its slot fall through
 instead, because the back end reports a jump to the next instruction as not
-taken. The lowest matching way wins. A lookup that finds the
-same tag in two ways clears the higher one, which can only come from two
-records trained before either write landed. The P3 record carries
-``meta.ind``: ``hit`` when the table supplied the target of an indirect slot
-of the block, and the way.
+taken. The lowest matching way wins. A lookup that finds the same tag in two
+ways clears the higher one, which can only come from two records trained
+before either write landed. The P3 record carries ``meta.ind``: ``hit`` when
+the table supplied the target of an indirect slot of the block, and the way.
 
 With ``INDIRECT_EN`` = 0 (build ``no_indirect``) the table is not built,
 ``meta.ind`` is zero and indirect slots use the BTB target.
@@ -312,10 +311,13 @@ Blocks that missed take a free way, else a round-robin way that no waiting
 record is about to fill. ``cu_tage`` is asked through ``tage_chk_o`` whether
 its counters change. Records that change anything enter an eight-entry
 buffer. A record takes the BTB way, the indirect table way and the
-``cu_tage`` port for one cycle, granted when P1 would not move anyway, and it
-holds P1 for a cycle only when more than six records wait. Written records stay in the buffer as history,
-so a block trained soon after another with the same start builds on that
-update rather than on what it read at prediction. Duplicates that still get
+``cu_tage`` port for one cycle, granted when P1 would not move anyway (no
+block, P2 held, a restart or an override). It holds P1 for a cycle when more
+than six records wait, or when the oldest has waited 15 cycles. Written
+records stay in the buffer as history, so a block trained soon after another
+with the same start builds on that update rather than on what it read at
+prediction. Such a block often changes nothing, so the buffer can stay short
+while its oldest record waits, and the wait limit bounds that. Duplicates that still get
 through are cleared when a lookup finds two ways with one tag.
 
 Indirect table training
@@ -409,9 +411,13 @@ buffer does not keep.
 
 The path keeps about five iterations of a dispatch loop. Paths that alias in
 16 bits, or more than four live paths in one set, can keep missing, and no
-bound is given for such loops. The table's hit at training is
-the one seen at prediction, so a way replaced in between still has its
-counter changed.
+bound is given for such loops. The table's hit at training is the one seen
+at prediction, so a way replaced in between still has its counter changed.
+
+The restart valid reaches the arrays' read requests and write enables
+through the write grant, because restart cycles are where most training
+writes go. Leaving them out would move those writes into steals right after
+redirects, which lengthens the redirect latency.
 
 A restart push into a full store holds P3 until the oldest uncommitted call
 commits, which can take as long as the back end needs for that block. This

@@ -31,6 +31,9 @@ package cu_pred_pkg;
   localparam int unsigned UpdIdxWidth = $clog2(UpdEntries);
   localparam int unsigned UpdCountWidth = $clog2(UpdEntries + 1);
   localparam int unsigned UpdStealAbove = 6;
+  // a record waiting this many cycles without a free slot steals one
+  localparam int unsigned UpdWaitMax = 15;
+  localparam int unsigned UpdWaitWidth = $clog2(UpdWaitMax + 1);
 
   localparam int unsigned PageBytes = 1 << PageOffsetWidth;
   // a 16-parcel block plus the second half of a straddling instruction

@@ -388,8 +388,25 @@ module cu_pred_update
   assign t1_leave = !(btb_change || tage_chk_change_i || ind_write) || !buf_full;
   assign t1_push  = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
 
-  assign grant_o  = !buf_empty && (p1_idle_i || (count_q > UpdCountWidth'(UpdStealAbove)));
-  assign pop      = grant_o;
+  // A record also steals a cycle once it has waited too long, because a
+  // record that later blocks build on is never pushed again and could
+  // otherwise wait for good.
+  logic [UpdWaitWidth-1:0] wait_q;
+  logic                    starved;
+
+  assign starved = (wait_q == UpdWaitWidth'(UpdWaitMax));
+  assign grant_o = !buf_empty && (p1_idle_i || starved || (count_q > UpdCountWidth'(UpdStealAbove)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (buf_empty || grant_o) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+  assign pop = grant_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,6 +484,7 @@ module cu_pred_update
   `CU_ASSERT(UpdNoIndWithoutTable, !INDIRECT_EN |-> !t1_push || !push_ind.we)
   `CU_ASSERT(UpdPointers, UpdIdxWidth'(tail_q - head_q) == UpdIdxWidth'(count_q))
   `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
+  `CU_COVER(UpdStarved, grant_o && starved && !p1_idle_i)
   `CU_COVER(UpdFull, buf_full && t1_valid_q)
   `CU_COVER(UpdForward, t1_push && fwd_hit)
   `CU_COVER(UpdIndWrite, ind_wr_valid_o)

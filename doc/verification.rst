@@ -30,6 +30,8 @@ Class                  Job
 ``cu_commit_log``      committed PCs from the QEMU run
 ``cu_tb_cfg``          test knobs, drawn once by ``randomize()``, then plusargs
 ``cu_rng``             one xorshift stream per agent, seeded from ``+seed``
+``cu_fast_monitor``    fast-path figures and checks, see "Fast path and prediction"
+``cu_addr_spaces``     two address spaces that show different code at one page
 =====================  ==============================================================
 
 All agents run in one thread. At every falling edge each agent drives its
@@ -315,6 +317,11 @@ Test                              What it checks
 ``unit_*``                         unit benches of single units, see their folders
 ``perf_decode``                   decode figure, see below
 ``perf_redirect``                 redirect latency figure, see below
+``uc_*``                          micro-op cache and path switch, see "Fast path and
+                                  prediction"
+``ras_wrong_path_overflow``       return-stack overflow on a wrong path, then repair
+``tage_*``, ``ind_path*``         prediction accuracy kernels, see "Fast path and
+                                  prediction"
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
@@ -369,6 +376,181 @@ line for each.
 A figure below its target fails the test. The last full run measured
 5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
 6.05, over 401 redirects.
+
+Fast path and prediction
+------------------------
+
+``cu_fast_monitor`` watches the delivery, redirect, AXI, invalidation and
+trace ports after the back end has taken each cycle's lanes. It uses
+``from_uc`` to tell the two paths apart and the back end's verdict on each
+lane (``lane_correct``) to tell the correct path from the wrong one. Its
+knobs are plusargs, and every run prints a ``fast path:`` line with its
+counts. Windows are given as positions in the commit log, so a figure is
+taken after warm-up and before the loop exit.
+
+Checks
+~~~~~~
+
+Paths
+  Every micro-op of one block must come from the same path. In a build
+  without the micro-op cache ``from_uc`` must be 0.
+
+Inclusion (``+uc_inclusion=1``, Bare mode)
+  We keep our own view of which lines the instruction cache can hold. A line
+  leaves it at an invalidation handshake, at a ``fence.i`` redirect, when the
+  unit requests it on AR (a request proves the line was absent), and when 16
+  other lines of its set have been requested since the slow path last
+  delivered from it (any replacement order has evicted it by then). It comes
+  back with its last beat, unless an invalidation or ``fence.i`` made the
+  request stale. A ``from_uc`` micro-op whose first or last byte lies in a
+  line that has left is a failure, once a back-end redirect came after the
+  line left or 128 micro-ops have been delivered since. The 128 allow for
+  micro-ops read before the kill and still waiting in the 64-entry queue and
+  the fast-path stages.
+
+Resident loops (``+resident_from``, ``+resident_to``)
+  Inside the window every correct-path micro-op must have ``from_uc`` set.
+
+Delivery rate (``+rate_from``, ``+rate_to``, ``+rate_min``)
+  Correct-path micro-ops divided by the cycles of the window, against
+  ``+rate_min`` (6.0 unless given). Both ends lie on the loop head, so the
+  window holds whole iterations. The line is ``uop cache delivery: <kernel>
+  X.XX micro-ops per cycle``.
+
+Redirect latency (``+uc_latency_from``)
+  For every back-end redirect after that position, the latency is the cycle
+  of the first micro-op delivered after the redirect cycle minus the
+  redirect cycle. It counts as a micro-op cache hit when that micro-op has
+  ``from_uc`` set (limit 6), and as an instruction cache hit when it does not
+  and the target line is held (limit 9). The worst case fails the test.
+
+Path switch (``+switch_from``)
+  A switch is a correct-path block whose FTQ entry follows the previous
+  block's, with no back-end redirect between them, and whose ``from_uc``
+  differs. Its bubbles are the cycles with ``deliver_ready_i`` high and no
+  valid lane between the last micro-op of the first block and the first of
+  the second. More than one bubble fails the test, and so does a run with no
+  switch in either direction. A switch within 16 cycles of an AR handshake is
+  counted apart, because the slow block may be waiting on a miss.
+
+Stale slots (``+no_false_taken=1``)
+  No micro-op that is not a branch or jump may carry ``pred_taken``. A
+  predicted slot that holds an ordinary instruction must end the block with
+  the front end's own early redirect on either path.
+
+Prediction accuracy (``+mpki_from``, ``+mpki_to``, ``+mpki_max``)
+  Back-end mispredictions per 1,000 correct-path instructions in the window.
+  A run without ``+mpki_max`` fails, unless ``+mpki_info=1`` asks only for
+  the figure.
+
+Cover points
+~~~~~~~~~~~~
+
+A test that names a cover point with ``+expect_<name>=N`` fails when it is
+hit fewer than N times.
+
+==========================  ================================================
+Cover point                 Hit when
+==========================  ================================================
+``switch_redirect``         a back-end redirect is presented in a cycle in
+                            which, or one cycle after, consecutive delivered
+                            micro-ops change path
+``fencei_in_flight``        a ``fence.i`` redirect is presented while
+                            ``from_uc`` micro-ops were delivered in that cycle
+                            or the one before
+``kill_both``               both windows of a line were delivered from the
+                            micro-op cache, the line left the instruction
+                            cache, and both were next delivered from the slow
+                            path
+``wrong_overflow``          a traced block pushes at return-stack depth 32 and
+                            a later back-end redirect squashes it
+``fast_early_end``          a fast-path block ends at an ordinary instruction
+                            before its sixteenth parcel
+``uc_blocks``               a block starting at ``+uc_block_pc`` is delivered
+                            whole from the micro-op cache with
+                            ``+uc_block_uops`` micro-ops
+==========================  ================================================
+
+Two address spaces
+~~~~~~~~~~~~~~~~~~
+
+With ``+alias_page=80002000 +alias_source=80003000`` and Sv39 4 KiB pages,
+``cu_addr_spaces`` rewrites the commit log so that the code of page
+``0x8000_3000`` appears at ``0x8000_2000``. Before the jump into either
+piece the back end writes ``satp`` with that piece's ASID (the seed for the
+first, the seed plus one for the second) and redirects to the jump. The
+walker maps the page to the second piece only under the second ASID and never
+as a global page, and the reference model reads the second piece there while
+that ASID is current. The BTB, the micro-BTB and the micro-op cache are then
+stale in both directions.
+
+Tests
+~~~~~
+
+Kernels are RV64GC programs assembled with compressed instructions, as the
+compiler emits them, except the two ``norvc`` loops. Each runs with the back
+end always ready.
+
+==============================  ==================================================
+Test                            Checks
+==============================  ==================================================
+``uc_k_sum``                    14 instructions in one 32-byte block: loads, adds
+``uc_k_copy``                   14 instructions in two blocks: loads, stores
+``uc_k_hash``                   12 instructions in one block with ``mul``, ``mulw``
+``uc_k_fp``                     12 instructions in two blocks, ``fmadd.d``, ``fsd``
+``uc_k_mixed``                  24 instructions, one forward branch never taken
+``uc_norvc12``                  twelve 32-bit instructions, 48 bytes, exactly 6.0
+``uc_norvc17``                  seventeen 32-bit instructions, 68 bytes, three
+                                blocks, bounded at 5.67 (``+rate_min=5.66``)
+``uc_redirect_latency``         20 random branches over more blocks than the
+                                micro-BTB holds, so redirects meet micro-BTB
+                                misses; latency by path
+``uc_redirect_branchy``         the same on ``branchy``
+``uc_switch``                   a loop whose block at ``0x8000_0fe0`` owns an
+                                instruction across the page at ``0x8000_1000``
+                                and is never cached, behind a random branch that
+                                often empties the queue; switch bubbles
+``uc_switch_redirect``          the same loop with injected redirects, stalls and
+                                short redirect delays; ``switch_redirect``
+``uc_no_uop_cache_switch``      the same loop in the ``no_uop_cache`` build
+``uc_fencei``                   ``fence.i`` in another line after a loop that runs
+                                from the micro-op cache, and injected ``fence.i``;
+                                inclusion, ``fencei_in_flight``
+``uc_kill_inval``               invalidations of the line that holds both windows
+                                of a resident loop; inclusion, ``kill_both``
+``uc_kill_evict``               a resident loop, then 20 lines of its set, so the
+                                instruction cache evicts its line; inclusion,
+                                ``kill_both``
+``uc_two_entry``                a loop that enters one window at parcel 0 and at
+                                parcel 8; resident after warm-up
+``uc_amo_17``                   ``amo`` with its block of 15 compressed
+                                instructions and an AMO delivered whole from the
+                                micro-op cache, 17 micro-ops; ``uc_blocks``
+``uc_two_spaces``               two address spaces at one virtual page; no
+                                ``pred_taken`` on an ordinary instruction,
+                                ``fast_early_end``
+``ras_wrong_path_overflow``     recursion 20 deep whose base case is predicted to
+                                recurse on past 32 entries; ``wrong_overflow``,
+                                return-stack tops after every redirect
+``tage_corr``                   a random branch and two that repeat its direction
+``tage_loop24``                 an inner loop of 24 iterations
+``tage_hist80``                 a branch not taken every 40th iteration, with two
+                                history bits an iteration (80 bits)
+``ind_path``                    a dispatch ``jr`` whose target follows the two
+                                jumps before it (period 8, four handlers)
+``ind_path_no_indirect``        the same in the ``no_indirect`` build, correctness
+                                and the figure only
+==============================  ==================================================
+
+The review cases of :doc:`design_review` that name the fast path are covered
+as follows: override after steer and the failed provisional dispatch by
+``uc_redirect_latency`` (redirects to blocks whose micro-BTB guess is wrong,
+checked on the delivered stream), steer on the micro-BTB guess by the same
+test's latency on micro-op cache hits, the fast-to-slow switch by
+``uc_switch``, window ranges that replace each other by ``uc_two_entry``, the
+fill unit after ``fence.i`` by ``uc_fencei``, the uncompressed 17-instruction
+loop by ``uc_norvc17``, the false taken slot by ``uc_two_spaces`` and the
+seventeen micro-ops by ``uc_amo_17``.
 
 Running
 -------

@@ -148,7 +148,7 @@ done
 
 echo
 for line in "${lines[@]}"; do
-  grep -h -E '^(decode path|redirect latency):' "$build_root/tests/${line%% *}.log" 2>/dev/null
+  grep -h -E '^(decode path|redirect latency|redirect latency, [a-z -]+|uop cache delivery|path switch|prediction accuracy):' "$build_root/tests/${line%% *}.log" 2>/dev/null
 done
 echo
 [ "$known_failed" -gt 0 ] && echo "$known_failed failed as known issues"

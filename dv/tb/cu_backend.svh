@@ -28,6 +28,7 @@ class cu_backend;
   cu_trace_checker trace;
   cu_csr_agent csr;
   cu_coverage cov;
+  cu_addr_spaces spaces;
 
   // position in the commit log
   int pos;
@@ -60,6 +61,10 @@ class cu_backend;
   bit prev_redirected;
 
   block_t blocks[$];
+
+  // lanes of this cycle that were on the correct path
+  bit [DeliverWidth-1:0] lane_correct;
+  bit take_correct;
 
   longint now;
   longint last_delivery;
@@ -269,6 +274,13 @@ class cu_backend;
       schedule_from_last(CauseMispredict, 0, next_pc);
     end else if (cfg.paging_mode != 0 && !paging_started) begin
       start_paging(next_pc);
+    end else if (spaces != null && spaces.due(pos)) begin
+      satp_t value;
+      value = csr.satp;
+      value.asid = spaces.enter(pos);
+      csr.write(CsrSatp, value);
+      schedule_from_last(CauseCsrWrite, 0, next_pc);
+      redirect_wait_csr = 1;
     end else if (u.uclass == UcFenceI) begin
       schedule_from_last(CauseFenceI, 0, next_pc);
     end else if (rng.range(0, 999) < cfg.inject_permille) begin
@@ -423,6 +435,7 @@ class cu_backend;
 
     if (in_crack) begin
       in_crack = 0;
+      take_correct = 1;
       text = diff(u, crack_expect);
       if (text != "" || u.ftq != crack_first.ftq || u.offset != crack_first.offset)
         fail({"second half of ", uop_text(crack_first), " got/expected:", text});
@@ -446,6 +459,7 @@ class cu_backend;
       return;
     end
 
+    take_correct = 1;
     check_order(u);
     if (trace.have[trace.key(u.ftq)]) begin
       pred_trace_t t;
@@ -507,12 +521,15 @@ class cu_backend;
   function void sample ();
     cov.sample_deliver($countones(vif.deliver_valid), vif.deliver_ready);
     if (vif.deliver_ready && vif.deliver_valid == 0) idle_total++;
+    lane_correct = '0;
     if (vif.deliver_ready && vif.deliver_valid != 0) begin
       last_delivery = now;
       for (int lane = 0; lane < DeliverWidth; lane++) begin
         if (!vif.deliver_valid[lane]) break;
         uops_total++;
+        take_correct = 0;
         take_uop(vif.deliver_uop[lane]);
+        lane_correct[lane] = take_correct;
       end
     end
 

@@ -13,6 +13,8 @@ class cu_env;
   cu_csr_agent csr;
   cu_backend backend;
   cu_coverage cov;
+  cu_fast_monitor fast;
+  cu_addr_spaces spaces;
 
   longint now;
   int errors;
@@ -48,6 +50,10 @@ class cu_env;
     trace = new(vif, cov);
     csr = new(vif, cfg, ptw, uop_cache_built, prefetch_built);
     backend = new(vif, cfg, model, log, l2, ptw, trace, csr, cov);
+    spaces = new(cfg, log, image, ptw);
+    if (spaces.active) backend.spaces = spaces;
+    fast = new(vif, cfg, backend, log, uop_cache_built);
+    fast.csr = csr;
 
     l2.phys_offset = cfg.paging_mode != 0 ? cfg.phys_offset : 0;
     l2.identity_line = log.at(0) >> 6;
@@ -87,6 +93,7 @@ class cu_env;
     l2.now = cycle;
     ptw.now = cycle;
     backend.now = cycle;
+    fast.now = cycle;
   endfunction
 
   function void reset_agents();
@@ -95,6 +102,7 @@ class cu_env;
     trace.reset();
     csr.reset();
     backend.reset();
+    fast.reset();
   endfunction
 
   function void drive_idle();
@@ -163,12 +171,14 @@ class cu_env;
     l2.sample();
     ptw.sample();
     backend.sample();
+    fast.sample();
     csr.l2_stale = l2.stale_marked;
     csr.sample(backend.uops_total, backend.idle_total);
   endfunction
 
   function int total_errors();
-    return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors;
+    return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors +
+        fast.errors;
   endfunction
 
   task run();
@@ -260,6 +270,7 @@ class cu_env;
     if (cfg.steady_end > 0) report_steady();
     if (cfg.perf_decode != 0) report_decode();
     if (cfg.perf_redirect != 0) report_redirect();
+    fast.report();
     if (total_errors() == 0 && backend.done) begin
       $display("TEST PASSED");
     end else begin

@@ -5,9 +5,15 @@ class cu_mem_image;
   longint unsigned low_addr;
   longint unsigned high_addr;
 
+  // instruction reads of page alias_from show page alias_to
+  bit alias_valid;
+  longint unsigned alias_from;
+  longint unsigned alias_to;
+
   function new();
     low_addr  = '1;
     high_addr = 0;
+    alias_valid = 0;
   endfunction
 
   static function int hex_digit(byte c);
@@ -70,6 +76,7 @@ class cu_mem_image;
   endfunction
 
   function logic [15:0] read16(longint unsigned addr);
+    if (alias_valid && (addr >> 12) == alias_from) addr = (alias_to << 12) | (addr & 64'hFFF);
     return {read8(addr + 1), read8(addr)};
   endfunction
 

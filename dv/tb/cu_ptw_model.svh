@@ -19,6 +19,12 @@ class cu_ptw_model;
   fault_e lazy[longint unsigned];
   fault_e mapped[longint unsigned];
 
+  // one virtual page mapped elsewhere under one ASID, never global
+  bit alias_valid;
+  longint unsigned alias_vpn;
+  longint unsigned alias_source;
+  logic [AsidWidth-1:0] alias_asid;
+
   bit busy;
   longint resp_at;
   ptw_resp_t resp;
@@ -40,6 +46,7 @@ class cu_ptw_model;
     map_low = image.low_addr;
     map_high = image.high_addr;
     busy = 0;
+    alias_valid = 0;
   endfunction
 
   function void reset();
@@ -95,6 +102,10 @@ class cu_ptw_model;
     r.u = user;
     r.g = rng.chance(50);
     r.fault = FaultNone;
+    if (alias_valid && longint'(vpn) == alias_vpn) begin
+      r.g = 1'b0;
+      if (asid == alias_asid) r.ppn = PpnWidth'(alias_source + (phys_offset >> 12));
+    end
     return r;
   endfunction
 

@@ -12,6 +12,8 @@ package cu_tb_pkg;
   `include "cu_coverage.svh"
   `include "cu_trace_checker.svh"
   `include "cu_csr_agent.svh"
+  `include "cu_addr_spaces.svh"
   `include "cu_backend.svh"
+  `include "cu_fast_monitor.svh"
   `include "cu_env.svh"
 endpackage

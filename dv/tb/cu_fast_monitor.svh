@@ -1,0 +1,697 @@
+// Fast-path figures and checks: delivery rate, redirect latency by path,
+// path-switch bubbles, micro-op cache inclusion, and their cover points
+class cu_fast_monitor;
+
+  // a micro-op cache read can be this many micro-ops ahead of an invalidation
+  // and still be delivered: the 64-entry queue and two fast-path stages of 17
+  localparam int InFlightUops = 128;
+  // a switch this close to an L2 request may be waiting on a miss
+  localparam int MissGuard = 16;
+  // Fills of this many other lines into a set evict a line that the
+  // instruction cache has not read since, whatever the replacement order.
+  localparam int EvictFills = 2 * IcacheWays;
+
+  typedef struct {
+    ftq_ptr_t ftq;
+    longint unsigned start;
+    bit from_uc;
+    bit mixed;
+    int uops;
+    longint last_cycle;
+  } block_seen_t;
+
+  typedef struct {
+    ftq_ptr_t ptr;
+    bit overflow;
+  } traced_t;
+
+  virtual cu_tb_if vif;
+  cu_tb_cfg cfg;
+  cu_backend backend;
+  cu_commit_log log;
+  cu_csr_agent csr;
+  bit uop_cache_built;
+
+  // knobs
+  string kernel;
+  int rate_from;
+  int rate_to;
+  real rate_min;
+  int latency_from;
+  int switch_from;
+  int resident_from;
+  int resident_to;
+  int inclusion;
+  int mpki_from;
+  int mpki_to;
+  real mpki_max;
+  bit mpki_bound;
+  int mpki_info;
+  longint unsigned uc_block_pc;
+  int uc_block_uops;
+  int expect_uc_blocks;
+  int expect_switch_redirect;
+  int expect_fencei_in_flight;
+  int expect_kill_both;
+  int expect_wrong_overflow;
+  int no_false_taken;
+  int expect_fast_early_end;
+  int expect_overrides;
+
+  longint now;
+  int errors;
+
+  // delivery rate window
+  longint rate_start_cycle;
+  longint rate_end_cycle;
+  longint uops_correct;
+  longint uops_fast;
+  longint rate_start_uops;
+  longint rate_start_fast;
+  longint rate_end_uops;
+  longint rate_end_fast;
+
+  // redirect latency
+  bit first_pending;
+  longint redirect_cycle;
+  bit redirect_counts;
+  bit target_resident;
+  int uc_latencies[$];
+  int ic_latencies[$];
+
+  // blocks and switches
+  bit have_block;
+  block_seen_t block;
+  bit redirect_since;
+  int idle_since;
+  longint last_ar_cycle;
+  int switch_bubbles[2][$];
+  int switches_near_miss;
+  int switches_seen;
+  int uc_blocks_matched;
+  int fast_blocks;
+  int slow_blocks;
+  bit last_delivered_uc;
+  bit have_last_delivered;
+  bit switch_this_cycle;
+  bit switch_last_cycle;
+  int switch_redirects;
+  bit fast_this_cycle;
+  bit fast_last_cycle;
+  int fencei_in_flight;
+  int resident_checked;
+  int fast_early_ends;
+  int resident_slow;
+  string resident_first;
+  int switch_over;
+  string switch_first;
+
+  // inclusion: line fills, kills and the redirects and micro-ops after them
+  longint fill_at[longint unsigned];
+  longint gone_at[longint unsigned];
+  longint gone_uops[longint unsigned];
+  longint fence_cycle;
+  longint fence_uops;
+  longint last_redirect;
+  longint uops_delivered;
+  longint unsigned ar_line[NumMshrs];
+  bit ar_stale[NumMshrs];
+  bit ar_error[NumMshrs];
+  // lines of each set and the fills of other lines since each was last read
+  longint unsigned set_lines[int][$];
+  int fills_since_read[longint unsigned];
+  int evictions_known;
+  int kill_checks;
+  bit [1:0] killed_windows[longint unsigned];
+  bit [1:0] cached_windows[longint unsigned];
+  int kill_both;
+
+  // wrong-path return-stack overflow, from the trace port
+  traced_t traced[$];
+  int wrong_overflows;
+
+  // direction accuracy window
+  longint mpki_start_insns;
+  longint mpki_start_miss;
+  longint mpki_end_insns;
+  longint mpki_end_miss;
+  bit mpki_started;
+  bit mpki_ended;
+
+  function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_backend backend, cu_commit_log log,
+               bit uop_cache_built);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.backend = backend;
+    this.log = log;
+    this.uop_cache_built = uop_cache_built;
+    kernel = "";
+    void'($value$plusargs("kernel=%s", kernel));
+    rate_from = get("rate_from", 0);
+    rate_to = get("rate_to", 0);
+    rate_min = 6.0;
+    if ($value$plusargs("rate_min=%f", rate_min)) begin
+    end
+    latency_from = get("uc_latency_from", 0);
+    switch_from = get("switch_from", 0);
+    resident_from = get("resident_from", 0);
+    resident_to = get("resident_to", 0);
+    inclusion = get("uc_inclusion", 0);
+    mpki_from = get("mpki_from", 0);
+    mpki_to = get("mpki_to", 0);
+    mpki_bound = $value$plusargs("mpki_max=%f", mpki_max);
+    mpki_info = get("mpki_info", 0);
+    uc_block_pc = 0;
+    if ($value$plusargs("uc_block_pc=%h", uc_block_pc)) begin
+    end
+    uc_block_uops = get("uc_block_uops", 0);
+    expect_uc_blocks = get("expect_uc_blocks", 0);
+    expect_switch_redirect = get("expect_switch_redirect", 0);
+    expect_fencei_in_flight = get("expect_fencei_in_flight", 0);
+    expect_kill_both = get("expect_kill_both", 0);
+    expect_wrong_overflow = get("expect_wrong_overflow", 0);
+    no_false_taken = get("no_false_taken", 0);
+    expect_fast_early_end = get("expect_fast_early_end", 0);
+    expect_overrides = get("expect_overrides", 0);
+    if (cfg.paging_mode != 0) inclusion = 0;
+    reset();
+  endfunction
+
+  static function int get(string name, int value);
+    int v;
+    if ($value$plusargs({name, "=%d"}, v)) return v;
+    return value;
+  endfunction
+
+  function void reset();
+    rate_start_cycle = -1;
+    rate_end_cycle = -1;
+    uops_correct = 0;
+    uops_fast = 0;
+    first_pending = 0;
+    have_block = 0;
+    redirect_since = 0;
+    idle_since = 0;
+    last_ar_cycle = -1000;
+    have_last_delivered = 0;
+    switch_this_cycle = 0;
+    fast_this_cycle = 0;
+    fast_blocks = 0;
+    switches_seen = 0;
+    fill_at.delete();
+    gone_at.delete();
+    set_lines.delete();
+    fills_since_read.delete();
+    gone_uops.delete();
+    fence_cycle = -1;
+    fence_uops = 0;
+    last_redirect = -1;
+    uops_delivered = 0;
+    foreach (ar_stale[i]) ar_stale[i] = 0;
+    traced.delete();
+    mpki_started = 0;
+    mpki_ended = 0;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $display("ERROR fast: cycle %0d log position %0d: %s", now, backend.pos, msg);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Inclusion of the micro-op cache in the instruction cache
+  // -------------------------------------------------------------------------
+  function bit line_present(longint unsigned line);
+    if (!fill_at.exists(line) || fill_at[line] <= fence_cycle) return 0;
+    return !gone_at.exists(line) || fill_at[line] > gone_at[line];
+  endfunction
+
+  // true when every micro-op read from this line now was read after it went
+  function bit line_armed(longint unsigned line);
+    longint since;
+    longint since_uops;
+    if (line_present(line)) return 0;
+    since = fence_cycle;
+    since_uops = fence_uops;
+    if (gone_at.exists(line) && gone_at[line] > since) begin
+      since = gone_at[line];
+      since_uops = gone_uops[line];
+    end
+    return (last_redirect >= since && now > last_redirect) ||
+        uops_delivered - since_uops >= InFlightUops;
+  endfunction
+
+  function void line_gone(longint unsigned line);
+    gone_at[line]   = now;
+    gone_uops[line] = uops_delivered;
+  endfunction
+
+  function void line_read(longint unsigned line);
+    int set;
+    set = int'(line % IcacheSets);
+    if (!fills_since_read.exists(line)) set_lines[set].push_back(line);
+    fills_since_read[line] = 0;
+  endfunction
+
+  function void count_fill(longint unsigned line);
+    int set;
+    set = int'(line % IcacheSets);
+    if (!set_lines.exists(set)) return;
+    foreach (set_lines[set][i]) begin
+      longint unsigned other;
+      other = set_lines[set][i];
+      if (other == line || fills_since_read[other] >= EvictFills) continue;
+      fills_since_read[other]++;
+      if (fills_since_read[other] == EvictFills && line_present(other)) begin
+        evictions_known++;
+        line_gone(other);
+      end
+    end
+  endfunction
+
+  function void sample_lines();
+    if (vif.arvalid && vif.arready) begin
+      // a request shows the line is not in the instruction cache, whatever evicted it
+      ar_line[vif.ar.id] = longint'(vif.ar.addr) >> 6;
+      ar_stale[vif.ar.id] = 0;
+      ar_error[vif.ar.id] = 0;
+      line_gone(longint'(vif.ar.addr) >> 6);
+      count_fill(longint'(vif.ar.addr) >> 6);
+      line_read(longint'(vif.ar.addr) >> 6);
+      last_ar_cycle = now;
+    end
+    if (vif.rvalid && vif.rready) begin
+      if (vif.r.resp != AxiRespOkay) ar_error[vif.r.id] = 1;
+      if (vif.r.last && !ar_stale[vif.r.id] && !ar_error[vif.r.id])
+        fill_at[ar_line[vif.r.id]] = now;
+    end
+    if (vif.inval_valid && vif.inval_ready) begin
+      longint unsigned line;
+      line = longint'(vif.inval_addr) >> 6;
+      line_gone(line);
+      foreach (ar_line[i]) if (ar_line[i] == line) ar_stale[i] = 1;
+    end
+  endfunction
+
+  function void check_inclusion(uop_t u);
+    longint unsigned pc, lines[2];
+    if (u.uclass == UcFault) return;
+    pc = longint'(u.pc[47:0]);
+    lines[0] = pc >> 6;
+    lines[1] = (pc + (u.rvc ? 1 : 3)) >> 6;
+    foreach (lines[i]) begin
+      if (i == 1 && lines[1] == lines[0]) break;
+      if (u.from_uc && line_armed(lines[i]))
+        fail($sformatf(
+             "micro-op cache hit on line %h, which left the instruction cache: %s",
+             lines[i] << 6,
+             cu_backend::uop_text(
+                 u
+             )
+             ));
+    end
+  endfunction
+
+  // windows of a line seen on the fast path, and later refetched after a kill
+  function void note_windows(uop_t u, bit correct);
+    longint unsigned pc, line;
+    int half;
+    if (!correct || u.uclass == UcFault) return;
+    pc   = longint'(u.pc[47:0]);
+    line = pc >> 6;
+    half = int'(pc[5]);
+    if (!cached_windows.exists(line)) cached_windows[line] = 2'b00;
+    if (!killed_windows.exists(line)) killed_windows[line] = 2'b00;
+    if (u.from_uc) begin
+      cached_windows[line][half] = 1'b1;
+    end else if (cached_windows[line][half] && line_armed(line)) begin
+      kill_checks++;
+      killed_windows[line][half] = 1'b1;
+      if (killed_windows[line] == 2'b11) begin
+        kill_both++;
+        killed_windows[line] = 2'b00;
+        cached_windows[line] = 2'b00;
+      end
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Blocks, path switches and the resident window
+  // -------------------------------------------------------------------------
+  function void end_block();
+    if (!have_block) return;
+    if (block.from_uc && !block.mixed) fast_blocks++;
+    else slow_blocks++;
+    if (uc_block_pc != 0 && block.start == uc_block_pc && block.from_uc && !block.mixed &&
+        (uc_block_uops == 0 || block.uops == uc_block_uops))
+      uc_blocks_matched++;
+  endfunction
+
+  function void take_block_uop(uop_t u);
+    longint unsigned pc;
+    pc = longint'(u.pc[47:0]);
+    if (have_block && u.ftq == block.ftq && !redirect_since) begin
+      if (u.from_uc != block.from_uc && !block.mixed) begin
+        block.mixed = 1;
+        fail({"one block delivered from both paths: ", cu_backend::uop_text(u)});
+      end
+      block.uops++;
+      block.last_cycle = now;
+      return;
+    end
+
+    // a block follows its predecessor with no redirect between
+    if (have_block && !redirect_since && u.ftq == ftq_inc(block.ftq) &&
+        u.from_uc != block.from_uc) begin
+      switch_this_cycle = 1;
+      switches_seen++;
+      if (switch_from > 0 && backend.pos >= switch_from) begin
+        if (now - last_ar_cycle <= MissGuard) begin
+          switches_near_miss++;
+        end else begin
+          switch_bubbles[int'(u.from_uc)].push_back(idle_since);
+          // counted here and failed in the report, so the figure is still printed
+          if (idle_since > 1) begin
+            if (switch_over == 0)
+              switch_first = $sformatf(
+                  "%0d bubbles at the switch to the %s path at cycle %0d: %s",
+                  idle_since,
+                  u.from_uc ? "fast" : "slow",
+                  now,
+                  cu_backend::uop_text(
+                      u
+                  ));
+            switch_over++;
+          end
+        end
+      end
+    end
+    end_block();
+    have_block = 1;
+    redirect_since = 0;
+    block.ftq = u.ftq;
+    block.start = pc;
+    block.from_uc = u.from_uc;
+    block.mixed = 0;
+    block.uops = 1;
+    block.last_cycle = now;
+  endfunction
+
+  static function bit is_transfer(uop_t u);
+    return u.uclass == UcBranch || u.uclass == UcJal || u.uclass == UcJalr;
+  endfunction
+
+  // A fast-path block that ends at an ordinary instruction before its
+  // sixteenth parcel was cut short by a predicted slot that held no branch.
+  function void note_early_end(uop_t u);
+    int key;
+    longint unsigned end_parcel;
+    if (!u.from_uc || !u.block_end || u.pred_taken || is_transfer(u) || u.uclass == UcFault) return;
+    key = backend.trace.key(u.ftq);
+    if (!backend.trace.have[key]) return;
+    end_parcel = ((longint'(u.pc[47:0]) - longint'(backend.trace.records[key].start)) &
+                  64'hFFFF_FFFF_FFFF) / 2 + (u.rvc ? 1 : 2);
+    if (end_parcel < BlockParcels) fast_early_ends++;
+  endfunction
+
+  function void take_uop(uop_t u, bit correct);
+    uops_delivered++;
+    if (no_false_taken != 0 && u.pred_taken && !is_transfer(u) && u.uclass != UcFault)
+      fail({"predicted taken on an instruction that is no control transfer: ",
+            cu_backend::uop_text(u)});
+    if (u.from_uc && !uop_cache_built)
+      fail({"micro-op marked from_uc in a build without the micro-op cache: ",
+            cu_backend::uop_text(u)});
+    if (inclusion != 0) check_inclusion(u);
+    if (u.from_uc) fast_this_cycle = 1;
+    if (have_last_delivered && u.from_uc != last_delivered_uc) switch_this_cycle = 1;
+    last_delivered_uc = u.from_uc;
+    have_last_delivered = 1;
+    if (inclusion != 0) begin
+      note_windows(u, correct);
+      // a slow-path micro-op was read from the instruction cache
+      if (!u.from_uc && u.uclass != UcFault) begin
+        line_read(longint'(u.pc[47:0]) >> 6);
+        line_read((longint'(u.pc[47:0]) + (u.rvc ? 1 : 3)) >> 6);
+      end
+    end
+    if (!correct) return;
+    note_early_end(u);
+    uops_correct++;
+    if (u.from_uc) uops_fast++;
+    if (resident_to > 0 && backend.pos >= resident_from && backend.pos < resident_to) begin
+      resident_checked++;
+      if (!u.from_uc) begin
+        if (resident_slow == 0)
+          resident_first = $sformatf("cycle %0d: %s", now, cu_backend::uop_text(u));
+        resident_slow++;
+      end
+    end
+    take_block_uop(u);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Trace port: pushes at a full stack, squashed later by a redirect
+  // -------------------------------------------------------------------------
+  function void sample_trace();
+    traced_t t;
+    if (!vif.trace_valid) return;
+    t.ptr = vif.trace.ptr;
+    t.overflow = 0;
+    if (int'(vif.trace.ras_depth) == RasEntries)
+      t.overflow = cu_trace_checker::block_pushes(vif.trace);
+    traced.push_back(t);
+    if (traced.size() > 2 * FtqDepth) void'(traced.pop_front());
+  endfunction
+
+  function void squash_traced(ftq_ptr_t ptr);
+    for (int i = traced.size() - 1; i >= 0; i--) begin
+      if (traced[i].ptr == ptr) begin
+        for (int j = i + 1; j < traced.size(); j++) wrong_overflows += int'(traced[j].overflow);
+        while (traced.size() > i + 1) void'(traced.pop_back());
+        return;
+      end
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Per cycle, after the back end has taken the lanes
+  // -------------------------------------------------------------------------
+  function void sample ();
+    bit any;
+    bit redirect;
+    sample_lines();
+    sample_trace();
+    switch_last_cycle = switch_this_cycle;
+    fast_last_cycle = fast_this_cycle;
+    switch_this_cycle = 0;
+    fast_this_cycle = 0;
+
+    any = 0;
+    if (vif.deliver_ready) begin
+      for (int lane = 0; lane < DeliverWidth; lane++) begin
+        if (!vif.deliver_valid[lane]) break;
+        any = 1;
+        take_uop(vif.deliver_uop[lane], backend.lane_correct[lane]);
+      end
+    end
+
+    // first micro-op after a redirect, by the path that delivered it
+    if (first_pending && any && now > redirect_cycle) begin
+      first_pending = 0;
+      if (redirect_counts && vif.deliver_uop[0].uclass != UcFault) begin
+        if (vif.deliver_uop[0].from_uc) uc_latencies.push_back(int'(now - redirect_cycle));
+        else if (target_resident) ic_latencies.push_back(int'(now - redirect_cycle));
+      end
+    end
+
+    if (any) idle_since = 0;
+    else if (vif.deliver_ready && have_block) idle_since++;
+
+    redirect = vif.be_redirect_valid;
+    if (redirect) begin
+      longint unsigned target;
+      target = longint'(vif.be_redirect.target[47:0]);
+      if (switch_this_cycle || switch_last_cycle) switch_redirects++;
+      if (vif.be_redirect.cause == CauseFenceI) begin
+        if (fast_this_cycle || fast_last_cycle) fencei_in_flight++;
+        fence_cycle = now;
+        fence_uops  = uops_delivered;
+        foreach (ar_stale[i]) ar_stale[i] = 1;
+      end
+      last_redirect = now;
+      redirect_since = 1;
+      idle_since = 0;
+      first_pending = !backend.done;
+      redirect_cycle = now;
+      redirect_counts = latency_from > 0 && backend.pos >= latency_from;
+      target_resident = line_present(target >> 6);
+      squash_traced(vif.be_redirect.ptr);
+    end
+
+    // measurement windows by log position
+    if (rate_to > 0 && rate_start_cycle < 0 && backend.pos >= rate_from) begin
+      rate_start_cycle = now;
+      rate_start_uops  = uops_correct;
+      rate_start_fast  = uops_fast;
+    end
+    if (rate_to > 0 && rate_end_cycle < 0 && backend.pos >= rate_to) begin
+      rate_end_cycle = now;
+      rate_end_uops  = uops_correct;
+      rate_end_fast  = uops_fast;
+    end
+    if (mpki_to > 0 && !mpki_started && backend.pos >= mpki_from) begin
+      mpki_started = 1;
+      mpki_start_insns = backend.insns;
+      mpki_start_miss = backend.mispredicts;
+    end
+    if (mpki_to > 0 && !mpki_ended && backend.pos >= mpki_to) begin
+      mpki_ended = 1;
+      mpki_end_insns = backend.insns;
+      mpki_end_miss = backend.mispredicts;
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Report
+  // -------------------------------------------------------------------------
+  static function string worst_mean(int values[$]);
+    int worst;
+    real mean;
+    worst = 0;
+    mean  = 0;
+    foreach (values[i]) begin
+      if (values[i] > worst) worst = values[i];
+      mean += real'(values[i]);
+    end
+    if (values.size() > 0) mean /= real'(values.size());
+    return $sformatf("worst %0d mean %0.2f", worst, mean);
+  endfunction
+
+  static function int worst_of(int values[$]);
+    int worst;
+    worst = 0;
+    foreach (values[i]) if (values[i] > worst) worst = values[i];
+    return worst;
+  endfunction
+
+  function void report_rate();
+    real rate, share;
+    longint cycles;
+    if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle) begin
+      fail("uop cache delivery: no measurement window");
+      return;
+    end
+    cycles = rate_end_cycle - rate_start_cycle;
+    rate = real'(rate_end_uops - rate_start_uops) / real'(cycles);
+    share = rate_end_uops > rate_start_uops ?
+        100.0 * real'(rate_end_fast - rate_start_fast) / real'(rate_end_uops - rate_start_uops) : 0.0;
+    $display(
+        "uop cache delivery: %s %0.2f micro-ops per cycle over %0d cycles, %0.0f%% from the micro-op cache (target %0.2f)",
+        kernel, rate, cycles, share, rate_min);
+    if (rate < rate_min) fail($sformatf("uop cache delivery: %s below %0.2f", kernel, rate_min));
+  endfunction
+
+  function void report_latency();
+    if (uc_latencies.size() == 0) begin
+      fail("redirect latency: no redirect delivered from the micro-op cache");
+    end else begin
+      $display("redirect latency, micro-op cache hit: %s cycles over %0d redirects (limit 6)",
+               worst_mean(uc_latencies), uc_latencies.size());
+      if (worst_of(uc_latencies) > 6) fail("redirect latency on a micro-op cache hit above 6");
+    end
+    if (ic_latencies.size() > 0) begin
+      $display("redirect latency, instruction cache hit: %s cycles over %0d redirects (limit 9)",
+               worst_mean(ic_latencies), ic_latencies.size());
+      if (worst_of(ic_latencies) > 9) fail("redirect latency on an instruction cache hit above 9");
+    end
+  endfunction
+
+  function void report_switch();
+    $display(
+        "path switch: fast to slow %s bubbles over %0d, slow to fast %s over %0d, %0d near a miss (limit 1)",
+        worst_mean(switch_bubbles[0]), switch_bubbles[0].size(), worst_mean(switch_bubbles[1]),
+        switch_bubbles[1].size(), switches_near_miss);
+    if (switch_over > 0)
+      fail($sformatf("path switch: %0d switches above one bubble, the first %s", switch_over,
+                     switch_first));
+    if (switch_bubbles[0].size() == 0) fail("path switch: no switch from the fast to the slow path");
+    if (switch_bubbles[1].size() == 0) fail("path switch: no switch from the slow to the fast path");
+  endfunction
+
+  function void report_mpki();
+    real mpki;
+    if (!mpki_started || !mpki_ended || mpki_end_insns <= mpki_start_insns) begin
+      fail("direction accuracy: no measurement window");
+      return;
+    end
+    mpki = 1000.0 * real'(mpki_end_miss - mpki_start_miss) /
+        real'(mpki_end_insns - mpki_start_insns);
+    if (mpki_bound) begin
+      $display(
+          "prediction accuracy: %s %0.2f mispredictions per 1,000 instructions over %0d (bound %0.2f)",
+          kernel, mpki, mpki_end_insns - mpki_start_insns, mpki_max);
+      if (mpki > mpki_max) fail($sformatf("prediction accuracy: %s above its bound", kernel));
+    end else begin
+      $display(
+          "prediction accuracy: %s %0.2f mispredictions per 1,000 instructions over %0d (no bound)",
+          kernel, mpki, mpki_end_insns - mpki_start_insns);
+      if (mpki_info == 0) fail($sformatf("prediction accuracy: no bound given for %s", kernel));
+    end
+  endfunction
+
+  function void expect_count(string what, int seen, int wanted);
+    if (wanted > 0 && seen < wanted)
+      fail($sformatf("cover %s: %0d, expected at least %0d", what, seen, wanted));
+  endfunction
+
+  // the counters read at the end of the run against what we saw
+  function void check_counters();
+    if (csr == null) return;
+    if (csr.last_read_valid[EvUcBlocks] && csr.last_read[EvUcBlocks] < longint'(fast_blocks))
+      fail($sformatf("cuucblocks %0d below the %0d fast-path blocks delivered",
+                     csr.last_read[EvUcBlocks], fast_blocks));
+    if (csr.last_read_valid[EvPathSwitch] && csr.last_read[EvPathSwitch] < longint'(switches_seen))
+      fail($sformatf("cupathswitch %0d below the %0d path switches delivered",
+                     csr.last_read[EvPathSwitch], switches_seen));
+    if (expect_overrides > 0 && (!csr.last_read_valid[EvOverrides] ||
+                                 csr.last_read[EvOverrides] < longint'(expect_overrides)))
+      fail($sformatf("cover overrides: cuoverrides below %0d", expect_overrides));
+  endfunction
+
+  function void report();
+    end_block();
+    check_counters();
+    $display(
+        "fast path: %0d fast blocks, %0d slow blocks, %0d switches with a redirect, %0d fence.i with hits in flight, %0d fast blocks ended early",
+        fast_blocks, slow_blocks, switch_redirects, fencei_in_flight, fast_early_ends);
+    if (inclusion != 0)
+      $display(
+          "fast path: %0d refetches after a kill checked, %0d lines with both windows killed, %0d evictions known",
+          kill_checks, kill_both, evictions_known);
+    if (resident_to > 0) begin
+      $display("fast path: %0d micro-ops checked resident, %0d from the slow path",
+               resident_checked, resident_slow);
+      if (resident_slow > 0)
+        fail($sformatf("resident window: %0d micro-ops from the slow path, the first at %s",
+                       resident_slow, resident_first));
+    end
+    if (uc_block_pc != 0)
+      $display("fast path: %0d blocks at %h delivered whole from the micro-op cache",
+               uc_blocks_matched, uc_block_pc);
+    if (expect_wrong_overflow > 0)
+      $display("return stack: %0d pushes at depth 32 squashed by a redirect", wrong_overflows);
+    if (rate_to > 0) report_rate();
+    if (latency_from > 0) report_latency();
+    if (switch_from > 0) report_switch();
+    if (mpki_to > 0) report_mpki();
+    if (resident_to > 0 && resident_checked == 0) fail("resident window: nothing checked");
+    expect_count("micro-op cache blocks", uc_blocks_matched, expect_uc_blocks);
+    expect_count("switch with a redirect", switch_redirects, expect_switch_redirect);
+    expect_count("fence.i with hits in flight", fencei_in_flight, expect_fencei_in_flight);
+    expect_count("lines with both windows killed", kill_both, expect_kill_both);
+    expect_count("wrong-path return-stack overflow", wrong_overflows, expect_wrong_overflow);
+    expect_count("fast blocks ended early", fast_early_ends, expect_fast_early_end);
+  endfunction
+
+endclass

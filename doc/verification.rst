@@ -542,6 +542,41 @@ Test                            Checks
                                 and the figure only
 ==============================  ==================================================
 
+Measured figures
+~~~~~~~~~~~~~~~~
+
+All figures come from ``make test`` and are printed on the summary lines
+that the runner collects. The last run on the main line, without the
+micro-op cache and with the bimodal base only, gave:
+
+==============================  =================  ========================  ==================
+Figure                          Test               Measured                  Bound
+==============================  =================  ========================  ==================
+Delivery, ``uc_k_sum``          ``uc_k_sum``       6.00, none from the       6.0 and resident
+                                                   micro-op cache
+Delivery, ``uc_k_copy``         ``uc_k_copy``      6.00, none cached         6.0 and resident
+Delivery, ``uc_k_hash``         ``uc_k_hash``      6.00, none cached         6.0 and resident
+Delivery, ``uc_k_fp``           ``uc_k_fp``        6.00, none cached         6.0 and resident
+Delivery, ``uc_k_mixed``        ``uc_k_mixed``     6.00, none cached         6.0 and resident
+Delivery, 12 x 32-bit           ``uc_norvc12``     6.00, none cached         6.0 and resident
+Delivery, 17 x 32-bit           ``uc_norvc17``     5.67, none cached         5.67 (known miss
+                                                                             of 6.0)
+Redirect, micro-op cache hit    ``uc_redirect_*``  no hit                    6 cycles, worst
+Redirect, I-cache hit           ``uc_redirect_     worst 8, mean 6.03 over   9 cycles, worst
+                                latency``          2,024 redirects
+Path switch                     ``uc_switch``      no switch                 1 bubble, worst
+Mispredictions per 1,000        ``tage_corr``      30.11                     not stated
+Mispredictions per 1,000        ``tage_loop24``    13.94                     not stated
+Mispredictions per 1,000        ``tage_hist80``    5.00                      not stated
+Mispredictions per 1,000        ``ind_path``       52.32                     not stated
+Mispredictions per 1,000        ``ind_path_no_     63.69                     report only
+                                indirect``
+==============================  =================  ========================  ==================
+
+The slow path alone reaches 6.00 on every compressed kernel because its six
+decoders are the limit, which is why the kernels also require every
+micro-op of the window to come from the micro-op cache.
+
 The review cases of :doc:`design_review` that name the fast path are covered
 as follows: override after steer and the failed provisional dispatch by
 ``uc_redirect_latency`` (redirects to blocks whose micro-BTB guess is wrong,
@@ -574,26 +609,18 @@ builds and the unit benches, took 6 minutes 2 seconds in the last run.
 Not covered yet
 ---------------
 
-* A stale BTB entry needs self-modifying code or two address spaces at the
-  top level, and neither is modelled. The predecode checks it would trigger
-  (a slot that holds no branch, a slot of the wrong kind, a slot inside an
-  instruction) are tested in ``unit_predecode`` instead.
-* The micro-op cache, the prefetcher and the indirect table are not built,
-  so the fast path, the path switch and their corner cases are not tested.
-  When they are, the test plan adds these tests, from the review cases in
-  :doc:`design_review`:
-
-  - a fast-path block whose predicted-taken slot holds an ordinary
-    instruction (a BTB entry trained at the same virtual address under
-    another mapping) must end there with an early redirect and lose no code;
-  - a block of 15 compressed instructions and an AMO whose first parcel is
-    the block's last one is cached and then delivered from the micro-op
-    cache with all 17 micro-ops;
-  - a provisional fast-path dispatch whose final range is not covered, right
-    after a redirect, switches to the slow path with at most one bubble;
-  - fence.i while micro-op cache hits are in flight, an invalidation racing a
-    pending prefetch fill, and a path switch in the same cycle as a back-end
-    redirect.
+* Self-modifying code is not modelled, because the L2 serves the program
+  image and QEMU's log does not show stores. ``uc_fencei`` therefore checks
+  the fill unit after ``fence.i`` through inclusion, not through changed
+  code. Stale BTB entries are reached with two address spaces
+  (``uc_two_spaces``).
+* The micro-op cache is not wired into the unit on the main line yet, so
+  every ``uc_*`` test except ``uc_no_uop_cache_switch`` fails and is listed
+  in the known issues. The prefetcher and the indirect table are not built,
+  so an invalidation racing a pending prefetch fill is not tested here.
+* The accuracy tests have no bound until :doc:`history` and :doc:`pred` state
+  one, so they fail with "no bound given" and are listed in the known issues.
+* A unit bench of the micro-op cache is not written.
 * ``cuoverrides``, ``cuitlbmiss`` and ``cuearly`` are only bounded, and
   ``cublocks`` and ``cuicmiss`` only from below.
 * The cover points are reported per test. They are not merged across the

@@ -1,4 +1,4 @@
-# Two branches that repeat the direction of an earlier random one
+# A random branch, then one behind an unconditional jump that repeats its direction
   .include "exit.inc"
   .text
   .globl _start
@@ -6,7 +6,7 @@ _start:
   nop
   li s1, 0xace1
   li s2, 0xb400
-  li s0, 1500
+  li s0, 1800
 loop:
   srli t0, s1, 1
   andi t1, s1, 1
@@ -17,15 +17,11 @@ loop:
   beqz t3, 1f
   addi a0, a0, 1
 1:
-  addi a3, a3, 7
-  xor a4, a4, a3
-  andi t4, s1, 1
-  beqz t4, 2f
-  addi a1, a1, 1
+  j 2f
 2:
-  slli a5, a3, 1
-  bnez t3, 3f
-  addi a2, a2, 1
+  andi t4, s1, 1
+  beqz t4, 3f
+  addi a1, a1, 1
 3:
   addi s0, s0, -1
   bnez s0, loop

@@ -136,6 +136,8 @@ class cu_fast_monitor;
   longint mpki_end_insns;
   longint mpki_end_miss;
   bit mpki_started;
+  // redirect targets inside the accuracy window, for +redirect_targets=1
+  int target_count[longint unsigned];
   bit mpki_ended;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_backend backend, cu_commit_log log,
@@ -527,6 +529,10 @@ class cu_fast_monitor;
       redirect_counts = latency_from > 0 && backend.pos >= latency_from;
       target_resident = line_present(target >> 6);
       squash_traced(vif.be_redirect.ptr);
+      if (mpki_started && !mpki_ended) begin
+        if (!target_count.exists(target)) target_count[target] = 0;
+        target_count[target]++;
+      end
     end
 
     // measurement windows by log position
@@ -625,6 +631,8 @@ class cu_fast_monitor;
       fail("direction accuracy: no measurement window");
       return;
     end
+    if (get("redirect_targets", 0) != 0)
+      foreach (target_count[t]) $display("redirects to %h: %0d", t, target_count[t]);
     mpki = 1000.0 * real'(mpki_end_miss - mpki_start_miss) /
         real'(mpki_end_insns - mpki_start_insns);
     if (mpki_bound) begin

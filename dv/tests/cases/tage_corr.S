@@ -18,6 +18,8 @@ loop:
   addi a0, a0, 1
 1:
   j 2f
+  # never run: a jump to the next instruction would look not taken in the log
+  nop
 2:
   andi t4, s1, 1
   beqz t4, 3f

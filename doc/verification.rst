@@ -397,12 +397,15 @@ Paths
 
 Inclusion (``+uc_inclusion=1``, Bare mode)
   We keep our own view of which lines the instruction cache can hold. A line
-  leaves it at an invalidation handshake, at a ``fence.i`` redirect, when the
-  unit requests it on AR (a request proves the line was absent), and when 16
-  other lines of its set have been requested since the slow path last
-  delivered from it (any replacement order has evicted it by then). It comes
+  leaves it at an invalidation handshake, at a ``fence.i`` redirect and when
+  the unit requests it on AR (a request proves the line was absent). It comes
   back with its last beat, unless an invalidation or ``fence.i`` made the
-  request stale. A ``from_uc`` micro-op whose first or last byte lies in a
+  request stale. With ``+uc_evict_known=1`` it also leaves once 16 other lines
+  of its set have been installed since the slow path last delivered from it
+  and no invalidation freed a way of the set meanwhile. The pseudo-LRU tree
+  has then chosen it, provided nothing else of the set was read between the
+  installs, so only ``uc_kill_evict``, whose sweep reads each line once, uses
+  this rule. A ``from_uc`` micro-op whose first or last byte lies in a
   line that has left is a failure, once a back-end redirect came after the
   line left or 128 micro-ops have been delivered since. The 128 allow for
   micro-ops read before the kill and still waiting in the 64-entry queue and

@@ -7,8 +7,10 @@ class cu_fast_monitor;
   localparam int InFlightUops = 128;
   // a switch this close to an L2 request may be waiting on a miss
   localparam int MissGuard = 16;
-  // Fills of this many other lines into a set evict a line that the
-  // instruction cache has not read since, whatever the replacement order.
+  // Installs of this many other lines into a set evict a line that the
+  // instruction cache has not read since. This holds for the tree order only
+  // when nothing else of the set is read between the installs, so tests turn
+  // it on with +uc_evict_known=1 where a sweep guarantees that.
   localparam int EvictFills = 2 * IcacheWays;
 
   typedef struct {
@@ -42,6 +44,7 @@ class cu_fast_monitor;
   int resident_from;
   int resident_to;
   int inclusion;
+  int evict_known;
   int mpki_from;
   int mpki_to;
   real mpki_max;
@@ -159,6 +162,7 @@ class cu_fast_monitor;
     resident_from = get("resident_from", 0);
     resident_to = get("resident_to", 0);
     inclusion = get("uc_inclusion", 0);
+    evict_known = get("uc_evict_known", 0);
     mpki_from = get("mpki_from", 0);
     mpki_to = get("mpki_to", 0);
     mpki_bound = $value$plusargs("mpki_max=%f", mpki_max);
@@ -258,7 +262,7 @@ class cu_fast_monitor;
   function void count_fill(longint unsigned line);
     int set;
     set = int'(line % IcacheSets);
-    if (!set_lines.exists(set)) return;
+    if (evict_known == 0 || !set_lines.exists(set)) return;
     foreach (set_lines[set][i]) begin
       longint unsigned other;
       other = set_lines[set][i];
@@ -278,20 +282,25 @@ class cu_fast_monitor;
       ar_stale[vif.ar.id] = 0;
       ar_error[vif.ar.id] = 0;
       line_gone(longint'(vif.ar.addr) >> 6);
-      count_fill(longint'(vif.ar.addr) >> 6);
-      line_read(longint'(vif.ar.addr) >> 6);
       last_ar_cycle = now;
     end
     if (vif.rvalid && vif.rready) begin
       if (vif.r.resp != AxiRespOkay) ar_error[vif.r.id] = 1;
-      if (vif.r.last && !ar_stale[vif.r.id] && !ar_error[vif.r.id])
+      if (vif.r.last && !ar_stale[vif.r.id] && !ar_error[vif.r.id]) begin
         fill_at[ar_line[vif.r.id]] = now;
+        count_fill(ar_line[vif.r.id]);
+        line_read(ar_line[vif.r.id]);
+      end
     end
     if (vif.inval_valid && vif.inval_ready) begin
       longint unsigned line;
+      int set;
       line = longint'(vif.inval_addr) >> 6;
       line_gone(line);
       foreach (ar_line[i]) if (ar_line[i] == line) ar_stale[i] = 1;
+      // a freed way takes the next install, so the counts of the set start again
+      set = int'(line % IcacheSets);
+      if (set_lines.exists(set)) foreach (set_lines[set][i]) fills_since_read[set_lines[set][i]] = 0;
     end
   endfunction
 

@@ -433,8 +433,11 @@ Path switch (``+switch_from``)
   differs. Its bubbles are the cycles with ``deliver_ready_i`` high and no
   valid lane between the last micro-op of the first block and the first of
   the second. More than one bubble fails the test, and so does a run with no
-  switch in either direction. A switch within 16 cycles of an AR handshake is
-  counted apart, because the slow block may be waiting on a miss.
+  switch in either direction. As :doc:`uop_cache` defines the bubble, only
+  blocks steered in consecutive cycles count. We take blocks traced on
+  consecutive cycles and count the others apart, and also any switch within
+  16 cycles of an AR handshake, because the slow block may be waiting on a
+  miss.
 
 Stale slots (``+no_false_taken=1``)
   No micro-op that is not a branch or jump may carry ``pred_taken``. A

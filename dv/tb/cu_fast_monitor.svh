@@ -90,6 +90,9 @@ class cu_fast_monitor;
   longint last_ar_cycle;
   int switch_bubbles[2][$];
   int switches_near_miss;
+  int switches_apart;
+  // cycle in which each FTQ entry was last traced at P3
+  longint traced_at[128];
   int switches_seen;
   int uc_blocks_matched;
   int fast_blocks;
@@ -379,6 +382,10 @@ class cu_fast_monitor;
       if (switch_from > 0 && backend.pos >= switch_from) begin
         if (now - last_ar_cycle <= MissGuard) begin
           switches_near_miss++;
+        end else if (traced_at[backend.trace.key(u.ftq)] -
+                     traced_at[backend.trace.key(block.ftq)] != 1) begin
+          // the blocks were not predicted in consecutive cycles, so the gap is the predictor's
+          switches_apart++;
         end else begin
           switch_bubbles[int'(u.from_uc)].push_back(idle_since);
           // counted here and failed in the report, so the figure is still printed
@@ -467,6 +474,7 @@ class cu_fast_monitor;
   function void sample_trace();
     traced_t t;
     if (!vif.trace_valid) return;
+    traced_at[backend.trace.key(vif.trace.ptr)] = now;
     t.ptr = vif.trace.ptr;
     t.overflow = 0;
     if (int'(vif.trace.ras_depth) == RasEntries)
@@ -624,9 +632,9 @@ class cu_fast_monitor;
 
   function void report_switch();
     $display(
-        "path switch: fast to slow %s bubbles over %0d, slow to fast %s over %0d, %0d near a miss (limit 1)",
+        "path switch: fast to slow %s bubbles over %0d, slow to fast %s over %0d, %0d near a miss, %0d not predicted back to back (limit 1)",
         worst_mean(switch_bubbles[0]), switch_bubbles[0].size(), worst_mean(switch_bubbles[1]),
-        switch_bubbles[1].size(), switches_near_miss);
+        switch_bubbles[1].size(), switches_near_miss, switches_apart);
     if (switch_over > 0)
       fail($sformatf("path switch: %0d switches above one bubble, the first %s", switch_over,
                      switch_first));

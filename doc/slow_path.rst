@@ -11,17 +11,22 @@ prediction and allocates its placeholders in the micro-op queue
 Timing
 ------
 
+The block is dispatched in cycle d (P2 of a provisional block).
+
 =====  ========  ===========================================================
 Cycle  Stage     Work
 =====  ========  ===========================================================
-2      dispatch  block handshake, cache request issued combinationally
-3      S1        cache response, rotation, final record of a provisional
+d      dispatch  block handshake, cache request issued combinationally
+d+1    S1        cache response, rotation, final record of a provisional
                  block
-4      S2        instruction starts, micro-op count, prediction check,
+d+2    S2        instruction starts, micro-op count, prediction check,
                  early redirect, allocation, hand-off to the decoders
-5      decode    decoders write micro-ops into their placeholders
-6      deliver   first micro-op leaves the queue
+d+3    decode    decoders write micro-ops into their placeholders
+d+4    deliver   first micro-op leaves the queue
 =====  ========  ===========================================================
+
+The fast path delivers three cycles after dispatch, so this stage count is
+fixed. Work that does not fit a stage is moved ahead, never into a new stage.
 
 A block is accepted when S1 has a free entry, no re-request is waiting, the
 cache is ready and no squash is in progress. A block whose start page faults
@@ -46,12 +51,20 @@ parcel straddles into the next half-line. The second half-line takes
 ``trans.ppn1`` when it lies across a page boundary (start bits 11:5 all
 ones). A half in a faulting page is not requested.
 
+A half-line in a line that PMP denies (``trans.pmp_deny0`` for the line that
+holds the start, ``pmp_deny1`` for the line after it) is not requested
+either. The half-line after the start lies in the line after it when the
+start is in the upper half of its line.
+
 For a provisional block the length is the micro-BTB's guess. S1 watches
 ``final_valid_i`` for the block's pointer, replaces the length, slots, taken
 slot and target, and keeps the block until that record has arrived. If the
 final length needs the second half-line and it was not requested, the block
-requests both halves again and ignores the first response. The re-request
-goes ahead of any new block.
+requests both halves again and ignores the first response. The re-request is
+raised in the cycle the final record arrives and goes ahead of any new block.
+On a hit the first response also comes in that cycle, so the cache takes the
+re-request at once and the block reaches S2 one cycle late. When the cache is
+still busy the re-request is held until it is taken.
 
 When a squash drops the S1 block whose request is outstanding,
 ``ic_flush_o`` is raised in that cycle, unless the response arrives in the
@@ -64,8 +77,8 @@ S1 rotates the two half-lines so that the block start is parcel 0 and keeps
 17 parcels, the block plus the second half of a straddling last
 instruction. Halves that were not read or came back with ``err_lo`` or
 ``err_hi`` are zeroed. With each block S2 receives one fault status per
-half: the page fault of that half's page, otherwise an access fault when its
-error bit was set.
+half: the page fault of that half's page, otherwise an access fault when PMP
+denies that half's line or its error bit was set.
 
 Instruction starts
 ------------------
@@ -95,7 +108,9 @@ S2 and still takes part in the continuity check.
 Faults
 ------
 
-An instruction faults when one of its parcels lies in a faulting half. The
+An instruction faults when one of its parcels lies in a faulting half. A
+half faults with the page fault of its page, or with an access fault when PMP
+denies its line or the cache answered with an error. The
 first faulting instruction ends the block and is handed to the decoders as
 one fault instruction (``fault`` set). When only its second half faults,
 ``fault_second`` is set and the trap value is ``pc + 2``. The instructions
@@ -113,6 +128,14 @@ block ``[0x3FE0, 0x4000)``, page    the whole block. The next half-line is
 block ``[0x1FF0, 0x2010)``, page    instructions up to the jump, then an
 0x2000 faulting, ``c.j`` back at    early redirect. The fault lies past the
 ``0x1FFC``                          first point and is not delivered.
+block ``[0x7030, 0x7050)``, line    instructions up to ``0x703E``, then an
+0x7040 denied                       access fault at ``0x7040``. The upper
+                                    half-line is not requested.
+32-bit at ``0x707E``, line 0x7080   instructions up to ``0x707C``, then an
+denied                              access fault at ``0x707E`` with
+                                    ``fault_second``
+block ``[0x70E0, 0x7100)``, line    the whole block, with no fault. The next
+0x7100 denied                       block faults at ``0x7100``.
 ==================================  =========================================
 
 Prediction check
@@ -164,10 +187,15 @@ Examples:
   ``0x6044``, ``BrCond``, taken, offset 2, length 4.
 
 S2 raises ``early_valid_o`` from the cycle the block enters until recovery
-takes it. Recovery answers with a squash that keeps this block, and that is
+takes it. The redirect is registered on its way to recovery, so the squash
+that answers it comes one cycle later, and by then the block has usually
+allocated and left S2. The register does not take the repeat raised while the
+block waits in S2, nor a raise for a block that the squash of the same cycle
+drops. Recovery answers with a squash that keeps the named block, and that is
 the only squash that keeps the S2 block, so we stop raising it then. The
 block stays cut at the same point because the check sees the same bytes. The
-S1 block is dropped by the same squash.
+blocks in S1 and S2 behind it are dropped by the same squash before they
+allocate.
 
 Instruction hand-off
 --------------------

@@ -475,8 +475,9 @@ module cu_ifu
   // keeps its block, so a raise is not taken when this cycle's squash drops the
   // block or keeps exactly that block (our own registered redirect taking
   // effect); the register therefore never holds a redirect for more than a cycle.
-  assign pd_early_load = pd_early_valid && (!squash.valid ||
-      (!squash.all && ftq_younger(squash.keep_ptr, pd_early.ptr)));
+  assign pd_early_load = pd_early_valid && (!squash.valid || (!squash.all && ftq_younger(
+      squash.keep_ptr, pd_early.ptr
+  )));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -72,8 +72,9 @@ module cu_recovery
   cont_redirect_t cont_q;
   logic           cont_load;
 
-  assign cont_load = cont_valid_i &&
-      !(squash_o.valid && (squash_o.all || ftq_younger(cont_i.ptr, squash_o.keep_ptr)));
+  assign cont_load = cont_valid_i && !(squash_o.valid && (squash_o.all || ftq_younger(
+      cont_i.ptr, squash_o.keep_ptr
+  )));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,9 +182,8 @@ module cu_recovery
 
   // The adds after the read are six bits wide; the upper part of the start is
   // incremented in parallel and picked by each add's carry.
-  function automatic logic [VaddrWidth-1:0] add_low(logic [VaddrWidth-1:0] base,
-                                                    logic [VaddrWidth-1:LowWidth] up_inc,
-                                                    logic [LowWidth-1:0] off);
+  function automatic logic [VaddrWidth-1:0] add_low(
+      logic [VaddrWidth-1:0] base, logic [VaddrWidth-1:LowWidth] up_inc, logic [LowWidth-1:0] off);
     logic [LowWidth:0] low;
     low = {1'b0, base[LowWidth-1:0]} + {1'b0, off};
     return {(low[LowWidth] ? up_inc : base[VaddrWidth-1:LowWidth]), low[LowWidth-1:0]};
@@ -274,9 +274,11 @@ module cu_recovery
              (restart_valid_o && !sel_cont) |-> (bit_count <= BitCountWidth'(HistBits)))
   `CU_ASSERT(OffsetInBlock,
              (restart_valid_o && !sel_cont) |-> ({1'b0, outcome.offset} < ftq_rd_entry_i.len))
-  `CU_ASSERT(ReadsWinner, restart_valid_o |-> (ftq_rd_ptr_o == (sel_be ? be_redirect_i.ptr :
-             sel_cont ? cont_q.ptr : early_i.ptr)))
-  `CU_ASSERT(ReturnPcAdds, restart_valid_o |-> (return_pc == entry.start + VaddrWidth'(return_offset)))
+  `CU_ASSERT(
+      ReadsWinner,
+      restart_valid_o |-> (ftq_rd_ptr_o == (sel_be ? be_redirect_i.ptr : sel_cont ? cont_q.ptr : early_i.ptr)))
+  `CU_ASSERT(ReturnPcAdds,
+             restart_valid_o |-> (return_pc == entry.start + VaddrWidth'(return_offset)))
   `CU_ASSERT(InsnPcAdds,
              restart_valid_o |-> (insn_pc == entry.start + VaddrWidth'({outcome.offset, 1'b0})))
   `CU_ASSERT_KNOWN(RestartValidKnown, restart_valid_o)

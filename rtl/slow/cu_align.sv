@@ -3,8 +3,9 @@
 // Slow-path stage S1. A block is taken from the steer stage in the cycle its cache
 // request is issued, waits in one of two entries for the response, and leaves for S2
 // with its parcels rotated so that the block start is parcel 0. A provisional block
-// also waits for its final record, and requests again when the final length reaches
-// a half-line that was not read.
+// also waits for its final record, and requests again, from the cycle that record
+// arrives, when the final length reaches a half-line that was not read. A half in a
+// faulting page or in a line that PMP denies is not read and faults.
 module cu_align
   import cu_pkg::*;
 #(
@@ -60,6 +61,38 @@ module cu_align
     return hi_next_page(half_idx) ? fault1 : fault0;
   endfunction
 
+  // Fault of each half before the cache answers: the page fault, else an access
+  // fault when PMP denies the half's line. The half-line after the start lies in
+  // the line after the start's line when the start is in the upper half of its
+  // line.
+  function automatic fault_e lo_fault(fault_e fault0, logic deny0);
+    if (fault0 != FaultNone) begin
+      return fault0;
+    end
+    return deny0 ? FaultAccess : FaultNone;
+  endfunction
+
+  function automatic fault_e hi_fault(logic [HalfIdxWidth-1:0] half_idx, fault_e fault0,
+                                      fault_e fault1, logic deny0, logic deny1);
+    fault_e page;
+    page = hi_page_fault(half_idx, fault0, fault1);
+    if (page != FaultNone) begin
+      return page;
+    end
+    return (half_idx[0] ? deny1 : deny0) ? FaultAccess : FaultNone;
+  endfunction
+
+  // These two read only the fault and PMP fields of the translation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fault_e trans_lo_fault(trans_t t);
+    return lo_fault(t.fault0, t.pmp_deny0);
+  endfunction
+
+  function automatic fault_e trans_hi_fault(logic [HalfIdxWidth-1:0] half_idx, trans_t t);
+    return hi_fault(half_idx, t.fault0, t.fault1, t.pmp_deny0, t.pmp_deny1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // The block, or a 32-bit instruction in its last parcel, reaches the next half-line.
   function automatic logic reaches_hi(logic [ShiftWidth-1:0] shift, logic [BlockLenWidth-1:0] len);
     logic [BlockLenWidth:0] reach;
@@ -68,19 +101,18 @@ module cu_align
   endfunction
 
   function automatic ic_req_t make_req(logic [PageOffsetWidth-1:1] page_off,
-                                       logic [BlockLenWidth-1:0] len, logic [PpnWidth-1:0] ppn0,
-                                       fault_e fault0, logic [PpnWidth-1:0] ppn1, fault_e fault1);
+                                       logic [BlockLenWidth-1:0] len, trans_t t);
     ic_req_t req;
     logic [HalfIdxWidth-1:0] half_idx;
     half_idx = page_off[PageOffsetWidth-1:HalfOffsetWidth];
-    req.need_lo = (fault0 == FaultNone);
+    req.need_lo = (trans_lo_fault(t) == FaultNone);
     req.need_hi = req.need_lo && reaches_hi(page_off[HalfOffsetWidth-1:1], len) &&
-        (hi_page_fault(half_idx, fault0, fault1) == FaultNone);
-    req.paddr_lo = {ppn0, half_idx, HalfOffsetWidth'(0)};
+        (trans_hi_fault(half_idx, t) == FaultNone);
+    req.paddr_lo = {t.ppn0, half_idx, HalfOffsetWidth'(0)};
     if (hi_next_page(half_idx)) begin
-      req.paddr_hi = {ppn1, HalfIdxWidth'(0), HalfOffsetWidth'(0)};
+      req.paddr_hi = {t.ppn1, HalfIdxWidth'(0), HalfOffsetWidth'(0)};
     end else begin
-      req.paddr_hi = {ppn0, half_idx + 1'b1, HalfOffsetWidth'(0)};
+      req.paddr_hi = {t.ppn0, half_idx + 1'b1, HalfOffsetWidth'(0)};
     end
     return req;
   endfunction
@@ -139,13 +171,7 @@ module cu_align
         blk_now[e].target     = final_i.target;
       end
       final_more[e] = final_hit[e] && !ent_req_hi_q[e] && make_req(
-        blk_now[e].start[PageOffsetWidth-1:1],
-        blk_now[e].len,
-        blk_now[e].trans.ppn0,
-        blk_now[e].trans.fault0,
-        blk_now[e].trans.ppn1,
-        blk_now[e].trans.fault1
-      ).need_hi;
+          ent_blk_q[e].start[PageOffsetWidth-1:1], final_i.len, ent_blk_q[e].trans).need_hi;
       ent_drop[e] = ent_valid_q[e] && dropped(ent_blk_q[e].ptr, squash_i);
     end
   end
@@ -159,22 +185,21 @@ module cu_align
   logic                                         resp_hi_used;
   fault_e                                       resp_fault_lo;
   fault_e                                       resp_fault_hi;
-  fault_e                                       pend_page_lo;
-  fault_e                                       pend_page_hi;
+  fault_e                                       pend_pre_lo;
+  fault_e                                       pend_pre_hi;
   logic   [PageOffsetWidth-1:1]                 pend_start;
   logic   [     ShiftWidth-1:0]                 pend_shift;
 
   // Halves that were not read or came back with an error are zeroed, so the parcels
-  // past a fault decode as known values.
+  // past a fault decode as known values. A page fault or a PMP denial of a half is
+  // known before the request; the error bit of a half that was read comes with the
+  // response.
   always_comb begin
     pend_start = ent_blk_q[pending_idx_q].start[PageOffsetWidth-1:1];
-    pend_page_lo = ent_blk_q[pending_idx_q].trans.fault0;
-    pend_page_hi = hi_page_fault(
-      pend_start[PageOffsetWidth-1:HalfOffsetWidth],
-      pend_page_lo,
-      ent_blk_q[pending_idx_q].trans.fault1
-    );
-    resp_lo_used = (pend_page_lo == FaultNone) && !ic_resp_i.err_lo;
+    pend_pre_lo = trans_lo_fault(ent_blk_q[pending_idx_q].trans);
+    pend_pre_hi = trans_hi_fault(pend_start[PageOffsetWidth-1:HalfOffsetWidth],
+                                 ent_blk_q[pending_idx_q].trans);
+    resp_lo_used = (pend_pre_lo == FaultNone) && !ic_resp_i.err_lo;
     resp_hi_used = ent_req_hi_q[pending_idx_q] && !ic_resp_i.err_hi;
     resp_window = {
       (resp_hi_used ? ic_resp_i.data_hi : HalfLineBits'(0)),
@@ -185,12 +210,12 @@ module cu_align
       resp_rotated[j] = resp_window[5'(pend_shift)+5'(j)];
     end
 
-    resp_fault_lo = pend_page_lo;
-    if (pend_page_lo == FaultNone && ic_resp_i.err_lo) begin
+    resp_fault_lo = pend_pre_lo;
+    if (pend_pre_lo == FaultNone && ic_resp_i.err_lo) begin
       resp_fault_lo = FaultAccess;
     end
-    resp_fault_hi = pend_page_hi;
-    if (pend_page_hi == FaultNone && ent_req_hi_q[pending_idx_q] && ic_resp_i.err_hi) begin
+    resp_fault_hi = pend_pre_hi;
+    if (pend_pre_hi == FaultNone && ent_req_hi_q[pending_idx_q] && ic_resp_i.err_hi) begin
       resp_fault_hi = FaultAccess;
     end
   end
@@ -200,6 +225,7 @@ module cu_align
   // ---------------------------------------------------------------------------
   logic    entries_full;
   logic    tail_idx;
+  logic    reissue_held;
   logic    reissue_any;
   logic    reissue_idx;
   logic    blk_need_any;
@@ -212,25 +238,28 @@ module cu_align
 
   assign entries_full = &ent_valid_q;
   assign tail_idx = ent_valid_q[head_q] ? ~head_q : head_q;
-  assign reissue_any = |(ent_valid_q & ent_reissue_q);
-  assign reissue_idx = (ent_valid_q[head_q] && ent_reissue_q[head_q]) ? head_q : ~head_q;
-  assign blk_req = make_req(
-      blk_i.start[PageOffsetWidth-1:1],
-      blk_i.len,
-      blk_i.trans.ppn0,
-      blk_i.trans.fault0,
-      blk_i.trans.ppn1,
-      blk_i.trans.fault1
-  );
-  assign reissue_req = make_req(
-      ent_blk_q[reissue_idx].start[PageOffsetWidth-1:1],
-      ent_blk_q[reissue_idx].len,
-      ent_blk_q[reissue_idx].trans.ppn0,
-      ent_blk_q[reissue_idx].trans.fault0,
-      ent_blk_q[reissue_idx].trans.ppn1,
-      ent_blk_q[reissue_idx].trans.fault1
-  );
+  assign blk_req = make_req(blk_i.start[PageOffsetWidth-1:1], blk_i.len, blk_i.trans);
   assign blk_need_any = blk_req.need_lo;
+
+  // A re-request is raised in the cycle the final record arrives and held until the
+  // cache takes it. One that is held goes first; at most one final record arrives a
+  // cycle. A re-request always reads both halves: it is only raised when the final
+  // length needs the upper one and nothing faults there, so its fields come from
+  // the entry alone.
+  assign reissue_held = |(ent_valid_q & ent_reissue_q);
+  assign reissue_any = reissue_held || (|final_more);
+  always_comb begin
+    if (reissue_held) begin
+      reissue_idx = (ent_valid_q[head_q] && ent_reissue_q[head_q]) ? head_q : ~head_q;
+    end else begin
+      reissue_idx = final_more[1];
+    end
+    reissue_req = make_req(
+      ent_blk_q[reissue_idx].start[PageOffsetWidth-1:1],
+      BlockLenWidth'(BlockParcels),
+      ent_blk_q[reissue_idx].trans
+    );
+  end
 
   // A pending re-request goes ahead of new blocks. Nothing is issued in a squash cycle,
   // because the block offered then is always younger than the one kept.
@@ -315,7 +344,7 @@ module cu_align
     if (reissue_fire) begin
       ent_reissue_d[reissue_idx] = 1'b0;
       ent_data_d[reissue_idx]    = 1'b0;
-      ent_req_hi_d[reissue_idx]  = reissue_req.need_hi;
+      ent_req_hi_d[reissue_idx]  = 1'b1;
       pending_d                  = 1'b1;
       pending_idx_d              = reissue_idx;
     end
@@ -327,9 +356,9 @@ module cu_align
       ent_reissue_d[tail_idx] = 1'b0;
       ent_blk_d[tail_idx] = blk_i;
       ent_parcels_d[tail_idx] = '0;
-      ent_fault_lo_d[tail_idx] = blk_i.trans.fault0;
-      ent_fault_hi_d[tail_idx] = hi_page_fault(blk_i.start[PageOffsetWidth-1:HalfOffsetWidth],
-                                               blk_i.trans.fault0, blk_i.trans.fault1);
+      ent_fault_lo_d[tail_idx] = trans_lo_fault(blk_i.trans);
+      ent_fault_hi_d[tail_idx] =
+          trans_hi_fault(blk_i.start[PageOffsetWidth-1:HalfOffsetWidth], blk_i.trans);
       if (blk_need_any) begin
         pending_d     = 1'b1;
         pending_idx_d = tail_idx;
@@ -393,8 +422,11 @@ module cu_align
   `CU_ASSERT(DispatchIntoFree, blk_fire |-> !ent_valid_q[tail_idx])
   `CU_ASSERT(PendingEntryValid, pending_q |-> ent_valid_q[pending_idx_q])
   `CU_ASSERT(HeadValidWhenAny, |ent_valid_q |-> ent_valid_q[head_q])
+  `CU_ASSERT(OneFinalMore, $onehot0(final_more))
+  `CU_ASSERT(ReissueReadsBoth, reissue_any |-> (reissue_req.need_lo && reissue_req.need_hi))
   `CU_COVER(BothEntries, &ent_valid_q)
   `CU_COVER(Reissue, reissue_fire)
+  `CU_COVER(ReissueWithFinal, reissue_fire && !reissue_held)
   `CU_COVER(Flush, ic_flush_o)
 
 endmodule

@@ -90,6 +90,8 @@ module cu_tb_predecode;
   // Memory image and translation
   logic [15:0] pmem[paddr_t];
   bit err_half[paddr_t];
+  // physical lines that PMP denies
+  bit deny_line[paddr_t];
   fault_e fault_map[logic [VpnWidth-1:0]];
 
   // Slow-path model
@@ -365,6 +367,15 @@ module cu_tb_predecode;
     return err_half.exists(a >> 5);
   endfunction
 
+  function automatic void set_deny(addr_t v, bit on);
+    if (on) deny_line[phys(v)>>6] = 1;
+    else deny_line.delete(phys(v) >> 6);
+  endfunction
+
+  function automatic bit line_denied(addr_t v);
+    return deny_line.exists(phys(v) >> 6);
+  endfunction
+
   // Random code of the pool pages
   function automatic int pick_reg();
     return 1 + $urandom() % 31;
@@ -468,6 +479,8 @@ module cu_tb_predecode;
     t.ppn1 = ppn_of(vpn + 1);
     t.fault1 = fault_of(vpn + 1);
     t.crosses = int'(start[11:1]) + len + 1 > 2048;
+    t.pmp_deny0 = line_denied(start);
+    t.pmp_deny1 = line_denied({start[VaddrWidth-1:6] + 1'b1, 6'b0});
     return t;
   endfunction
 
@@ -625,9 +638,15 @@ module cu_tb_predecode;
     return {f.trans.ppn0, f.start[11:5] + 7'd1, 5'b0};
   endfunction
 
+  // no request at all: the start's page faults or PMP denies the start's line
+  function automatic bit lo_blocked(trans_t t);
+    return t.fault0 != FaultNone || t.pmp_deny0;
+  endfunction
+
   function automatic bit needs_hi(fetch_block_t f, int len);
-    if (f.trans.fault0 != FaultNone) return 0;
+    if (lo_blocked(f.trans)) return 0;
     if (hi_crosses(f.start) && f.trans.fault1 != FaultNone) return 0;
+    if (f.start[5] ? f.trans.pmp_deny1 : f.trans.pmp_deny0) return 0;
     return int'(f.start[4:1]) + len >= BlockParcels;
   endfunction
 
@@ -652,10 +671,13 @@ module cu_tb_predecode;
     for (int n = 0; n <= BlockParcels; n++)
     parcel[n] = (p + n < BlockParcels) ? pread(lo_addr(f) + paddr_t'(2 * (p + n))) :
         pread(hi_addr(f) + paddr_t'(2 * (p + n - BlockParcels)));
+    // a page fault of a half wins, then a PMP denial of its line, then a cache error
     page_hi = hi_crosses(f.start) ? f.trans.fault1 : f.trans.fault0;
     fault_lo = f.trans.fault0 != FaultNone ?
-        f.trans.fault0 : (half_err(lo_addr(f)) ? FaultAccess : FaultNone);
-    fault_hi = page_hi != FaultNone ? page_hi : (half_err(hi_addr(f)) ? FaultAccess : FaultNone);
+        f.trans.fault0 : (f.trans.pmp_deny0 || half_err(lo_addr(f))) ? FaultAccess : FaultNone;
+    fault_hi = page_hi != FaultNone ? page_hi :
+        ((f.start[5] ? f.trans.pmp_deny1 : f.trans.pmp_deny0) || half_err(hi_addr(f))) ?
+        FaultAccess : FaultNone;
 
     e.entry = entry;
     e.first_pc = f.start + addr_t'(2 * entry);
@@ -1130,7 +1152,7 @@ module cu_tb_predecode;
       if (s1_count() >= 2) fail("block accepted with both S1 entries full");
       if (squash_i.valid) fail("block accepted in a squash cycle");
       if (rereq_block(0) != null) fail("block accepted ahead of a waiting re-request");
-      if (blk_i.trans.fault0 == FaultNone) begin
+      if (!lo_blocked(blk_i.trans)) begin
         if (!ic_req_ready_i) fail("block accepted while the cache is not ready");
         if (!req_hs) fail("block accepted without its cache request");
         check_req(blk_i, blk_i.len, 0, "request");
@@ -1142,7 +1164,9 @@ module cu_tb_predecode;
       check_req(rb.fin, rb.fin.len, 1, "re-request");
     end
     if (blk_valid_i && !blk_ready_o && s1_count() <= 1 && rb == null && !squash_i.valid &&
-        now > hold_until && (ic_req_ready_i || blk_i.trans.fault0 != FaultNone))
+        now > hold_until && (ic_req_ready_i || lo_blocked(
+            blk_i.trans
+        )))
       fail($sformatf("block refused with %0d S1 entries used and the cache ready", s1_count()));
 
     // flush of a dropped request
@@ -1231,7 +1255,7 @@ module cu_tb_predecode;
       b.req_hi.delete();
       b.resp_cycle.delete();
       b.resp_hi.delete();
-      if (blk_i.trans.fault0 != FaultNone) begin
+      if (lo_blocked(blk_i.trans)) begin
         b.resp_cycle.push_back(now + 1);
         b.resp_hi.push_back(1);
       end else begin
@@ -1777,6 +1801,78 @@ module cu_tb_predecode;
     run_plan();
   endtask
 
+  // Lines that PMP denies: every half-line in one is an access fault, after a page
+  // fault of the same half
+  task automatic case_pmp();
+    cu_block  b;
+    cu_expect e;
+    fill_nops(48'h7000, 2048);
+    fill_nops(48'h8000, 2048);
+
+    // a block reaching into a denied second line, final and provisional
+    set_deny(48'h7040, 1);
+    b = make_block(48'h7030, 16);
+    b.wait_drain = 1;
+    e = offline(b, 0);
+    expect_equal("instructions before the denied line", e.n, 9);
+    expect_equal("fault in the denied line", e.insn[8].fault, FaultAccess);
+    expect_equal("fault pc in the denied line", e.insn[8].pc, 'h7040);
+    expect_equal("fault_second in the denied line", e.insn[8].fault_second, 0);
+    add(b);
+    b = make_block(48'h7030, 16);
+    b.wait_drain = 1;
+    add(b, 1, 4);
+    run_plan();
+    set_deny(48'h7040, 0);
+
+    // a straddle whose second half is in a denied line
+    set_deny(48'h7080, 1);
+    put32(48'h707e, enc_addi(5, 5, 5));
+    b = make_block(48'h7060, 16);
+    b.wait_drain = 1;
+    e = offline(b, 0);
+    expect_equal("instructions up to the straddle", e.n, 16);
+    expect_equal("straddle into a denied line", e.insn[15].fault, FaultAccess);
+    expect_equal("fault_second of the straddle", e.insn[15].fault_second, 1);
+    expect_equal("fault pc of the straddle", e.insn[15].pc, 'h707e);
+    add(b);
+    run_plan();
+    set_deny(48'h7080, 0);
+    fill_nops(48'h707e, 2);
+
+    // a block ending exactly at a denied line, then the block in that line
+    set_deny(48'h7100, 1);
+    b = make_block(48'h70e0, 16);
+    b.wait_drain = 1;
+    e = offline(b, 0);
+    expect_equal("fault in a block ending at the denied line", e.kind == "fault", 0);
+    expect_equal("exit at the denied line", e.exit_pc, 'h7100);
+    add(b);
+    b = make_block(48'h7100, 16);
+    e = offline(b, 0);
+    expect_equal("fault at the start of the denied line", e.insn[0].fault, FaultAccess);
+    expect_equal("fault_second at the denied line", e.insn[0].fault_second, 0);
+    expect_equal("instructions of the denied block", e.n, 1);
+    add(b);
+    run_plan();
+    set_deny(48'h7100, 0);
+
+    // a page fault of the same half wins over the denial
+    fault_map[8] = FaultPage;
+    set_deny(48'h8000, 1);
+    put32(48'h7ffe, enc_addi(6, 6, 6));
+    b = make_block(48'h7fe0, 16);
+    b.wait_drain = 1;
+    e = offline(b, 0);
+    expect_equal("page fault over a denied line", e.insn[15].fault, FaultPage);
+    expect_equal("fault_second into the next page", e.insn[15].fault_second, 1);
+    add(b);
+    run_plan();
+    set_deny(48'h8000, 0);
+    fault_map.delete(8);
+    fill_nops(48'h7ffe, 2);
+  endtask
+
   task automatic directed(bit with_noise);
     noise = with_noise;
     squash_noise = 0;
@@ -1786,6 +1882,7 @@ module cu_tb_predecode;
     case_provisional();
     case_redirects();
     case_seventeen();
+    case_pmp();
   endtask
 
   // ---------------------------------------------------------------------------

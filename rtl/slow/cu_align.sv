@@ -223,6 +223,7 @@ module cu_align
   logic    blk_fire;
   logic    reissue_fire;
   logic    resp_take;
+  logic    cancel_flush;
 
   assign entries_full = &ent_valid_q;
   assign tail_idx = ent_valid_q[head_q] ? ~head_q : head_q;
@@ -248,9 +249,10 @@ module cu_align
 
   // A pending re-request goes ahead of new blocks. Nothing is issued in a squash cycle,
   // because the block offered then is always younger than the one kept.
-  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid &&
+  // A cancel that flushes the pending request also holds new ones for the cycle.
+  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid && !cancel_flush &&
       (ic_req_ready_i || !blk_need_any);
-  assign ic_req_valid_o = !squash_i.valid &&
+  assign ic_req_valid_o = !squash_i.valid && !cancel_flush &&
       (reissue_any || (blk_valid_i && !entries_full && blk_need_any));
   assign ic_req_o = reissue_any ? reissue_req : blk_req;
 
@@ -260,6 +262,8 @@ module cu_align
   assign resp_take = ic_resp_valid_i && pending_q;
 
   assign ic_flush_o = pending_q && ent_drop[pending_idx_q] && !ic_resp_valid_i;
+  assign cancel_flush = cancel_valid_i && pending_q &&
+      (ent_blk_q[pending_idx_q].ptr == cancel_ptr_i) && !ic_resp_valid_i;
 
   // ---------------------------------------------------------------------------
   // Output to S2

@@ -427,7 +427,8 @@ module cu_uc_read
   `CU_ASSERT(AllocCountMax, alloc_valid_o |-> alloc_o.count <= BlockUopCntWidth'(MaxBlockUops))
   `CU_ASSERT(LanesCoverCount, f2_valid_q |-> &(f2_lane_valid_q | ~lanes_used))
   `CU_ASSERT(EarlyNamesF2, early_valid_o |-> f2_valid_q && (early_o.ptr == f2_block_q.ptr))
-  `CU_ASSERT_STABLE_HS(AllocStable, alloc_valid_o && !f2_drop, alloc_ready_i, alloc_o.ptr)
+  `CU_ASSERT(AllocStable, (alloc_valid_o && !alloc_ready_i && !f2_drop) |=> (f2_valid_q && $stable
+                          (alloc_o.ptr)))
   `CU_COVER(CoverBounce, bounce)
   `CU_COVER(CoverCancel, cancel_valid_o)
   `CU_COVER(CoverFullBlock, f2_fire && (pd_count == BlockUopCntWidth'(MaxBlockUops)))

@@ -18,6 +18,7 @@ verified.
    icache
    slow_path
    uop_cache
+   uop_fill
    verification
    unit_benches
    mutants

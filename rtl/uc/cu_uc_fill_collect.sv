@@ -101,12 +101,12 @@ module cu_uc_fill_collect
 
   function automatic fill_lane_t to_lane(uop_t uop);
     fill_lane_t lane;
+    lane                = '0;
     lane.ptr            = uop.ftq;
     lane.odd            = uop.pc[UcIndexLow];
     lane.fault          = uop.fault;
     lane.uop.parcel     = uop.pc[UcIndexLow-1:1];
     lane.uop.rvc        = uop.rvc;
-    lane.uop.raw        = uop.insn[15:0];
     lane.uop.insn       = uop.insn;
     lane.uop.uclass     = uop.uclass;
     lane.uop.fn         = uop.fn;

@@ -154,17 +154,10 @@ package cu_uc_fill_pkg;
     return mask;
   endfunction
 
-  // Bit of the age matrix that holds the order of ways i < j
+  // Bit of the age matrix that holds the order of ways i < j. Rows of the
+  // upper triangle are counted with a shift, since the product is even.
   function automatic int unsigned lru_pair(int unsigned i, int unsigned j);
-    int unsigned n;
-    n = 0;
-    for (int unsigned a = 0; a < UcWays; a++) begin
-      for (int unsigned b = a + 1; b < UcWays; b++) begin
-        if (a == i && b == j) return n;
-        n++;
-      end
-    end
-    return 0;
+    return ((i * (2 * UcWays - i - 1)) >> 1) + j - i - 1;
   endfunction
 
   // Way i was used less recently than way j

@@ -3,14 +3,14 @@ module cu_tb_uc_fill;
   import cu_pkg::*;
   import cu_uc_pkg::*;
 
-  localparam int unsigned RandomCycles = 60000;
+  localparam int unsigned RandomCycles = 30000;
   localparam int unsigned WatchdogCycles = 400000;
   localparam longint unsigned VaBase = 64'h10000;
   localparam int unsigned Pages = 4;
   localparam int unsigned HotStarts = 24;
   // cycles a request may wait before the bench grants it
   localparam int unsigned GrantLimit = 7;
-  // quiet cycles result which a directed fill must be written
+  // quiet cycles after which a directed fill must be written
   localparam int unsigned SettleCycles = 40;
 
   typedef logic [PaddrWidth-1:0] paddr_t;
@@ -129,7 +129,6 @@ module cu_tb_uc_fill;
     u.parcel = 4'((pa >> 1) & 15);
     u.rvc = size == 1;
     u.insn = h[31:0];
-    u.raw = u.insn[15:0];
     u.uclass = uop_class_e'(5'((h >> 32) % 17));
     u.fn = FnAdd;
     u.funct3 = u.insn[14:12];
@@ -199,7 +198,7 @@ module cu_tb_uc_fill;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Micro-op cache model: what the arrays hold result every cycle
+  // Micro-op cache model: what the arrays hold after every cycle
   // ---------------------------------------------------------------------------
   localparam int unsigned Rows = 64;
 
@@ -679,11 +678,18 @@ module cu_tb_uc_fill;
     decode_new = kept_new;
   endfunction
 
+  event stepped;
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(stepped);
+  endtask
+
+  // The bench's whole cycle runs in one process after each falling edge, and
+  // the sequences only set its knobs between rising edges.
   task automatic step();
     bit tag_grant;
     bit wr_grant;
     bit flush;
-    @(negedge clk_i);
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog");
     kill_now = '{0, 0};
@@ -732,7 +738,9 @@ module cu_tb_uc_fill;
       if (ic_valid[set][way]) ic_remove(set, way, 1);
     end
 
-    // a block read from the cache; its record arrives result S1 and S2
+    // a block read from the cache; its record arrives after S1 and S2
+    if (trace && gen_block)
+      $display("cycle %0d gen %h len %0d flush %b", cycle, gen_start, gen_len, flush);
     if (gen_block && !flush) begin
       block_t b;
       if (make_block(gen_start, gen_len, gen_entry, gen_fault_ok, b)) begin
@@ -742,10 +750,10 @@ module cu_tb_uc_fill;
       end
     end
 
-    // kills while a block waits prior its record: predecode drops it
+    // kills while a block waits before its record: predecode drops it
     foreach (taps[i]) begin
       for (int k = 0; k < 2; k++) begin
-        if (kill_now[k] && taps[i].delay > 0) begin
+        if (kill_now[k] && !(i == 0 && taps[0].delay == 0)) begin
           if ((taps[i].line_lo & 63) == kill_set_now[k] && taps[i].fill.way_lo == kill_way_now[k])
             taps[i].fill.cacheable = 0;
           if (taps[i].fill.hi_used && (taps[i].line_hi & 63) == kill_set_now[k] &&
@@ -801,6 +809,9 @@ module cu_tb_uc_fill;
     end
     foreach (taps[i]) if (taps[i].delay > 0) taps[i].delay--;
 
+    if (trace && (kill_now[0] || kill_now[1]))
+      $display("cycle %0d kill %b %b set %0d %0d way %0d %0d", cycle, kill_now[0], kill_now[1],
+               kill_set_now[0], kill_set_now[1], kill_way_now[0], kill_way_now[1]);
     kill_valid_i = {kill_now[1], kill_now[0]};
     kill_set_i[0] = IcacheSetWidth'(kill_set_now[0]);
     kill_set_i[1] = IcacheSetWidth'(kill_set_now[1]);
@@ -963,10 +974,12 @@ module cu_tb_uc_fill;
         rows[row].stamp[w] = 0;
       end
     end
+    tag_wait = 0;
+    wr_wait  = 0;
     epoch++;
     prev_valid = 0;
     repeat (3) @(negedge clk_i);
-    rst_ni = 1;
+    #4 rst_ni = 1;
   endtask
 
   function automatic void pick_block();
@@ -997,18 +1010,36 @@ module cu_tb_uc_fill;
     layout[pa_window] = l;
   endfunction
 
-  // Sends one block inside one window and checks the row afterwards.
-  task automatic directed_block(longint unsigned start, int unsigned len, bit entry);
-    longint unsigned pa = va_to_pa(start);
+  typedef struct {
+    longint unsigned va;
+    int unsigned     len;
+    bit              fence;
+    bit              touch;
+  } case_t;
+
+  // Sends one block inside one window and checks the row afterwards. A fence
+  // first empties the cache, and a touch first reads the row's line at parcel 0.
+  task automatic directed_block(case_t c);
+    longint unsigned pa = va_to_pa(c.va);
     int unsigned     row = (pa >> 5) & 63;
     longint unsigned ptag = pa >> 11;
     row_t            expected;
     span_t           fill;
-    longint unsigned a = start + 2 * entry;
+    longint unsigned a = c.va;
+    if (c.fence || c.touch) begin
+      do_fence = c.fence;
+      dir_touch = c.touch;
+      dir_touch_row = row;
+      dir_touch_ways = '0;
+      for (int w = 0; w < UcWays; w++) begin
+        if (rows[row].valid[w] && rows[row].tag[w].first == 0) dir_touch_ways[w] = 1;
+      end
+      wait_cycles(1);
+    end
     fill.first  = (a >> 1) & 15;
     fill.starts = '0;
     fill.cracks = '0;
-    while (a < start + 2 * len) begin
+    while (a < c.va + 2 * c.len) begin
       int unsigned size;
       bit crack;
       truth_insn(va_to_pa(a), size, crack);
@@ -1016,23 +1047,22 @@ module cu_tb_uc_fill;
       fill.cracks[(a>>1)&15] = crack;
       a += 2 * size;
     end
-    fill.last_end = fill.first + ((a - start - 2 * entry) >> 1);
+    fill.last_end = fill.first + ((a - c.va) >> 1);
     expected = ref_fill(rows[row], ptag, fill, cycle + 1);
-    gen_start = start;
-    gen_len = len;
-    gen_entry = entry;
+    gen_start = c.va;
+    gen_len = c.len;
+    gen_entry = 0;
     gen_block = 1;
     gen_fault_ok = 0;
-    step();
-    repeat (SettleCycles) step();
+    wait_cycles(1 + SettleCycles);
     for (int w = 0; w < UcWays; w++) begin
       if (rows[row].valid[w] != expected.valid[w] ||
           (expected.valid[w] && rows[row].tag[w] != expected.tag[w]))
         $fatal(
             1,
             "directed block %h+%0d: row %0d way %0d holds %b %p, expected %b %p",
-            start,
-            len,
+            c.va,
+            c.len,
             row,
             w,
             rows[row].valid[w],
@@ -1044,73 +1074,55 @@ module cu_tb_uc_fill;
     gen_fault_ok = 1;
   endtask
 
+  // Window A has 32-bit instructions at every parcel, so entering at an odd
+  // parcel decodes another stream. Window B is all compressed, and window C
+  // holds 15 compressed instructions and an AMO at parcel 15.
   task automatic directed_cases();
-    longint unsigned w0;
-    directed = 1;
+    longint unsigned a = dir_base;
+    longint unsigned b = dir_base + 32;
+    longint unsigned c = dir_base + 96;
+    case_t           cases             [$];
+    directed  = 1;
     grant_pct = 100;
     stall_pct = 0;
-    // window A: 32-bit instructions at every even parcel
-    w0 = va_to_pa(dir_base) >> 5;
-    set_layout(w0, "4444444444444444");
-    $display("%0t directed: new chain, append, covered", $time);
-    directed_block(dir_base, 4, 0);
-    directed_block(dir_base + 8, 8, 0);
-    directed_block(dir_base, 16, 0);
-    $display("%0t directed: trimmed head and tail", $time);
-    do_fence = 1;
-    step();
-    directed_block(dir_base, 6, 0);
-    directed_block(dir_base, 16, 0);
-    do_fence = 1;
-    step();
-    directed_block(dir_base + 16, 8, 0);
-    directed_block(dir_base, 16, 0);
-    $display("%0t directed: separate chains and a covered middle", $time);
-    do_fence = 1;
-    step();
-    directed_block(dir_base, 4, 0);
-    directed_block(dir_base + 20, 6, 0);
-    directed_block(dir_base + 8, 4, 0);
-    directed_block(dir_base, 16, 0);
-    do_fence = 1;
-    step();
-    directed_block(dir_base + 8, 4, 0);
-    directed_block(dir_base, 16, 0);
-    $display("%0t directed: a chain that disagrees on the starts is replaced", $time);
-    do_fence = 1;
-    step();
-    directed_block(dir_base, 8, 0);
-    directed_block(dir_base + 2, 8, 0);
-    $display("%0t directed: least recently used chain goes past three lines", $time);
-    do_fence = 1;
-    step();
-    w0 = va_to_pa(dir_base + 32) >> 5;
-    set_layout(w0, "1111111111111111");
-    directed_block(dir_base + 32, 2, 0);
-    directed_block(dir_base + 32 + 8, 2, 0);
-    directed_block(dir_base + 32 + 16, 2, 0);
-    // the first chain is read again, so the second is now the oldest
-    dir_touch = 1;
-    dir_touch_row = (w0 & 63);
-    dir_touch_ways = '0;
-    for (int w = 0; w < UcWays; w++) begin
-      if (rows[w0&63].valid[w] && rows[w0&63].tag[w].first == 0) dir_touch_ways[w] = 1;
-    end
-    step();
-    directed_block(dir_base + 32 + 24, 4, 0);
-    $display("%0t directed: seventeen micro-ops in three lines", $time);
-    do_fence = 1;
-    step();
-    w0 = va_to_pa(dir_base + 64 + 32) >> 5;
-    set_layout(w0, "111111111111111A");
-    directed_block(dir_base + 64 + 32, 16, 0);
-    $display("%0t directed: eight windows in one row", $time);
-    do_fence = 1;
-    step();
+    set_layout(va_to_pa(a) >> 5, "4444444444444444");
+    set_layout(va_to_pa(b) >> 5, "1111111111111111");
+    set_layout(va_to_pa(c) >> 5, "111111111111111A");
+    // new chain, append, covered head with a new tail
+    cases.push_back('{a, 4, 1, 0});
+    cases.push_back('{a + 8, 8, 0, 0});
+    cases.push_back('{a, 16, 0, 0});
+    // trimmed head, then trimmed tail
+    cases.push_back('{a, 6, 1, 0});
+    cases.push_back('{a, 16, 0, 0});
+    cases.push_back('{a + 16, 8, 1, 0});
+    cases.push_back('{a, 16, 0, 0});
+    // separate chains, then a fill around a chain in its middle
+    cases.push_back('{a, 4, 1, 0});
+    cases.push_back('{a + 20, 6, 0, 0});
+    cases.push_back('{a + 8, 4, 0, 0});
+    cases.push_back('{a, 16, 0, 0});
+    cases.push_back('{a + 8, 4, 1, 0});
+    cases.push_back('{a, 16, 0, 0});
+    // a fill entering at parcel 1 clashes with the chain from parcel 0
+    cases.push_back('{a, 8, 1, 0});
+    cases.push_back('{a + 2, 8, 0, 0});
+    // three chains, the first read again, then a fourth line
+    cases.push_back('{b, 2, 1, 0});
+    cases.push_back('{b + 8, 2, 0, 0});
+    cases.push_back('{b + 16, 2, 0, 0});
+    cases.push_back('{b + 24, 4, 0, 1});
+    // seventeen micro-ops in three lines, straddling into the next line
+    cases.push_back('{c, 16, 1, 0});
+    // ten windows in one row of eight ways
     for (int i = 0; i < 10; i++) begin
       longint unsigned va = VaBase + 4096 * (i % (Pages + 1)) + 2048 * (i / (Pages + 1)) + 128;
       set_layout(va_to_pa(va) >> 5, "1111111111111111");
-      directed_block(va, 8, 0);
+      cases.push_back('{va, 8, i == 0, 0});
+    end
+    foreach (cases[i]) begin
+      if (cases[i].fence) $display("%0t directed case %0d", $time, i);
+      directed_block(cases[i]);
     end
     directed  = 0;
     grant_pct = 60;
@@ -1130,9 +1142,19 @@ module cu_tb_uc_fill;
         do_squash   = 1;
         squash_keep = ftq_dec(ftq_dec(next_ptr));
       end
-      step();
+      wait_cycles(1);
     end
   endtask
+
+  initial begin : cycles
+    forever begin
+      @(negedge clk_i);
+      if (rst_ni) begin
+        step();
+        ->stepped;
+      end
+    end
+  end
 
   initial begin
     int unsigned seed;

@@ -1,0 +1,306 @@
+Micro-op cache fill unit
+========================
+
+The fill unit (``cu_uc_fill``) turns the slow path's micro-ops into lines of
+the micro-op cache. It watches two streams: predecode's fill record, one per
+slow-path block in the cycle the block allocates its placeholders, and the
+decoders' writes into the micro-op queue. From these it builds windows, runs
+of contiguous instructions inside one physical 32-byte window, and merges each
+window into the lines that the window already holds in the cache. The unit
+has three parts:
+
+=========================  ====================================================
+Module                     Job
+=========================  ====================================================
+``cu_uc_fill_collect``     block records, the window scan, the micro-op ring
+                           and the queue of closed windows
+``cu_uc_fill_write``       tag read, placement, way choice and line writes
+``cu_uc_fill_lru``         replacement state of every bank row
+=========================  ====================================================
+
+The micro-op cache itself, its tags and the coverage check are described in
+:doc:`uop_cache`. The fill unit is the only writer of the cache. Everyone else
+only clears valid bits (kills, fence.i, the enable bit), which is what makes
+the placement below safe without locking the row.
+
+Collecting windows
+------------------
+
+Block records
+~~~~~~~~~~~~~
+
+A fill record (``pd_fill_t``) is kept when the block is cacheable and owns at
+least one micro-op. We store its FTQ pointer, its micro-op count, the
+physical addresses of its two windows and the I-cache ways of their lines
+(``way_lo`` for the window of the block start, ``way_hi`` for the next one).
+The second window lies on the page ``ppn_next`` when the first one is the
+last window of its page, otherwise on the same page. Records wait in an
+eight-entry queue until all their micro-ops went by, or until a micro-op of a
+younger block shows up. A record that finds the queue full is dropped, and
+its micro-ops later find no record.
+
+The scan
+~~~~~~~~
+
+The decoders' writes are registered, and in the next cycle every lane looks
+for its record by FTQ pointer among the four oldest records. The record gives
+the lane's physical window (the block's first window when the micro-op's
+address bit 5 equals the block start's, else the second) and the owner way.
+A lane is usable when it has a record, the record is still cacheable, the
+micro-op has no fault and is not squashed, and the ring has room. The lanes
+are then scanned in order. A usable lane continues the open window when:
+
+* it is the second half of a cracked AMO whose first half was the previous
+  micro-op, or
+* it starts an instruction in the same physical window and owner way at the
+  parcel where the previous instruction ended.
+
+Any other usable lane that starts an instruction opens a new window, up to two
+new windows a cycle. A lane that can do neither is dropped, and the open
+window ends before it. For example, blocks ``[0x1004, 0x1010)`` and
+``[0x1010, 0x1030)`` that fall through give one window for 0x1000 covering
+parcels 2 to 16 (or 17 when an instruction at 0x101E straddles) and one for
+0x1020. A taken branch from 0x1008 back to 0x1004 ends the window at the
+branch, and the loop's next pass starts a new window at parcel 2.
+
+A window records its first parcel, the end of its last instruction, the start
+and crack masks, the owner way and, when its last instruction straddles from
+a high window (address bit 5 set) into the next line, that line's way
+(``way_hi``). Only complete instructions count, so a first half whose second
+half never arrives is left out.
+
+Closing
+~~~~~~~
+
+The window of the last usable lane stays open. Every other window touched in
+a cycle is closed. The open window is also closed when its last instruction
+ends at parcel 16 or 17, when four cycles pass without any decoder write, and
+when a kill, fence.i, back-end redirect or the enable bit drops it. A closed
+window joins a four-entry queue for the writer, or is dropped when the queue
+is full. The idle close matters for a loop whose other blocks hit in the
+cache: without it, the only slow-path window of the loop would wait for the
+next slow-path block.
+
+The micro-ops of usable lanes go into a 32-entry ring in order, and a window
+keeps the ring position of its first micro-op. A cycle's writes are taken
+only when all eight fit. Ring entries are freed when the oldest window that
+still needs them has been written or dropped.
+
+Placement
+---------
+
+The writer takes one closed window at a time from the queue. It reads the
+tags and valid bits of the window's bank row, works out the lines to write in
+three registered steps and then writes them. The rules follow.
+
+Lines of the window
+~~~~~~~~~~~~~~~~~~~
+
+The window's lines are the valid ways of the row whose tag matches. Lines
+whose ranges meet end to start form a chain. A line clashes with the fill
+when their parcel ranges overlap and their instruction starts differ anywhere
+in the overlap. Because both decoded the same bytes, a line that overlaps
+without a clash holds exactly the micro-ops the fill would write there.
+
+1. Every chain with a clashing line is removed.
+2. The kept lines cut the fill from both ends. While a kept line holds the
+   fill's first parcel, the fill starts at that line's end instead. While a
+   kept line holds the fill's last parcel, the fill ends at that line's first
+   parcel instead.
+3. If nothing is left, nothing is written, and removed chains stay. If a kept
+   line still overlaps what is left, the fill is dropped too. This happens
+   only when an older chain sits strictly inside the fill.
+4. What is left is cut into lines of at most eight micro-ops. A line ends
+   before the first instruction that would take it past eight, so the two
+   halves of a cracked AMO are never split and a line may hold seven.
+5. While the kept lines and the new lines come to more than three, the kept
+   chain whose newest line is least recently used is evicted.
+
+Example, with 32-bit instructions at every even parcel: the window holds a
+chain ``[0, 6)``. A fill ``[0, 16)`` is cut to ``[6, 16)``, which is written as
+one line of five micro-ops and joins the chain. A later fill ``[2, 10)``
+overlaps without a clash and is covered, so nothing is written. A fill
+entering at parcel 1 (``[1, 9)``, starts 1, 3, 5, 7) clashes, so the whole
+chain goes and ``[1, 9)`` is written alone.
+
+The largest window, 15 compressed instructions and an AMO at parcel 15, has
+17 micro-ops and becomes three lines of 8, 7 and 2. Its last line ends at
+parcel 17 and carries the next line's way when the window is a high one.
+
+Ways
+~~~~
+
+Each new line takes, in order of preference, the lowest-numbered way that is
+invalid or was freed in step 1 or 5, and otherwise the least recently used
+way that holds no kept line of the window. A line of another window chosen
+this way is evicted. All ways to clear are sent on ``inv_o`` in the first
+cycle of the window's writes, together with its first line write.
+
+Replacement state
+~~~~~~~~~~~~~~~~~
+
+``cu_uc_fill_lru`` keeps one 8-way age matrix (28 bits) per bank row, 64 rows
+in all. A fast-path read (``touch_i``, up to two rows a cycle) and a line
+write make their ways newer than every other way of the row. Several ways
+touched in one cycle keep their order among themselves. After reset lower
+ways count as newer, which only matters for ways that were never written.
+
+Inclusion, flushes and squashes
+-------------------------------
+
+A kill of I-cache set ``s``, way ``w`` (two per cycle) drops every record,
+open window, queued window and window in the writer whose owner line is
+``(s, w)``, or whose straddle line is ``(s, w)``. A window being written
+stops at once, and the lines it already wrote are cleared by the cache's own
+handling of the same kill. A write granted in the cycle of the kill is
+beaten by the kill in the cache.
+
+Our check starts in the cycle a record arrives. A kill that hits a block's
+lines between its cache read and its record is handled by predecode, which
+then marks the record not cacheable.
+
+Fence.i, a back-end redirect (``squash_i.all``) and ``enable_i`` at 0 drop
+every record, the open window, the queue and the writer's windows. A write
+already requested is withdrawn in the next cycle. A write granted in the
+cycle of a redirect goes ahead, because its bytes were read before the
+redirect and are still current, while one in the cycle of fence.i or of the
+enable going low is cleared by the cache with everything else. A squash
+without ``all`` drops the records and registered lanes of blocks younger than
+``keep_ptr``. Windows already collected stay, since every instruction in
+them is a correct decode of its bytes.
+
+A tag read that has been requested is never withdrawn. When its window was
+dropped meanwhile, the response is ignored.
+
+Timing
+------
+
+==========  ================================================================
+Cycle       Work
+==========  ================================================================
+``t``       decoder writes arrive (the block's record came at least a cycle
+            earlier)
+``t + 1``   registered lanes: record match, scan, ring write, window close
+``t + 2``   window at the head of the queue moves into the request register
+``t + 3``   tag read requested
+``g``       tag read granted
+``g + 1``   tags and valid bits of the row return
+``g + 2``   lines of the window, clashes and chain links
+``g + 3``   removal, trimming and packing
+``g + 4``   eviction and way choice
+``g + 5``   invalidation and first line write requested
+==========  ================================================================
+
+A request waits for a cycle in which the lookup does not use the arrays, at
+most seven cycles. Each line takes its own write grant. Stages after the
+grant each hold one window, so a new tag read is requested while earlier
+windows are still being planned or written, up to three windows after the
+grant. A window's tag read waits while any window of the same bank row is
+between its own tag read and its last write, so each plan sees the row as the
+previous write left it.
+
+Throughput and losses
+---------------------
+
+The unit keeps up with a block a cycle and eight micro-ops a cycle in the
+usual case. It drops windows rather than stall anything, which costs hit rate
+but never correctness. A window is lost when:
+
+* its block's record found the record queue (8) full, or its micro-ops arrive
+  in a cycle whose lanes reach more than the four oldest records,
+* it would be the third window started in one cycle of decoder writes,
+* the ring (32 micro-ops) has no room for a cycle's eight lanes,
+* the closed-window queue (4) is full when it closes.
+
+Ports
+-----
+
+==========================  ====  ===============================================
+Port                        Dir   Meaning
+==========================  ====  ===============================================
+``enable_i``                in    cache enabled (build parameter and control bit)
+``pd_fill_valid_i``,        in    predecode's record of a slow-path block
+``pd_fill_i``
+``uop_wr_valid_i``,         in    the decoders' eight micro-op queue writes
+``uop_wr_i``
+``kill_valid_i``,           in    I-cache kills, [0] eviction, [1] invalidation
+``kill_set_i``,
+``kill_way_i``
+``fencei_i``                in    drop everything pending
+``squash_i``                in    squash broadcast
+``tag_req_valid_o``,        out,  tag read of one bank row, held until granted
+``tag_req_o``,              out,
+``tag_req_ready_i``         in
+``tag_rsp_valid_i``,        in    tags and valid bits, the cycle after the grant
+``tag_rsp_i``
+``inv_valid_o``,            out   ways of one row to clear, always accepted
+``inv_o``
+``wr_valid_o``, ``wr_o``,   out,  one line write, granted in a free cycle
+``wr_ready_i``              in
+``touch_i``                 in    ways read by the fast path
+==========================  ====  ===============================================
+
+Sizes
+-----
+
+=======================  =====  ==============================================
+Parameter                Value  Meaning
+=======================  =====  ==============================================
+``FillRecords``          8      block records waiting for their micro-ops
+``FillRecReach``         4      records one cycle of writes can reach
+``FillNewWindows``       2      windows started per cycle of writes
+``FillRingDepth``        32     micro-ops held for open and closed windows
+``FillQueueDepth``       4      closed windows waiting for the writer
+``FillIdleClose``        4      idle cycles before the open window closes
+``FillInFlight``         3      windows after the grant before a new request
+=======================  =====  ==============================================
+
+Verification
+------------
+
+The unit testbench (``unit_uc_fill``, in ``dv/unit/uc_fill``) plays
+predecode, the decoders, the instruction cache and the micro-op cache arrays.
+Its memory gives every physical parcel an instruction size, a crack bit and
+micro-op contents, derived from the parcel address and a version of its
+64-byte line. A line that leaves the I-cache model gets a new version, which
+stands for new bytes. Blocks start at random hot addresses or continue the
+previous one, run across windows, lines and pages (with scattered physical
+pages) and sometimes fault. Records arrive up to two cycles after the read,
+and the decoders write up to eight micro-ops and six instructions a cycle
+with random stalls. Grants come at random with the seven-cycle limit, and
+kills, fence.i, redirects, squashes, enable drops and a mid-run reset are
+mixed in.
+
+Every line write is checked against the memory at the time of the write:
+
+* the starts follow the instruction sizes from ``first`` and end exactly at
+  ``last_end``, the cracks and all micro-ops match, and at most eight are used,
+* the owner way still holds the window's line, and a last instruction that
+  straddles into the next line carries that line's way (and only then),
+* every instruction came from a cacheable block recorded since the last
+  flush, and the target way is free after the same cycle's invalidation,
+* afterwards no window holds more than three lines or two that overlap.
+
+Directed cases, one block at a time, check the whole row after each fill
+against the testbench's own model of the placement rules (chains, clashes,
+trimming, packing, least recently used chains and ways): a new chain, an
+append, a covered fill, trims at the head and the tail, separate chains, a
+covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
+window and ten windows in one row.
+
+Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1.
+Other seeds, the top-level tests with the real predecode and decoders, and
+synthesis of the unit have not been run.
+
+Open points
+-----------
+
+* Timing has not been checked by synthesis. The trim step (removal, both
+  trims and the running micro-op count that sets the line cuts) is the
+  longest, with several dependent searches over eight ways and sixteen
+  parcels in one cycle, and it is the first candidate for a split into a
+  trim stage and a pack stage. The eviction and way choice step is next.
+* A fill that surrounds a kept chain is dropped rather than written in two
+  pieces.
+* The fill unit stores no fetched parcel, so ``uc_uop_t.raw`` is written as
+  zero.

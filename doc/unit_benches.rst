@@ -1,10 +1,10 @@
 Unit testbenches
 ================
 
-Seven units are verified on their own, because their corner cases are hard
+Eight units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
-target queue, the instruction cache, the ITLB, the direction predictor base
-and the predecode stages of the slow path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+target queue, the instruction cache, the ITLB, the direction predictor base,
+the predecode stages of the slow path and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed
@@ -181,8 +181,46 @@ the bits and size of an instruction whose first parcel faults, the exit of a
 block ending in one, or ``pred_taken`` of a fault instruction that holds a
 slot.
 
-Checks
-------
+Predictor training
+------------------
+
+The bench drives ``cu_pred_update`` as ``cu_pred`` and the FTQ would. It
+holds the BTB's valid bits and entries itself, answers ``vld_set_o`` from
+them and applies each BTB write after the rising edge, as the valid flops
+would. The direction predictor's answer on ``tage_chk_o`` is drawn when a
+block is made and looked up by FTQ index, so it holds whenever the unit
+asks.
+
+Block starts come from a pool of 24, three in each of eight BTB sets, so a
+set always has a free way and a new entry never has to evict. Behind each
+start sits a fixed piece of code (instruction sizes, branch types and
+targets, some of them across a 2 MiB boundary and some indirect targets out
+of reach). A block's prediction is what the bench's BTB holds for its start,
+and its resolve record is one the code allows: a branch the prediction got
+wrong, a trap on an ordinary instruction, or an early redirect on a slot
+that the code does not back. Right after each reset the bench plants such
+slots, of the wrong kind or on ordinary instructions.
+
+The model applies the rules of :doc:`pred` ("Training") in order, always on
+the newest result for the start, because a record built soon after another
+of the same start must build on it. Each change it finds is an expected BTB
+write, in record order, and each record with a counter change is an
+expected direction write. Every write is compared when it appears: set,
+tag, valid, fallthrough and every slot field the rules define (not the
+target of a return, nor the low target of a slot that stores none). A write
+to an entry that already has a way must use that way, and a new entry must
+take a free one.
+
+Traffic comes in phases. All blocks of a phase are made from one view of
+the BTB, so a start that appears twice in a phase has a second record built
+from a stale read, and handed over while the first waits in the buffer or
+soon after it was written. A start comes back only while fewer than six
+records have entered since its last one, so that record is surely still in
+the eight-entry buffer. Each phase ends with ``p1_idle_i`` held high until
+no write comes for 24 cycles, and then every pool start is compared with
+the model, including that a start sits in at most one way. Between those
+ends ``p1_idle_i`` is low all the time, some of the time or almost never,
+and phases of up to 13 records make the buffer steal cycles.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +287,19 @@ Checks
        of traffic; ``p3_ctr_o`` and ``p3_taken_o`` for words written by
        training, with aliasing starts, flushes and P2 stalls over writes;
        ``chk_change_o`` for every training rule and for saturated counters
+   * - ``unit_pred_train``
+     - a block that missed trained twice while both records wait (the
+       second adds a slot before the first's and both stay, in one way); a
+       block that hit trained twice from one read (the second retargets the
+       old slot and keeps the slot the first added); removal of false slots
+       and of slots on ordinary instructions, clearing an entry with no slot
+       left, fixing a slot's kind, adding with the later of two slots pushed
+       out, not-taken conditional branches without a target, carry codes
+       and unreachable targets; the fallthrough after every change; no
+       write when nothing changes; BTB and direction writes in record
+       order; no grant with ``p1_idle_i`` low while fewer than six records
+       wait; a reset with records waiting, then a snapshot in the first
+       cycle after it
    * - ``unit_predecode``
      - the cache request's halves and page numbers, and the re-request when
        the final range needs the second half-line; S2 timing against the

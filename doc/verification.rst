@@ -30,6 +30,7 @@ Class                  Job
 ``cu_commit_log``      committed PCs from the QEMU run
 ``cu_tb_cfg``          test knobs, drawn once by ``randomize()``, then plusargs
 ``cu_rng``             one xorshift stream per agent, seeded from ``+seed``
+``cu_line_checker``    line request rules at the AXI, invalidation and delivery ports
 =====================  ==============================================================
 
 All agents run in one thread. At every falling edge each agent drives its
@@ -186,6 +187,49 @@ The L2 model checks each AR against the interface rules: ``len`` 1, ``size``
 5, INCR, ``prot`` 3'b100, a line address, at most 16 outstanding, and no id
 or line address twice among them.
 
+Line requests
+~~~~~~~~~~~~~
+
+``cu_line_checker`` watches the AXI, invalidation, redirect and delivery
+ports and follows each line from its request to its fill. It works on what
+the ports show, so it needs no knowledge of which request is a prefetch.
+
+No read of a resident line
+  A line whose last beat came back without an error is installed, and only
+  a fill to the same set can evict it. When no other line of that set was
+  requested since the line's own request, or returned up to 32 cycles
+  before it, and no invalidation, ``fence.i`` or reset came since, the line
+  is still resident, and a new AR for it fails the test. This catches a
+  prefetch that escapes the probe or MSHR filter, and a demand miss on a
+  resident line. The second read of a line still in flight is already
+  refused by the L2 model.
+
+Refetch after ``fence.i`` and reset
+  In Bare mode, every micro-op delivered after a reset or after the cycle of
+  a ``fence.i`` redirect must come from lines requested on AXI since then
+  (both lines for a straddling instruction). Fault micro-ops are exempt. A
+  stale fill installed by mistake, or a micro-op cache that kept a window,
+  shows up here.
+
+A stale fill serves one block
+  In the invalidation modes below, a line whose request is outstanding at an
+  invalidation handshake may deliver at most one block before it is
+  requested again, since the stale fill serves its waiting demand once and
+  is not installed. A block already being delivered at the handshake is
+  not counted.
+
+Prefetch behind a demand miss
+  With ``+check_behind_miss=1`` the first line requested after each reset
+  is a demand miss. When its last beat arrives, the first eight lines past
+  it that belong to blocks traced at least 8 cycles earlier must already
+  have been requested. This is the design review's case of blocks queued
+  behind a demand miss. The test fails if no reset gives at least two such
+  lines.
+
+The run line ``lines:`` gives the number of requests checked against
+residency, delivered lines checked, stale fills followed to their next
+request and misses checked for the lines behind them.
+
 Randomized traffic
 ~~~~~~~~~~~~~~~~~~
 
@@ -211,12 +255,23 @@ Knob                      Effect
 ``commit_delay_max``      cycles from a finished block to its commit
 ``inject_permille``       injected ``fence.i``, ``sfence.vma``, ``satp`` writes
 ``csr_pct``               random register accesses
+``inval_race_young``      share of racing invalidations aimed at the youngest
+                          pending request, which is most often a prefetch
+``inval_every_fill``      every pending request is invalidated once during
+                          each of its fills, at a random cycle before its
+                          last beat
+``inval_ahead``           the same, only for lines at least this many lines
+                          past the next correct-path instruction (prefetches
+                          in straight code)
+``check_behind_miss``     the prefetch check behind the first miss after reset
 ========================  ==================================================
 
-An invalidation aims at a pending request only once per fill of that line,
-and otherwise at a resident line that is not pending. Without that rule a
-high rate invalidates every refill and the fetch never progresses, which the
-specification allows.
+A random invalidation aims at a pending request only once per fill of that
+line, and otherwise at a resident line that is not pending. The two fill
+modes above go further and make every fill (or every prefetch fill) stale.
+A stale fill still serves its waiting demand once, so the fetch must go on,
+and the tests that use these modes lower the watchdog to 1,000 cycles, which
+is the bound they enforce on each fetch.
 
 Paging runs with ``+paging_mode`` (8 Sv39, 9 Sv48), ``+leaf_level`` (0 to 3
 for 4 KiB to 512 GiB) and ``+phys_offset``. The unit leaves reset in M mode,
@@ -315,6 +370,18 @@ Test                              What it checks
 ``unit_*``                         unit benches of single units, see their folders
 ``perf_decode``                   decode figure, see below
 ``perf_redirect``                 redirect latency figure, see below
+``perf_prefetch``                 stall cycles on ``footprint`` with the prefetcher, see below
+``perf_prefetch_off``             the same in the ``no_prefetch`` build
+``inval_every_fill``              ``loops`` with every fill invalidated while pending,
+                                  watchdog 1,000 cycles
+``inval_every_fill_demand``       the same on ``boundaries`` in the ``no_prefetch`` build,
+                                  out-of-order interleaved responses
+``inval_prefetch_race``           ``footprint`` with every line six or more lines ahead
+                                  of the back end invalidated during its fill
+``random_inval_prefetch``         random traffic, 70 % of racing invalidations aimed at
+                                  the youngest pending request
+``prefetch_behind_miss``          lines behind the first miss after each of three
+                                  resets requested before it returns (60-cycle L2)
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
@@ -365,6 +432,17 @@ counters at log position 2,800 (``+steady_start``) and again at 25,200
 (``+steady_end``) and fails if ``cuoverrides``, ``cuearly`` or
 ``curedirects`` differ between the two reads. It prints a ``steady window:``
 line for each.
+
+``perf_prefetch`` and ``perf_prefetch_off`` run ``footprint``, 256 KiB of
+straight 32-bit code executed once, with the fixed 20-cycle L2 and a quiet
+back end, in the default and the ``no_prefetch`` builds. Each reads the
+counters at the end and prints ``icache stall: N cycles`` from
+``EvIcacheStall`` (demand-miss stall cycles) with the prefetch request and
+drop counts. ``dv/run_tests.sh`` then compares the two and prints
+``prefetch benefit: A stall cycles with the prefetcher, B without, reduction
+R% (target 40%)`` as the pseudo-test ``prefetch_benefit``. It fails when
+either figure is missing, either test failed, ``B`` is zero or the reduction
+is below 40 %.
 
 A figure below its target fails the test. The last full run measured
 5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean

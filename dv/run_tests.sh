@@ -150,6 +150,39 @@ echo
 for line in "${lines[@]}"; do
   grep -h -E '^(decode path|redirect latency):' "$build_root/tests/${line%% *}.log" 2>/dev/null
 done
+
+# prefetch benefit: demand-miss stall cycles of perf_prefetch against perf_prefetch_off
+stall_of() {
+  grep -q '^TEST PASSED' "$build_root/tests/$1.log" 2>/dev/null || return 0
+  sed -n 's/^icache stall: \([0-9]*\) cycles.*/\1/p' "$build_root/tests/$1.log" 2>/dev/null | tail -1
+}
+if printf '%s\n' "${lines[@]}" | grep -qE '^perf_prefetch(_off)?\b'; then
+  with=$(stall_of perf_prefetch)
+  without=$(stall_of perf_prefetch_off)
+  if [ -z "$with" ] || [ -z "$without" ] || [ "$without" -eq 0 ]; then
+    echo "prefetch benefit: figure missing or zero (with '${with}', without '${without}')"
+    result=FAIL
+  else
+    reduction=$(awk -v a="$with" -v b="$without" 'BEGIN { printf "%.1f", 100 * (b - a) / b }')
+    echo "prefetch benefit: $with stall cycles with the prefetcher, $without without," \
+      "reduction $reduction% (target 40%)"
+    if awk -v r="$reduction" 'BEGIN { exit !(r >= 40) }'; then
+      result=PASS
+    else
+      result=FAIL
+    fi
+  fi
+  if [ "$result" = PASS ]; then
+    passed=$((passed + 1))
+  elif [ -n "${known[prefetch_benefit]:-}" ]; then
+    result="FAIL (known issue: ${known[prefetch_benefit]})"
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-32s %s\n' prefetch_benefit "$result"
+fi
+
 echo
 [ "$known_failed" -gt 0 ] && echo "$known_failed failed as known issues"
 echo "$passed passed, $((failed + known_failed)) failed"

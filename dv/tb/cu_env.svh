@@ -13,6 +13,7 @@ class cu_env;
   cu_csr_agent csr;
   cu_backend backend;
   cu_coverage cov;
+  cu_line_checker lines;
 
   longint now;
   int errors;
@@ -45,6 +46,7 @@ class cu_env;
     l2 = new(vif, cfg, image);
     ptw = new(vif, cfg, image);
     cov = new();
+    lines = new(vif, cfg);
     trace = new(vif, cov);
     csr = new(vif, cfg, ptw, uop_cache_built, prefetch_built);
     backend = new(vif, cfg, model, log, l2, ptw, trace, csr, cov);
@@ -85,6 +87,7 @@ class cu_env;
   function void set_time(longint cycle);
     now = cycle;
     l2.now = cycle;
+    lines.now = cycle;
     ptw.now = cycle;
     backend.now = cycle;
   endfunction
@@ -95,6 +98,7 @@ class cu_env;
     trace.reset();
     csr.reset();
     backend.reset();
+    lines.reset();
   endfunction
 
   function void drive_idle();
@@ -148,6 +152,7 @@ class cu_env;
   endtask
 
   function void drive();
+    if (backend.pos < log.size()) l2.demand_line = (log.at(backend.pos) + l2.phys_offset) >> 6;
     l2.drive();
     ptw.drive();
     if (cfg.csr_pct > 0 && rng.chance(cfg.csr_pct) && csr.queue.size() < 2)
@@ -163,12 +168,14 @@ class cu_env;
     l2.sample();
     ptw.sample();
     backend.sample();
+    lines.sample();
     csr.l2_stale = l2.stale_marked;
     csr.sample(backend.uops_total, backend.idle_total);
   endfunction
 
   function int total_errors();
-    return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors;
+    return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors +
+        lines.errors;
   endfunction
 
   task run();
@@ -256,10 +263,12 @@ class cu_env;
            backend.faults,
            cfg.expect_faults
            ));
+    lines.report();
     cov.report();
     if (cfg.steady_end > 0) report_steady();
     if (cfg.perf_decode != 0) report_decode();
     if (cfg.perf_redirect != 0) report_redirect();
+    if (cfg.perf_prefetch != 0) report_prefetch();
     if (total_errors() == 0 && backend.done) begin
       $display("TEST PASSED");
     end else begin
@@ -303,6 +312,18 @@ class cu_env;
     ipc = real'(log.size() - backend.warm_pos) / real'(backend.done_cycle - backend.warm_cycle);
     $display("decode path: %0.2f instructions per cycle (target 4.5)", ipc);
     if (ipc < 4.5) fail("decode path below its target");
+  endfunction
+
+  // the two builds are compared by the runner, which reads this line
+  function void report_prefetch();
+    if (!csr.last_read_valid[EvIcacheStall] || !csr.last_read_valid[EvPrefetchReq] ||
+        !csr.last_read_valid[EvPrefetchDrop]) begin
+      fail("prefetch figure: counters not read at the end");
+      return;
+    end
+    $display("icache stall: %0d cycles, %0d prefetch requests, %0d prefetch drops",
+             csr.last_read[EvIcacheStall], csr.last_read[EvPrefetchReq],
+             csr.last_read[EvPrefetchDrop]);
   endfunction
 
   function void report_redirect();

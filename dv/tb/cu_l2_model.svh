@@ -10,6 +10,9 @@ class cu_l2_model;
     int err_beat;
     bit had_error;
     bit stale;
+    // invalidated during this fill by the every-fill or ahead modes
+    bit raced;
+    longint inval_at;
   } request_t;
 
   virtual cu_tb_if vif;
@@ -39,6 +42,9 @@ class cu_l2_model;
   longint unsigned phys_offset;
   longint unsigned identity_line;
   bit identity_valid;
+
+  // line of the next correct-path instruction, for the ahead mode
+  longint unsigned demand_line;
 
   longint now;
   int errors;
@@ -166,14 +172,19 @@ class cu_l2_model;
     vif.rvalid = r_busy;
     vif.r = r_beat;
 
+    if (!inval_busy && (cfg.inval_every_fill != 0 || cfg.inval_ahead != 0)) pick_fill_race();
     if (!inval_busy && rng.chance(cfg.inval_pct)) begin
       // a pending request is raced once per fill, so that every line fills in the end
+      int aim;
+      aim = 0;
+      if (cfg.inval_race_young > 0 && requests.size() > 0 && rng.chance(cfg.inval_race_young))
+        aim = requests.size() - 1;
       if (requests.size() > 0 && rng.chance(
               cfg.inval_race_pct
           ) && !raced_lines.exists(
-              requests[0].line
+              requests[aim].line
           )) begin
-        inval_line = requests[0].line;
+        inval_line = requests[aim].line;
         raced_lines[inval_line] = 1;
         inval_racing++;
         inval_busy = 1;
@@ -185,6 +196,23 @@ class cu_l2_model;
     end
     vif.inval_valid = inval_busy;
     vif.inval_addr  = PaddrWidth'((inval_line << 6) | longint'(inval_byte));
+  endfunction
+
+  // Every pending request is invalidated once per fill at a random point
+  // before its last beat, or only those well ahead of the demand, which in
+  // straight code are prefetches.
+  function void pick_fill_race();
+    foreach (requests[i]) begin
+      if (requests[i].raced || now < requests[i].inval_at) continue;
+      if (cfg.inval_every_fill == 0 && requests[i].line < demand_line + longint'(cfg.inval_ahead))
+        continue;
+      requests[i].raced = 1;
+      inval_line = requests[i].line;
+      inval_byte = rng.range(0, 63);
+      inval_racing++;
+      inval_busy = 1;
+      return;
+    end
   endfunction
 
   // one line request per cycle at most, checked against the interface rules
@@ -206,6 +234,10 @@ class cu_l2_model;
     req.stale = 0;
     req.err_beat = rng.range(0, 1);
     req.had_error = 0;
+    req.raced = 0;
+    req.inval_at = now;
+    if (cfg.inval_every_fill != 0 || cfg.inval_ahead != 0)
+      req.inval_at += longint'(rng.range(0, int'(req.ready_at - now)));
     requests.push_back(req);
     requests_seen++;
   endfunction

@@ -14,6 +14,13 @@ class cu_tb_cfg;
   int l2_err_lines;
   rand int inval_pct;
   rand int inval_race_pct;
+  // racing invalidations aimed at the youngest pending request, in percent
+  int inval_race_young;
+  // invalidate every pending request once per fill, or those this many lines
+  // ahead of the next correct-path instruction
+  int inval_every_fill;
+  int inval_ahead;
+  int check_behind_miss;
 
   // page walker
   int paging_mode;
@@ -35,6 +42,7 @@ class cu_tb_cfg;
   // run control
   int perf_decode;
   int perf_redirect;
+  int perf_prefetch;
   int perf_warm;
   int expect_faults;
   longint unsigned expect_second_fault;
@@ -76,6 +84,10 @@ class cu_tb_cfg;
   function new();
     seed = 1;
     l2_err_lines = 0;
+    inval_race_young = 0;
+    inval_every_fill = 0;
+    inval_ahead = 0;
+    check_behind_miss = 0;
     paging_mode = 0;
     leaf_level = 0;
     phys_offset = 0;
@@ -86,6 +98,7 @@ class cu_tb_cfg;
     csr_pct = 0;
     perf_decode = 0;
     perf_redirect = 0;
+    perf_prefetch = 0;
     perf_warm = 0;
     expect_faults = 0;
     expect_second_fault = 0;
@@ -123,6 +136,10 @@ class cu_tb_cfg;
     get_int("l2_err_lines", l2_err_lines);
     get_int("inval_pct", inval_pct);
     get_int("inval_race_pct", inval_race_pct);
+    get_int("inval_race_young", inval_race_young);
+    get_int("inval_every_fill", inval_every_fill);
+    get_int("inval_ahead", inval_ahead);
+    get_int("check_behind_miss", check_behind_miss);
     get_int("paging_mode", paging_mode);
     get_int("leaf_level", leaf_level);
     if ($value$plusargs("phys_offset=%h", phys_offset)) begin
@@ -139,6 +156,7 @@ class cu_tb_cfg;
     get_int("csr_pct", csr_pct);
     get_int("perf_decode", perf_decode);
     get_int("perf_redirect", perf_redirect);
+    get_int("perf_prefetch", perf_prefetch);
     get_int("perf_warm", perf_warm);
     get_int("expect_faults", expect_faults);
     if ($value$plusargs("expect_second_fault=%h", expect_second_fault)) begin
@@ -152,7 +170,7 @@ class cu_tb_cfg;
     get_int("watchdog", watchdog);
 
     // measurements run on a quiet system
-    if (perf_decode != 0 || perf_redirect != 0) begin
+    if (perf_decode != 0 || perf_redirect != 0 || perf_prefetch != 0) begin
       stall_pct = 0;
       inval_pct = 0;
       inject_permille = 0;
@@ -175,6 +193,13 @@ class cu_tb_cfg;
     $display(
         "config: inval %0d%% race %0d%% errors %0d stall %0d%% redirect delay %0d commit delay %0d",
         inval_pct, inval_race_pct, l2_err_lines, stall_pct, redirect_delay_max, commit_delay_max);
+    if (inval_every_fill != 0 || inval_ahead != 0 || inval_race_young != 0)
+      $display(
+          "config: every fill %0d ahead %0d young %0d%%",
+          inval_every_fill,
+          inval_ahead,
+          inval_race_young
+      );
     $display("config: paging %0d leaf %0d offset %h user %0d lazy %0d inject %0d/1000 csr %0d%%",
              paging_mode, leaf_level, phys_offset, user_mode, lazy_pages, inject_permille, csr_pct);
   endfunction

@@ -13,5 +13,6 @@ package cu_tb_pkg;
   `include "cu_trace_checker.svh"
   `include "cu_csr_agent.svh"
   `include "cu_backend.svh"
+  `include "cu_line_checker.svh"
   `include "cu_env.svh"
 endpackage

@@ -28,6 +28,8 @@ class cu_backend;
   cu_trace_checker trace;
   cu_csr_agent csr;
   cu_coverage cov;
+  // set by the environment
+  cu_pmp_agent pmp;
 
   // position in the commit log
   int pos;
@@ -76,6 +78,7 @@ class cu_backend;
   int second_faults_expected;
   int commits;
   longint unsigned last_fault_pc;
+  bit pmp_wait;
   int fault_repeats;
 
   // measurements
@@ -197,6 +200,12 @@ class cu_backend;
   function void inject(longint unsigned next_pc);
     int pick;
     injected++;
+    if (pmp.active() && pmp.setup_done && rng.chance(40)) begin
+      pmp.random_write(log.at(0));
+      schedule_from_last(CauseCsrWrite, 0, next_pc);
+      redirect_wait_csr = 1;
+      return;
+    end
     pick = rng.range(0, 11);
     if (pick < 4) begin
       schedule_from_last(CauseFenceI, 0, next_pc);
@@ -236,6 +245,16 @@ class cu_backend;
     pending.priv = cfg.user_mode != 0 ? PrivU : PrivS;
   endfunction
 
+  // PMP entries written at the first instruction, then the privilege of the test
+  function void start_pmp(longint unsigned next_pc);
+    pmp.setup(log.at(0));
+    schedule_from_last(CauseCsrWrite, 0, next_pc);
+    redirect_wait_csr = 1;
+    pending.priv_valid = 1'b1;
+    pending.priv = cfg.pmp_priv == 0 ? PrivU : (cfg.pmp_priv == 1 ? PrivS : PrivM);
+    pmp.priv = pending.priv;
+  endfunction
+
   function void finish_insn(uop_t u);
     longint unsigned next_pc;
     bit taken;
@@ -273,6 +292,8 @@ class cu_backend;
       schedule_from_last(CauseMispredict, 0, next_pc);
     end else if (cfg.paging_mode != 0 && !paging_started) begin
       start_paging(next_pc);
+    end else if (pmp.active() && !pmp.setup_done) begin
+      start_pmp(next_pc);
     end else if (u.uclass == UcFenceI) begin
       schedule_from_last(CauseFenceI, 0, next_pc);
     end else if (rng.range(0, 999) < cfg.inject_permille) begin
@@ -298,10 +319,12 @@ class cu_backend;
     pc = longint'(u.pc[47:0]);
 
     // which half faults
-    first_bad = ptw.is_lazy(pc) || l2.is_error_vaddr(pc);
-    second_bad = size == 4 && (ptw.is_lazy(pc + 2) || l2.is_error_vaddr(pc + 2));
-    first_was = ptw.was_lazy(pc) || l2.was_error_vaddr(pc);
-    second_was = size == 4 && (ptw.was_lazy(pc + 2) || l2.was_error_vaddr(pc + 2));
+    first_bad = ptw.is_lazy(pc) || l2.is_error_vaddr(pc) || pmp.denies(pc);
+    second_bad = size == 4 &&
+        (ptw.is_lazy(pc + 2) || l2.is_error_vaddr(pc + 2) || pmp.denies(pc + 2));
+    first_was = ptw.was_lazy(pc) || l2.was_error_vaddr(pc) || pmp.was_denied(pc);
+    second_was = size == 4 &&
+        (ptw.was_lazy(pc + 2) || l2.was_error_vaddr(pc + 2) || pmp.was_denied(pc + 2));
     // a late repeat after both halves were repaired can name either
     if (first_bad) exp.fault_second = 1'b0;
     else if (second_bad) exp.fault_second = 1'b1;
@@ -325,12 +348,32 @@ class cu_backend;
       exp.fault = FaultAccess;
     end else if (ptw.was_lazy(part)) begin
       exp.fault = ptw.mapped[part>>12];
+    end else if (pmp.denies(part) || pmp.was_denied(part)) begin
+      exp.fault = FaultAccess;
     end else begin
       fail({"fault micro-op on the correct path where none is due: ", uop_text(u)});
       return;
     end
     ptw.map_page(part);
     l2.clear_error_vaddr(part);
+    pmp_wait = 0;
+    if (pmp.denies(part)) begin
+      pmp.faults_seen++;
+      if (pc == cfg.pmp_stop_at) begin
+        // a locked entry: the test ends at the fault
+        begin
+          string text;
+          text = diff(u, exp);
+          if (text != "") fail({"fault micro-op ", uop_text(u), " got/expected:", text});
+        end
+        $display("fault at %h from a locked PMP entry ends the program", pc);
+        done = 1;
+        done_cycle = now;
+        return;
+      end
+      if (!pmp.repair(part)) fail({"a locked PMP entry denies the correct path: ", uop_text(u)});
+      pmp_wait = 1;
+    end
     if (pc == last_fault_pc) begin
       fault_repeats++;
       if (fault_repeats > 4) fail({"the same fault five times in a row: ", uop_text(u)});
@@ -344,6 +387,7 @@ class cu_backend;
       if (text != "") fail({"fault micro-op ", uop_text(u), " got/expected:", text});
     end
     schedule(u.ftq, u.offset, CauseException, BrNone, u.rvc, 0, longint'(u.pc[47:0]));
+    redirect_wait_csr = pmp_wait;
   endfunction
 
   // Wrong-path micro-ops still decode the bytes at their pc. With paging the
@@ -468,6 +512,8 @@ class cu_backend;
       return;
     end
 
+    if (pmp.denies(pc) || (!u.rvc && pmp.denies(pc + 2)))
+      fail({"micro-op delivered from a line that PMP denies: ", uop_text(u)});
     count = model.decode_at(pc, exp, size);
     text  = diff(u, exp[0]);
     if (text != "") fail({uop_text(u), " got/expected:", text});

@@ -14,6 +14,7 @@ class cu_env;
   cu_backend backend;
   cu_coverage cov;
   cu_line_checker lines;
+  cu_pmp_agent pmp;
 
   longint now;
   int errors;
@@ -50,6 +51,8 @@ class cu_env;
     trace = new(vif, cov);
     csr = new(vif, cfg, ptw, uop_cache_built, prefetch_built);
     backend = new(vif, cfg, model, log, l2, ptw, trace, csr, cov);
+    pmp = new(cfg, csr);
+    backend.pmp = pmp;
 
     l2.phys_offset = cfg.paging_mode != 0 ? cfg.phys_offset : 0;
     l2.identity_line = log.at(0) >> 6;
@@ -99,6 +102,7 @@ class cu_env;
     csr.reset();
     backend.reset();
     lines.reset();
+    if (pmp != null) pmp.reset();
   endfunction
 
   function void drive_idle();
@@ -175,7 +179,7 @@ class cu_env;
 
   function int total_errors();
     return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors +
-        lines.errors;
+        lines.errors + pmp.errors;
   endfunction
 
   task run();
@@ -255,9 +259,9 @@ class cu_env;
     $display("run: %0d block shapes checked", trace.shapes_checked);
     begin
       event_e shown[5];
-      string line;
+      string  line;
       shown = '{EvIcacheMiss, EvIcacheStall, EvPrefetchReq, EvPrefetchDrop, EvPmpDeny};
-      line = "counters at the end:";
+      line  = "counters at the end:";
       foreach (shown[i]) begin
         if (csr.last_read_valid[int'(shown[i])])
           line = {line, $sformatf(" %s %0d", shown[i].name(), csr.last_read[int'(shown[i])])};
@@ -275,6 +279,7 @@ class cu_env;
            cfg.expect_faults
            ));
     lines.report();
+    pmp.report(csr.last_read[EvPmpDeny], csr.last_read_valid[EvPmpDeny], backend.done);
     cov.report();
     if (cfg.steady_end > 0) report_steady();
     if (cfg.perf_decode != 0) report_decode();

@@ -22,6 +22,12 @@ class cu_tb_cfg;
   int inval_ahead;
   int check_behind_miss;
 
+  // PMP entries set up at the first instruction, the privilege then (0 U,
+  // 1 S, 3 M) and the fault that ends a test with a locked entry
+  int pmp_setup;
+  int pmp_priv;
+  longint unsigned pmp_stop_at;
+
   // page walker
   int paging_mode;
   int leaf_level;
@@ -88,6 +94,9 @@ class cu_tb_cfg;
     inval_every_fill = 0;
     inval_ahead = 0;
     check_behind_miss = 0;
+    pmp_setup = 0;
+    pmp_priv = 1;
+    pmp_stop_at = 0;
     paging_mode = 0;
     leaf_level = 0;
     phys_offset = 0;
@@ -140,6 +149,10 @@ class cu_tb_cfg;
     get_int("inval_every_fill", inval_every_fill);
     get_int("inval_ahead", inval_ahead);
     get_int("check_behind_miss", check_behind_miss);
+    get_int("pmp_setup", pmp_setup);
+    get_int("pmp_priv", pmp_priv);
+    if ($value$plusargs("pmp_stop_at=%h", pmp_stop_at)) begin
+    end
     get_int("paging_mode", paging_mode);
     get_int("leaf_level", leaf_level);
     if ($value$plusargs("phys_offset=%h", phys_offset)) begin

@@ -12,6 +12,7 @@ package cu_tb_pkg;
   `include "cu_coverage.svh"
   `include "cu_trace_checker.svh"
   `include "cu_csr_agent.svh"
+  `include "cu_pmp_agent.svh"
   `include "cu_backend.svh"
   `include "cu_line_checker.svh"
   `include "cu_env.svh"

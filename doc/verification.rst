@@ -31,6 +31,7 @@ Class                  Job
 ``cu_tb_cfg``          test knobs, drawn once by ``randomize()``, then plusargs
 ``cu_rng``             one xorshift stream per agent, seeded from ``+seed``
 ``cu_line_checker``    line request rules at the AXI, invalidation and delivery ports
+``cu_pmp_agent``       PMP register writes and a model of the lines they deny
 =====================  ==============================================================
 
 All agents run in one thread. At every falling edge each agent drives its
@@ -307,6 +308,51 @@ every counter      at least its previous read, at most 8 per cycle since reset
 
 Every run reads all eight counters once the program has finished.
 
+PMP
+~~~
+
+With ``+pmp_setup`` the back end writes PMP entries through the register port
+after the first instruction and redirects to the second one with the
+privilege of ``+pmp_priv`` (0 U, 1 S, 3 M), so every block is translated
+under the new entries. The tests run in Bare mode, where fetch addresses are
+physical. ``cu_pmp_agent`` keeps its own copy of the sixteen entries and
+decides each line from the privileged architecture's rules at a 64-byte
+grain: the lowest-numbered entry that covers the line decides, in M mode an
+unlocked entry allows, in S and U mode a line that no entry covers is
+denied. TOR bounds ignore the address bits below the grain, a NAPOT region
+is at least one line, and an NA4 entry covers the line that holds its four
+bytes. A locked entry ignores writes, and so does the address below a locked
+TOR entry.
+
+The program ``pmp`` is nine lines of straight code run twelve times. A
+32-bit instruction at ``0x8000_013e`` straddles from the fifth line into the
+sixth, and the ninth holds the loop branch and the exit.
+
+==============  ===========================================================
+``pmp_setup``   Entries
+==============  ===========================================================
+1               0: NAPOT over the sixth line, no X. 1: NA4 inside the
+                seventh line, no X. 2: TOR from entry 1's address to
+                ``0x8000_0214``, which the grain rounds down to the end of
+                the eighth line, no X. 3: NAPOT over the first 512 bytes
+                with X. Nothing covers the ninth line.
+2               for M mode: entry 0 as above but unlocked, entry 1 locked,
+                entry 2 locked with X. Then a write that would give entry 1
+                X and a new address, which the lock must ignore.
+==============  ===========================================================
+
+A fault micro-op on the correct path must match the model, with
+``fault_second`` when only the second half lies in a denied line, and any
+other correct-path micro-op with a byte in a denied line fails the test. The back
+end then plays the handler: it gives X to the entry that denies the line,
+or adds a NAPOT entry for a line that no entry covers, and redirects to the
+faulting instruction once the writes are answered. With ``+pmp_stop_at`` a
+fault at that address, which a locked entry causes, ends the program
+instead. Injections (``+inject_permille``) add PMP writes to entries 8 to 14
+and take X away from entry 3 now and then, each followed by a redirect to
+the next instruction. At the end ``EvPmpDeny`` must be at least the number
+of denied fetches the back end saw.
+
 Resets
 ~~~~~~
 
@@ -382,6 +428,14 @@ Test                              What it checks
                                   the youngest pending request
 ``prefetch_behind_miss``          lines behind the first miss after each of three
                                   resets requested before it returns (60-cycle L2)
+``pmp_modes_s``                   ``pmp_setup`` 1 in S mode: NAPOT, NA4, TOR rounded at a
+                                  line, no match, a straddle whose second half is denied
+``pmp_modes_u``                   the same in U mode
+``pmp_locked_m``                  ``pmp_setup`` 2 in M mode: the unlocked entry is not
+                                  checked, the locked one ends the program at
+                                  ``0x8000_0180`` after every instruction before it
+``pmp_write_traffic``             PMP writes with their redirects under random traffic
+``pmp_no_prefetch``               the same in U mode in the ``no_prefetch`` build
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
@@ -448,6 +502,12 @@ A figure below its target fails the test. The last full run measured
 5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
 6.05, over 401 redirects.
 
+The prefetch figure comes from ``make test`` (pseudo-test
+``prefetch_benefit``). Its last run, of the prefetch and invalidation tests
+alone rather than the full list, measured 2,829 demand-miss stall cycles
+with the prefetcher against 106,550 without, a reduction of 97.3 % against
+the target of 40 %.
+
 Running
 -------
 
@@ -494,3 +554,16 @@ Not covered yet
   ``cublocks`` and ``cuicmiss`` only from below.
 * The cover points are reported per test. They are not merged across the
   list, so no figure for the whole suite is claimed.
+* The prefetch figure is measured on straight code only, where the
+  predictor's fallthrough guess is always right. Code whose branches the
+  BTB has not learned is not measured.
+* The PMP tests run in Bare mode. With paging only the single NAPOT entry
+  that the back end sets up before leaving M mode is exercised. An unlocked
+  entry that covers a line ahead of a locked one is not tested in M mode.
+* ``cu_line_checker`` does not trust a request to install for 200 cycles
+  after an invalidation of its line or a ``fence.i``, because an MSHR whose
+  AR has not gone out yet is made stale too. A re-read inside that window
+  is not caught.
+* ``unit_pred_train`` never adds a slot past two slots already held, a case
+  a block cannot reach on the entry it is trained on and where the training
+  rules do not say which slot is dropped.

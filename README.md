@@ -99,7 +99,7 @@ per-instruction execution log stands in for Spike's commit log.
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | not measured, micro-op cache not built | |
 | Micro-op cache delivery on resident loops | at least 6.0 micro-ops a cycle | not measured, micro-op cache not built | |
 | Path switch | at most one bubble (the specification's limit) | not measured, micro-op cache not built | |
-| Prefetch benefit on a 256 KiB footprint | demand-miss stall cycles down by at least 40% | not measured yet | |
+| Prefetch benefit on a 256 KiB footprint | demand-miss stall cycles down by at least 40% | 97.3% (2,829 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 
 `make test` runs 55 tests (seven unit benches, the rest RV64GC programs at
 the top level under random traffic, checked against the reference model) and

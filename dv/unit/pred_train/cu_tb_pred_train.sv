@@ -42,8 +42,23 @@ module cu_tb_pred_train;
   logic [BtbWays-1:0] vld_i;
   logic tage_wr_valid_o;
   train_t tage_wr_o;
+  ind_chk_t ind_chk_o;
+  logic ind_chk_apply_o;
+  logic ind_chk_write_i;
+  logic [IndWayWidth-1:0] ind_chk_way_i;
+  logic ind_wr_valid_o;
+  logic [IndSetWidth-1:0] ind_wr_set_o;
+  logic [IndWayWidth-1:0] ind_wr_way_o;
+  ind_entry_t ind_wr_entry_o;
 
-  cu_pred_update dut (.*);
+  cu_pred_update #(.INDIRECT_EN(1'b1)) dut (.*);
+
+  // the indirect table never asks for a new target here, so no record writes it
+  assign ind_chk_write_i = 1'b0;
+  assign ind_chk_way_i   = '0;
+  NoIndirectWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ind_wr_valid_o)
+  else $fatal(1, "indirect table write with no target asked for");
 
   int unsigned cycle = 0;
   always @(posedge clk_i) begin
@@ -255,11 +270,10 @@ module cu_tb_pred_train;
         added.rvc = e.resolve.rvc;
         added.carry = CarryNone;
         if (e.resolve.taken) added = set_target(added, e.start, e.resolve.target);
-        if (list.size() == NumSlots) begin
-          if (list[0].offset > list[1].offset) list.delete(0);
-          else list.delete(1);
-        end
+        // the two lowest offsets stay
         list.push_back(added);
+        list.sort() with (item.offset);
+        if (list.size() > NumSlots) list.delete(NumSlots);
       end
     end
     result = pack_slots(list);
@@ -294,7 +308,7 @@ module cu_tb_pred_train;
   bit verbose = $test$plusargs("verbose");
   int unsigned blocks_made = 0, records_entered = 0, btb_writes = 0, tage_writes = 0;
   int unsigned clears = 0, forwards_waiting = 0, forwards_history = 0, steals = 0;
-  int unsigned pushes_out = 0, false_slots = 0, allocations = 0, phases_checked = 0;
+  int unsigned past_both = 0, pushes_out = 0, false_slots = 0, allocations = 0, phases_checked = 0;
 
   function automatic int lookup_way(int s);
     logic [BtbSetWidth-1:0] set;
@@ -371,12 +385,6 @@ module cu_tb_pred_train;
           e.resolve.taken = code_type[s][q] != BrCond ||
               !(e.taken && int'(e.slots[e.taken_slot].offset) == q);
           e.resolve.target = code_target[s][q];
-          // A slot past both present ones is left out. The block cannot reach
-          // it on the base it is trained on, and the rules do not say which
-          // slot goes then.
-          if (existing < 0 && model[s].valid && model[s].data.slots[1].valid &&
-              q > int'(model[s].data.slots[1].offset))
-            e.resolve.valid = 1'b0;
           if (existing >= 0) begin
             btb_slot_t old;
             old = model[s].data.slots[existing];
@@ -435,15 +443,18 @@ module cu_tb_pred_train;
       apply_rules(model[s], e, result, result_valid);
       changes = result_valid != model[s].valid ||
           (result_valid && !same_data(result, model[s].data));
+      if (model[s].valid && model[s].data.slots[1].valid && e.resolve.valid &&
+          e.resolve.br_type != BrNone && e.resolve.offset > model[s].data.slots[1].offset)
+        past_both++;
       if (changes) begin
         btb_expect.push_back('{s: s, entry_valid: result_valid, data: result});
         if (trained_in_phase[s] && unwritten_in_phase[s]) forwards_waiting++;
         else if (trained_in_phase[s]) forwards_history++;
         if (!result_valid) clears++;
-        if (result_valid && model[s].valid && model[s].data.slots[0].valid &&
-            model[s].data.slots[1].valid && e.resolve.valid && e.resolve.br_type != BrNone &&
+        if (result_valid && model[s].valid && model[s].data.slots[1].valid &&
+            e.resolve.valid && e.resolve.br_type != BrNone &&
             model[s].data.slots[0].offset != e.resolve.offset &&
-            model[s].data.slots[1].offset != e.resolve.offset)
+            model[s].data.slots[1].offset > e.resolve.offset)
           pushes_out++;
         unwritten_in_phase[s] = 1;
         model[s].valid = result_valid;
@@ -1010,8 +1021,9 @@ module cu_tb_pred_train;
         "blocks %0d, records %0d, BTB writes %0d (%0d clears, %0d new ways), direction writes %0d",
         blocks_made, records_entered, btb_writes, clears, allocations, tage_writes);
     $display(
-        "second records of a start %0d while the first waited, %0d after it was written, %0d slots pushed out, %0d false slots, %0d steals, %0d phases checked",
-        forwards_waiting, forwards_history, pushes_out, false_slots, steals, phases_checked);
+        "second records of a start %0d while the first waited, %0d after it was written, %0d slots pushed out, %0d added past two and dropped, %0d false slots, %0d steals, %0d phases checked",
+        forwards_waiting, forwards_history, pushes_out, past_both, false_slots, steals,
+        phases_checked);
     $display("TEST PASSED");
     $finish;
   end

@@ -216,7 +216,8 @@ holds the BTB's valid bits and entries itself, answers ``vld_set_o`` from
 them and applies each BTB write after the rising edge, as the valid flops
 would. The direction predictor's answer on ``tage_chk_o`` is drawn when a
 block is made and looked up by FTQ index, so it holds whenever the unit
-asks.
+asks. The indirect table never asks for a new target, so no record may
+write it. Its training is left to the top-level tests.
 
 Block starts come from a pool of 24, three in each of eight BTB sets, so a
 set always has a free way and a new entry never has to evict. Behind each
@@ -324,8 +325,9 @@ and phases of up to 13 records make the buffer steal cycles.
        block that hit trained twice from one read (the second retargets the
        old slot and keeps the slot the first added); removal of false slots
        and of slots on ordinary instructions, clearing an entry with no slot
-       left, fixing a slot's kind, adding with the later of two slots pushed
-       out, not-taken conditional branches without a target, carry codes
+       left, fixing a slot's kind, a slot added below the second of two that
+       pushes it out and one added past both that is dropped, not-taken
+       conditional branches without a target, carry codes
        and unreachable targets; the fallthrough after every change; no
        write when nothing changes; BTB and direction writes in record
        order; no grant with ``p1_idle_i`` low while fewer than six records

@@ -564,6 +564,3 @@ Not covered yet
   after an invalidation of its line or a ``fence.i``, because an MSHR whose
   AR has not gone out yet is made stale too. A re-read inside that window
   is not caught.
-* ``unit_pred_train`` never adds a slot past two slots already held, a case
-  a block cannot reach on the entry it is trained on and where the training
-  rules do not say which slot is dropped.

@@ -220,12 +220,12 @@ A stale fill serves one block
   not counted.
 
 Prefetch behind a demand miss
-  With ``+check_behind_miss=1`` the first line requested after each reset
-  is a demand miss. When its last beat arrives, the first eight lines past
-  it that belong to blocks traced at least 8 cycles earlier must already
-  have been requested. This is the design review's case of blocks queued
-  behind a demand miss. The test fails if no reset gives at least two such
-  lines.
+  With ``+check_behind_miss=1`` the line of the reset address is the first
+  demand miss after each reset. When its last beat arrives, the first eight
+  lines past it that belong to blocks traced at least 8 cycles earlier must
+  already have been requested. This is the design review's case of blocks
+  queued behind a demand miss. The test fails if no reset gives at least two
+  such lines.
 
 The run line ``lines:`` gives the number of requests checked against
 residency, delivered lines checked, stale fills followed to their next
@@ -343,10 +343,10 @@ sixth, and the ninth holds the loop branch and the exit.
 
 A fault micro-op on the correct path must match the model, with
 ``fault_second`` when only the second half lies in a denied line, and any
-other correct-path micro-op with a byte in a denied line fails the test. The back
-end then plays the handler: it gives X to the entry that denies the line,
-or adds a NAPOT entry for a line that no entry covers, and redirects to the
-faulting instruction once the writes are answered. With ``+pmp_stop_at`` a
+other correct-path micro-op with a byte in a denied line fails the test.
+The back end then plays the handler: it gives X to the entry that denies
+the line, or adds a NAPOT entry for a line that no entry covers, and
+redirects to the faulting instruction once the writes are answered. With ``+pmp_stop_at`` a
 fault at that address, which a locked entry causes, ends the program
 instead. Injections (``+inject_permille``) add PMP writes to entries 8 to 14
 and take X away from entry 3 now and then, each followed by a redirect to

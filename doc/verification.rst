@@ -32,6 +32,8 @@ Class                  Job
 ``cu_rng``             one xorshift stream per agent, seeded from ``+seed``
 ``cu_fast_monitor``    fast-path figures and checks, see "Fast path and prediction"
 ``cu_addr_spaces``     two address spaces that show different code at one page
+``cu_line_checker``    line request rules at the AXI, invalidation and delivery ports
+``cu_pmp_agent``       PMP register writes and a model of the lines they deny
 =====================  ==============================================================
 
 All agents run in one thread. At every falling edge each agent drives its
@@ -188,6 +190,49 @@ The L2 model checks each AR against the interface rules: ``len`` 1, ``size``
 5, INCR, ``prot`` 3'b100, a line address, at most 16 outstanding, and no id
 or line address twice among them.
 
+Line requests
+~~~~~~~~~~~~~
+
+``cu_line_checker`` watches the AXI, invalidation, redirect and delivery
+ports and follows each line from its request to its fill. It works on what
+the ports show, so it needs no knowledge of which request is a prefetch.
+
+No read of a resident line
+  A line whose last beat came back without an error is installed, and only
+  a fill to the same set can evict it. When no other line of that set was
+  requested since the line's own request, or returned up to 32 cycles
+  before it, and no invalidation, ``fence.i`` or reset came since, the line
+  is still resident, and a new AR for it fails the test. This catches a
+  prefetch that escapes the probe or MSHR filter, and a demand miss on a
+  resident line. The second read of a line still in flight is already
+  refused by the L2 model.
+
+Refetch after ``fence.i`` and reset
+  In Bare mode, every micro-op delivered after a reset or after the cycle of
+  a ``fence.i`` redirect must come from lines requested on AXI since then
+  (both lines for a straddling instruction). Fault micro-ops are exempt. A
+  stale fill installed by mistake, or a micro-op cache that kept a window,
+  shows up here.
+
+A stale fill serves one block
+  In the invalidation modes below, a line whose request is outstanding at an
+  invalidation handshake may deliver at most one block before it is
+  requested again, since the stale fill serves its waiting demand once and
+  is not installed. A block already being delivered at the handshake is
+  not counted.
+
+Prefetch behind a demand miss
+  With ``+check_behind_miss=1`` the line of the reset address is the first
+  demand miss after each reset. When its last beat arrives, the first eight
+  lines past it that belong to blocks traced at least 8 cycles earlier must
+  already have been requested. This is the design review's case of blocks
+  queued behind a demand miss. The test fails if no reset gives at least two
+  such lines.
+
+The run line ``lines:`` gives the number of requests checked against
+residency, delivered lines checked, stale fills followed to their next
+request and misses checked for the lines behind them.
+
 Randomized traffic
 ~~~~~~~~~~~~~~~~~~
 
@@ -213,12 +258,23 @@ Knob                      Effect
 ``commit_delay_max``      cycles from a finished block to its commit
 ``inject_permille``       injected ``fence.i``, ``sfence.vma``, ``satp`` writes
 ``csr_pct``               random register accesses
+``inval_race_young``      share of racing invalidations aimed at the youngest
+                          pending request, which is most often a prefetch
+``inval_every_fill``      every pending request is invalidated once during
+                          each of its fills, at a random cycle before its
+                          last beat
+``inval_ahead``           the same, only for lines at least this many lines
+                          past the next correct-path instruction (prefetches
+                          in straight code)
+``check_behind_miss``     the prefetch check behind the first miss after reset
 ========================  ==================================================
 
-An invalidation aims at a pending request only once per fill of that line,
-and otherwise at a resident line that is not pending. Without that rule a
-high rate invalidates every refill and the fetch never progresses, which the
-specification allows.
+A random invalidation aims at a pending request only once per fill of that
+line, and otherwise at a resident line that is not pending. The two fill
+modes above go further and make every fill (or every prefetch fill) stale.
+A stale fill still serves its waiting demand once, so the fetch must go on,
+and the tests that use these modes lower the watchdog to 1,000 cycles, which
+is the bound they enforce on each fetch.
 
 Paging runs with ``+paging_mode`` (8 Sv39, 9 Sv48), ``+leaf_level`` (0 to 3
 for 4 KiB to 512 GiB) and ``+phys_offset``. The unit leaves reset in M mode,
@@ -253,6 +309,51 @@ every counter      at least its previous read, at most 8 per cycle since reset
 =================  ============================================================
 
 Every run reads all eight counters once the program has finished.
+
+PMP
+~~~
+
+With ``+pmp_setup`` the back end writes PMP entries through the register port
+after the first instruction and redirects to the second one with the
+privilege of ``+pmp_priv`` (0 U, 1 S, 3 M), so every block is translated
+under the new entries. The tests run in Bare mode, where fetch addresses are
+physical. ``cu_pmp_agent`` keeps its own copy of the sixteen entries and
+decides each line from the privileged architecture's rules at a 64-byte
+grain: the lowest-numbered entry that covers the line decides, in M mode an
+unlocked entry allows, in S and U mode a line that no entry covers is
+denied. TOR bounds ignore the address bits below the grain, a NAPOT region
+is at least one line, and an NA4 entry covers the line that holds its four
+bytes. A locked entry ignores writes, and so does the address below a locked
+TOR entry.
+
+The program ``pmp`` is nine lines of straight code run twelve times. A
+32-bit instruction at ``0x8000_013e`` straddles from the fifth line into the
+sixth, and the ninth holds the loop branch and the exit.
+
+==============  ===========================================================
+``pmp_setup``   Entries
+==============  ===========================================================
+1               0: NAPOT over the sixth line, no X. 1: NA4 inside the
+                seventh line, no X. 2: TOR from entry 1's address to
+                ``0x8000_0214``, which the grain rounds down to the end of
+                the eighth line, no X. 3: NAPOT over the first 512 bytes
+                with X. Nothing covers the ninth line.
+2               for M mode: entry 0 as above but unlocked, entry 1 locked,
+                entry 2 locked with X. Then a write that would give entry 1
+                X and a new address, which the lock must ignore.
+==============  ===========================================================
+
+A fault micro-op on the correct path must match the model, with
+``fault_second`` when only the second half lies in a denied line, and any
+other correct-path micro-op with a byte in a denied line fails the test.
+The back end then plays the handler: it gives X to the entry that denies
+the line, or adds a NAPOT entry for a line that no entry covers, and
+redirects to the faulting instruction once the writes are answered. With ``+pmp_stop_at`` a
+fault at that address, which a locked entry causes, ends the program
+instead. Injections (``+inject_permille``) add PMP writes to entries 8 to 14
+and take X away from entry 3 now and then, each followed by a redirect to
+the next instruction. At the end ``EvPmpDeny`` must be at least the number
+of denied fetches the back end saw.
 
 Resets
 ~~~~~~
@@ -322,6 +423,26 @@ Test                              What it checks
 ``ras_wrong_path_overflow``       return-stack overflow on a wrong path, then repair
 ``tage_*``, ``ind_path*``         prediction accuracy kernels, see "Fast path and
                                   prediction"
+``perf_prefetch``                 stall cycles on ``footprint`` with the prefetcher, see below
+``perf_prefetch_off``             the same in the ``no_prefetch`` build
+``inval_every_fill``              ``loops`` with every fill invalidated while pending,
+                                  watchdog 1,000 cycles
+``inval_every_fill_demand``       the same on ``boundaries`` in the ``no_prefetch`` build,
+                                  out-of-order interleaved responses
+``inval_prefetch_race``           ``footprint`` with every line six or more lines ahead
+                                  of the back end invalidated during its fill
+``random_inval_prefetch``         random traffic, 70 % of racing invalidations aimed at
+                                  the youngest pending request
+``prefetch_behind_miss``          lines behind the first miss after each of three
+                                  resets requested before it returns (60-cycle L2)
+``pmp_modes_s``                   ``pmp_setup`` 1 in S mode: NAPOT, NA4, TOR rounded at a
+                                  line, no match, a straddle whose second half is denied
+``pmp_modes_u``                   the same in U mode
+``pmp_locked_m``                  ``pmp_setup`` 2 in M mode: the unlocked entry is not
+                                  checked, the locked one ends the program at
+                                  ``0x8000_0180`` after every instruction before it
+``pmp_write_traffic``             PMP writes with their redirects under random traffic
+``pmp_no_prefetch``               the same in U mode in the ``no_prefetch`` build
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
@@ -372,6 +493,17 @@ counters at log position 2,800 (``+steady_start``) and again at 25,200
 (``+steady_end``) and fails if ``cuoverrides``, ``cuearly`` or
 ``curedirects`` differ between the two reads. It prints a ``steady window:``
 line for each.
+
+``perf_prefetch`` and ``perf_prefetch_off`` run ``footprint``, 256 KiB of
+straight 32-bit code executed once, with the fixed 20-cycle L2 and a quiet
+back end, in the default and the ``no_prefetch`` builds. Each reads the
+counters at the end and prints ``icache stall: N cycles`` from
+``EvIcacheStall`` (demand-miss stall cycles) with the prefetch request and
+drop counts. ``dv/run_tests.sh`` then compares the two and prints
+``prefetch benefit: A stall cycles with the prefetcher, B without, reduction
+R% (target 40%)`` as the pseudo-test ``prefetch_benefit``. It fails when
+either figure is missing, either test failed, ``B`` is zero or the reduction
+is below 40 %.
 
 A figure below its target fails the test. The last full run measured
 5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
@@ -455,8 +587,7 @@ Cover points
 A test that names a cover point with ``+expect_<name>=N`` fails when it is
 hit fewer than N times.
 
-==========================  ================================================
-Cover point                 Hit when
+==========================  =========================================Cover point                 Hit when
 ==========================  ================================================
 ``switch_redirect``         a back-end redirect is presented in a cycle in
                             which, or one cycle after, consecutive delivered
@@ -605,6 +736,12 @@ Test                      With TAGE and    Base alone    Bound
 The figures are mispredictions per 1,000 instructions. ``tage_corr`` runs 13
 instructions an iteration on average, and its first branch is random, so no
 predictor can go below about 38.5 there.
+=======
+The prefetch figure comes from ``make test`` (pseudo-test
+``prefetch_benefit``). Its last run, of the prefetch and invalidation tests
+alone rather than the full list, measured 2,829 demand-miss stall cycles
+with the prefetcher against 106,550 without, a reduction of 97.3 % against
+the target of 40 %.
 
 Running
 -------
@@ -646,3 +783,13 @@ Not covered yet
   ``cublocks`` and ``cuicmiss`` only from below.
 * The cover points are reported per test. They are not merged across the
   list, so no figure for the whole suite is claimed.
+* The prefetch figure is measured on straight code only, where the
+  predictor's fallthrough guess is always right. Code whose branches the
+  BTB has not learned is not measured.
+* The PMP tests run in Bare mode. With paging only the single NAPOT entry
+  that the back end sets up before leaving M mode is exercised. An unlocked
+  entry that covers a line ahead of a locked one is not tested in M mode.
+* ``cu_line_checker`` does not trust a request to install for 200 cycles
+  after an invalidation of its line or a ``fence.i``, because an MSHR whose
+  AR has not gone out yet is made stale too. A re-read inside that window
+  is not caught.

@@ -15,6 +15,8 @@ class cu_env;
   cu_coverage cov;
   cu_fast_monitor fast;
   cu_addr_spaces spaces;
+  cu_line_checker lines;
+  cu_pmp_agent pmp;
 
   longint now;
   int errors;
@@ -47,6 +49,7 @@ class cu_env;
     l2 = new(vif, cfg, image);
     ptw = new(vif, cfg, image);
     cov = new();
+    lines = new(vif, cfg);
     trace = new(vif, cov);
     csr = new(vif, cfg, ptw, uop_cache_built, prefetch_built);
     backend = new(vif, cfg, model, log, l2, ptw, trace, csr, cov);
@@ -54,6 +57,8 @@ class cu_env;
     if (spaces.active) backend.spaces = spaces;
     fast = new(vif, cfg, backend, log, uop_cache_built);
     fast.csr = csr;
+    pmp = new(cfg, csr);
+    backend.pmp = pmp;
 
     l2.phys_offset = cfg.paging_mode != 0 ? cfg.phys_offset : 0;
     l2.identity_line = log.at(0) >> 6;
@@ -91,6 +96,7 @@ class cu_env;
   function void set_time(longint cycle);
     now = cycle;
     l2.now = cycle;
+    lines.now = cycle;
     ptw.now = cycle;
     backend.now = cycle;
     fast.now = cycle;
@@ -103,6 +109,8 @@ class cu_env;
     csr.reset();
     backend.reset();
     fast.reset();
+    lines.reset();
+    if (pmp != null) pmp.reset();
   endfunction
 
   function void drive_idle();
@@ -156,6 +164,7 @@ class cu_env;
   endtask
 
   function void drive();
+    if (backend.pos < log.size()) l2.demand_line = (log.at(backend.pos) + l2.phys_offset) >> 6;
     l2.drive();
     ptw.drive();
     if (cfg.csr_pct > 0 && rng.chance(cfg.csr_pct) && csr.queue.size() < 2)
@@ -172,13 +181,14 @@ class cu_env;
     ptw.sample();
     backend.sample();
     fast.sample();
+    lines.sample();
     csr.l2_stale = l2.stale_marked;
     csr.sample(backend.uops_total, backend.idle_total);
   endfunction
 
   function int total_errors();
     return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors +
-        fast.errors;
+        fast.errors + lines.errors + pmp.errors;
   endfunction
 
   task run();
@@ -258,9 +268,9 @@ class cu_env;
     $display("run: %0d block shapes checked", trace.shapes_checked);
     begin
       event_e shown[5];
-      string line;
+      string  line;
       shown = '{EvIcacheMiss, EvIcacheStall, EvPrefetchReq, EvPrefetchDrop, EvPmpDeny};
-      line = "counters at the end:";
+      line  = "counters at the end:";
       foreach (shown[i]) begin
         if (csr.last_read_valid[int'(shown[i])])
           line = {line, $sformatf(" %s %0d", shown[i].name(), csr.last_read[int'(shown[i])])};
@@ -277,11 +287,14 @@ class cu_env;
            backend.faults,
            cfg.expect_faults
            ));
+    lines.report();
+    pmp.report(csr.last_read[EvPmpDeny], csr.last_read_valid[EvPmpDeny], backend.done);
     cov.report();
     if (cfg.steady_end > 0) report_steady();
     if (cfg.perf_decode != 0) report_decode();
     if (cfg.perf_redirect != 0) report_redirect();
     fast.report();
+    if (cfg.perf_prefetch != 0) report_prefetch();
     if (total_errors() == 0 && backend.done) begin
       $display("TEST PASSED");
     end else begin
@@ -325,6 +338,18 @@ class cu_env;
     ipc = real'(log.size() - backend.warm_pos) / real'(backend.done_cycle - backend.warm_cycle);
     $display("decode path: %0.2f instructions per cycle (target 4.5)", ipc);
     if (ipc < 4.5) fail("decode path below its target");
+  endfunction
+
+  // the two builds are compared by the runner, which reads this line
+  function void report_prefetch();
+    if (!csr.last_read_valid[EvIcacheStall] || !csr.last_read_valid[EvPrefetchReq] ||
+        !csr.last_read_valid[EvPrefetchDrop]) begin
+      fail("prefetch figure: counters not read at the end");
+      return;
+    end
+    $display("icache stall: %0d cycles, %0d prefetch requests, %0d prefetch drops",
+             csr.last_read[EvIcacheStall], csr.last_read[EvPrefetchReq],
+             csr.last_read[EvPrefetchDrop]);
   endfunction
 
   function void report_redirect();

@@ -103,7 +103,7 @@ def draw(args):
     for spec in args.units:
         unit, count, test = spec.split(":")
         pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
-        unit = unit.split("/")[-1]
+        unit = unit.split("/")[-1].replace(".sv", "").replace("cu_", "")
         control = [c for c in pool if c[2] == "control"]
         data = [c for c in pool if c[2] == "data"]
         half = int(count) // 2

@@ -17,9 +17,10 @@ for build in "${builds[@]}"; do
   log="$out/${build}.log"
   echo "== elab $build"
   # check -assert turns loop, driver and undriven warnings into errors; the
-  # select after proc fails on any inferred latch
+  # select after proc fails on any inferred latch. The fill unit's placement
+  # checks unroll past slang's default limit of 4,000 loop iterations.
   if yosys -q -l "$log" -p "
-      read_slang -DCU_SYNTHESIS -Irtl/include -f rtl/cu_ifu.f $params --top cu_ifu;
+      read_slang -DCU_SYNTHESIS -Irtl/include -f rtl/cu_ifu.f $params --top cu_ifu --unroll-limit=65536;
       hierarchy -check -top cu_ifu;
       proc;
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;

@@ -16,13 +16,17 @@ export SDC_FILE = $(CU_ROOT)/syn/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# the fill unit's placement checks unroll past slang's default of 4,000 iterations
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
 export ADDER_MAP_FILE =
 
-# Yosys finds seven arrays over 4,096 bits outside cu_ram_1p, all of them
-# flops by design: the FTQ entries (35,648 bits), the micro-op queue, the MSHR
-# line buffers and the even and odd arrays of both tag copies, which it merges
-# across the eight ways. They are read and written in the same cycle, so we
-# raise the limit just above the FTQ rather than force them into macros.
+# Yosys finds arrays over 4,096 bits outside cu_ram_1p, all of them flops by
+# design: the FTQ entries, the micro-op queue, the MSHR line buffers and the
+# even and odd arrays of both tag copies, which it merges across the eight
+# ways. They are read and written in the same cycle, so they stay flops and the
+# limit sits just above the old FTQ entry array (35,648 bits). The FTQ keeps
+# its prediction metadata in an array of its own, so neither of its arrays
+# passes the limit, which is not raised again.
 export SYNTH_MEMORY_MAX_BITS = 36864
 
 # Memory macros

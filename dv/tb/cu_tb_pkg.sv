@@ -13,10 +13,9 @@ package cu_tb_pkg;
   `include "cu_trace_checker.svh"
   `include "cu_csr_agent.svh"
   `include "cu_addr_spaces.svh"
-  `include "cu_backend.svh"
-  `include "cu_fast_monitor.svh"
   `include "cu_pmp_agent.svh"
   `include "cu_backend.svh"
+  `include "cu_fast_monitor.svh"
   `include "cu_line_checker.svh"
   `include "cu_env.svh"
 endpackage

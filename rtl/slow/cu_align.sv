@@ -249,7 +249,6 @@ module cu_align
   logic    blk_fire;
   logic    reissue_fire;
   logic    resp_take;
-  logic    cancel_flush;
 
   assign entries_full = &ent_valid_q;
   assign tail_idx = ent_valid_q[head_q] ? ~head_q : head_q;
@@ -261,7 +260,7 @@ module cu_align
   // cycle. A re-request always reads both halves: it is only raised when the final
   // length needs the upper one and nothing faults there, so its fields come from
   // the entry alone.
-  assign reissue_held = |(ent_valid_q & ent_reissue_q);
+  assign reissue_held = |(ent_valid_q & ent_reissue_q & ~ent_drop);
   assign reissue_any = reissue_held || (|final_more);
   always_comb begin
     if (reissue_held) begin
@@ -278,10 +277,11 @@ module cu_align
 
   // A pending re-request goes ahead of new blocks. Nothing is issued in a squash cycle,
   // because the block offered then is always younger than the one kept.
-  // A cancel that flushes the pending request also holds new ones for the cycle.
-  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid && !cancel_flush &&
+  // No request goes out in a cancel cycle either, so a re-request never names the
+  // entry that the cancel removes.
+  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid && !cancel_valid_i &&
       (ic_req_ready_i || !blk_need_any);
-  assign ic_req_valid_o = !squash_i.valid && !cancel_flush &&
+  assign ic_req_valid_o = !squash_i.valid && !cancel_valid_i &&
       (reissue_any || (blk_valid_i && !entries_full && blk_need_any));
   assign ic_req_o = reissue_any ? reissue_req : blk_req;
 
@@ -291,8 +291,6 @@ module cu_align
   assign resp_take = ic_resp_valid_i && pending_q;
 
   assign ic_flush_o = pending_q && ent_drop[pending_idx_q] && !ic_resp_valid_i;
-  assign cancel_flush = cancel_valid_i && pending_q &&
-      (ent_blk_q[pending_idx_q].ptr == cancel_ptr_i) && !ic_resp_valid_i;
 
   // ---------------------------------------------------------------------------
   // Output to S2

@@ -2,32 +2,35 @@
 
 Culiacan-IFU is the instruction fetch unit of an eight-wide RV64GC out-of-order
 server core, written in SystemVerilog. A decoupled predictor writes one fetch
-block a cycle into a 48-entry fetch target queue. The queued blocks go in order
-down the decode path (ITLB, 32 KiB 8-way instruction cache on AXI4, predecode,
-six decoders), which fills a 64-entry micro-op queue that delivers up to eight
-micro-ops a cycle to rename.
+block a cycle into a 48-entry fetch target queue. The queued blocks are steered
+in order either to the micro-op cache (the fast path) or down the decode path
+(ITLB and PMP, 32 KiB 8-way instruction cache on AXI4, predecode, six
+decoders). Both paths fill a 64-entry micro-op queue out of order, and it
+delivers up to eight micro-ops a cycle in order to rename. A fetch-directed
+prefetcher walks the queue ahead of the decode path.
 
 ```
-            back-end redirect, commit
+        back-end redirect, commit (registered)
                      |
-  +-----------+  +---v------+  restart   +-----------------+
-  | micro-BTB |->| P0..P3   |<-----------| recovery        |<-- predecode early
-  | BTB, TAGE |  | predictor|            | (squash all     |<-- queue continuity
-  | base, RAS |  +----+-----+            |  younger work)  |
-  +-----------+       | block + translation (ITLB, walker port)
-                 +----v-----------------+
-                 | fetch target queue   |--> training of BTB, bimodal, RAS
-                 | 48 entries, steer    |
-                 +----+-----------------+
-                      | one block a cycle, in order
-          +-----------v-----------+     +---------------------------+
-          | S1 cache read, align  |<--->| I-cache 32 KiB 8-way      |<--> AXI4 to L2
-          | S2 predecode, alloc   |     | 16 MSHRs, invalidation    |<--- invalidate
-          +-----------+-----------+     +---------------------------+
-                      |
-          +-----------v-----------+     +---------------------------+
-          | six decoders          |---->| micro-op queue, 64 entries|--> 8 micro-ops
-          +-----------------------+     +---------------------------+     a cycle
+  +-------------+  +-v--------+  restart  +------------------+
+  | micro-BTB   |->| P0..P3   |<----------| recovery         |<-- early redirects
+  | BTB, TAGE,  |  | predictor|           | (squash all      |<-- queue continuity
+  | indirect,RAS|  +----+-----+           |  younger work)   |
+  +-------------+       | block + translation (ITLB, PMP, walker port)
+                  +-----v----------------+      +-------------------+
+                  | fetch target queue   |----->| prefetcher        |--+
+                  | 48 entries, steer    |      | 16-entry queue    |  | probe
+                  +--+----------------+--+      +-------------------+  |
+         fast path   |                |  slow path                     |
+   +-----------------v---+   +--------v--------------+   +-------------v-------+
+   | micro-op cache      |   | S1 cache read, align  |<->| I-cache 32 KiB 8-way|<-> AXI4
+   | 4,096 micro-ops     |<--| S2 predecode, alloc   |   | 16 MSHRs, inval     |<-- inval
+   | fill unit           |   | six decoders          |   +---------------------+
+   +---------+-----------+   +--------+--------------+
+             |    up to 17            | up to 8 a cycle
+           +-v------------------------v-+
+           | micro-op queue, 64 entries |--> 8 micro-ops a cycle
+           +----------------------------+
 ```
 
 ## Features on main
@@ -38,18 +41,22 @@ micro-ops a cycle to rename.
 - TAGE direction predictor: bimodal base and six tagged tables of 1,024
   entries with histories of 8 to 256 bits, speculative global history with
   folded and path histories and per-block checkpoints.
+- 512-entry indirect target table tagged with path history.
 - 32-entry return stack with a committed stack and a speculative store,
-  repaired exactly from checkpoints.
-- 48-entry fetch target queue with provisional dispatch at P2, commit-time
-  training through an update buffer with arbitration into the one-port arrays.
+  repaired exactly from checkpoints (a restart push into a full store waits
+  for a commit).
+- 48-entry fetch target queue with provisional dispatch at P2 to either path,
+  commit-time training through an update buffer with arbitration into the
+  one-port arrays.
 - Redirect and recovery control for back-end redirects (mispredict, trap,
-  trap return, fence.i, sfence.vma, CSR writes), predecode early redirects and
-  the queue's continuity check.
+  trap return, fence.i, sfence.vma, CSR writes), early redirects from
+  predecode and the fast path and the queue's continuity check. The back-end
+  ports and every internal redirect reach recovery from registers.
 - 48-entry fully associative ITLB (Sv39, Sv48, Bare; 4 KiB, 2 MiB, 1 GiB and
   512 GiB leaves), ASID-aware sfence.vma, one walk at a time on the walker port.
 - 16-entry PMP (OFF, TOR, NA4, NAPOT, lock bit) checked at M, S and U
   privilege on the start line of every block and the line after it, at a
-  64-byte grain.
+  64-byte grain. A denied line becomes an access-fault micro-op.
 - 32 KiB 8-way VIPT instruction cache with 16 MSHRs on a 256-bit AXI4 read
   port, out-of-order and interleaved responses, invalidation port, fence.i.
   A fetch waiting on a line is served even when the line is invalidated
@@ -57,19 +64,23 @@ micro-ops a cycle to rename.
 - Fetch-directed prefetcher walking the FTQ ahead of the slow path, with a
   16-entry prefetch queue, a recent-line filter, a dedicated tag-probe port
   and four MSHRs kept for demand misses.
+- Micro-op cache of 4,096 micro-ops (64 sets of 8 ways in two banks, lines of
+  eight micro-ops, up to three lines per window in chains), PC-indexed by
+  physical 32-byte window and inclusive of the instruction cache, with a fill
+  unit that builds lines from the slow path's micro-ops. A hit reads up to 17
+  micro-ops in one cycle.
 - Predecode and align with straddles across block, line and page boundaries,
-  per-page fault status and second-half faults.
+  per-page and per-line fault status and second-half faults.
 - Six RV64GC decoders (RV64IMAFD, C, Zicsr, Zifencei) with RVC expansion and
   AMO cracking into the internal micro-op format.
-- 64-entry micro-op queue with in-order placeholders, out-of-order fill and
-  in-order delivery of eight micro-ops a cycle.
-- Register unit (satp and PMP shadows, control register, event counters)
-  with the C header `sw/cu_ifu_regs.h`.
+- 64-entry micro-op queue with in-order placeholders from both paths,
+  out-of-order fill and in-order delivery of eight micro-ops a cycle.
+- Register unit (satp and PMP shadows, control register, sixteen event
+  counters) with the C header `sw/cu_ifu_regs.h`.
 
-The build parameters `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` exist and
-each reduced build lints and passes its tests. `PREFETCH_EN=0` removes the
-prefetcher. The micro-op cache and the indirect target table are not built
-yet, so the other two change nothing today.
+The build parameters `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` remove
+the micro-op cache, the prefetcher and the indirect table. Each reduced build
+lints and runs its own tests.
 
 ## Using it
 

@@ -6,9 +6,8 @@ requirements. Each finding below was worked through as a concrete case. The
 table gives the case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. A second review of the plan
 added the cases marked "second review". Tests are named as in
-``dv/tests/testlist.txt``, and every test named here passes. Where the part
-is not built yet, the row says so and the rule is in the microarchitecture
-page under "Rules for the units still to come".
+``dv/tests/testlist.txt``. A test named here passes unless the row says it
+is in the known issues (``dv/tests/known_issues.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +29,8 @@ page under "Rules for the units still to come".
      - Slow path: the random top-level tests, which override in both
        directions, and ``unit_predecode`` (provisional blocks whose final
        range needs another half-line). Fast path: assertions in ``cu_uc_read``
-       (only final blocks leave F1); top-level tests not run yet.
+       (only final blocks leave F1) and ``uc_switch``, whose overrides meet
+       provisional fast-path blocks.
    * - Steer on the micro-BTB guess. After a redirect to X, which the micro-BTB
        does not hold, P1 guesses [X, X+32). A cached chain ends at the real
        branch at X+12, so coverage fails and a micro-op cache hit takes the
@@ -46,15 +46,16 @@ page under "Rules for the units still to come".
      - The slow path from dispatch to delivery is four cycles: cache read, way
        select and align; predecode and allocate; decode and write; deliver.
      - ``perf_redirect`` measures a redirect to the first micro-op on cache
-       hits (mean 6.05 cycles, dispatch two cycles after the redirect). The
-       switch is built; its bubble measurement is not run yet.
+       hits. ``uc_switch`` counts the bubbles of every switch in both
+       directions and fails above one.
    * - Uncompressed 17-instruction loop. Seventeen 4-byte instructions need
        three 32-byte blocks, 5.67 micro-ops a cycle.
      - medium
      - None. The 32-byte block and one prediction a cycle are the
        requirements'. The kernel suite runs compressed and uncompressed
        loops and reports every figure; a figure below 6.0 is a listed miss.
-     - Not built yet (micro-op cache delivery measurement).
+     - ``uc_norvc17`` (5.67 micro-ops a cycle, bounded as the row says) and
+       ``uc_norvc12`` (5.99, in the known issues).
    * - Window ranges replace each other. A loop branches over part of window
        W; two fills of W replace each other's chain, so neither stays
        resident.
@@ -62,7 +63,8 @@ page under "Rules for the units still to come".
      - A window may hold several chains in its three lines. Only a chain that
        overlaps a fill with different instruction starts is replaced.
      - Lookup built (several chains per window, lines checked disjoint by
-       assertion); the residency test is not run yet.
+       assertion). ``uc_two_entry`` checks that such a loop becomes fully
+       resident after warm-up.
    * - Return-stack slot reuse. Function g calls a leaf 40 times; commits free
        every speculative slot and the 32nd call overwrites g's return.
      - medium
@@ -85,9 +87,9 @@ page under "Rules for the units still to come".
      - The prefetcher takes every block at its pointer and filters resident
        lines through the probe port.
      - ``unit_icache`` prefetch cases (blocks from the FTQ model filtered
-       and read while demand misses wait). The top-level test that lines of
-       blocks queued behind a demand miss are requested before that miss
-       returns is not written yet.
+       and read while demand misses wait) and ``prefetch_behind_miss``
+       (lines of blocks queued behind a demand miss are requested before that
+       miss returns).
    * - Fault on an unreached page. Block [0x1FF0, 0x2010) with page 0x2000
        unmapped; the code at 0x1FF0 ends with ``j back``, but the whole block
        became one fault.
@@ -102,8 +104,10 @@ page under "Rules for the units still to come".
      - high
      - Fence.i and every back-end redirect drop the fill unit's pending
        windows. A clear wins over a write in the same cycle.
-     - Not built yet (fill unit). ``fencei_traffic`` covers fence.i on the
-       instruction cache.
+     - ``uc_fencei`` (fence.i with micro-op cache hits in flight, checked
+       through inclusion, because the testbench does not model code that
+       rewrites itself) and ``unit_uc_fill`` (fence.i against pending
+       windows).
    * - satp write without retranslation. Blocks translated under Bare before
        the write keep the old physical address and the expected page fault
        never comes.
@@ -122,16 +126,16 @@ page under "Rules for the units still to come".
        path already checks this.
      - Slow path: ``unit_predecode`` (false slot, slot at a parcel that is
        not an instruction start, slot of the wrong kind). The fast path runs
-       the same check (``cu_pdcheck`` in F2); the two-address-space test is
-       not run yet.
+       the same check (``cu_pdcheck`` in F2). ``uc_two_spaces`` is in the
+       known issues (not run again after the aligner's cancel fix).
    * - Second review, case 2. A block of 15 compressed instructions whose
        last parcel starts an AMO holds 17 micro-ops, but the fast path and
        queue write were sized for 16.
      - high
      - Blocks and windows are sized for 17 micro-ops (``MaxBlockUops``).
      - ``amo_17_uops`` and ``unit_predecode`` (the 17-micro-op block),
-       ``unit_uopq``. The fast path reads and writes 17 lanes; the cached
-       17-micro-op block is not run yet.
+       ``unit_uopq``. The fast path reads and writes 17 lanes; ``uc_amo_17``,
+       which wants that block hit in the cache, is in the known issues.
    * - Second review, case 3. An Sv48 512 GiB leaf installed as two 1 GiB
        entries; sfence.vma by the address of one leaves the other.
      - high
@@ -146,5 +150,5 @@ page under "Rules for the units still to come".
      - A provisional fast-path dispatch also starts the instruction cache
        read, and P3 keeps the path that the final range selects.
      - Built: the block goes to both paths and the cache cancels the slow
-       path's copy when P3 confirms coverage. The switch measurement is not
-       run yet.
+       path's copy when P3 confirms coverage. ``uc_switch`` measures the
+       switch; ``uc_redirect_latency`` is in the known issues (it hangs).

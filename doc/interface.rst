@@ -25,8 +25,7 @@ Parameter           Default  Effect
 ==================  =======  ===============================================
 ``UOP_CACHE_EN``    1        micro-op cache and its fill unit present
 ``PREFETCH_EN``     1        fetch-directed prefetcher present
-``INDIRECT_EN``     1        indirect target table present (not built yet,
-                             no effect)
+``INDIRECT_EN``     1        indirect target table present
 ==================  =======  ===============================================
 
 Ports

@@ -33,7 +33,7 @@ a test that checks the behaviour the specification states, or a proof:
 ===  ======  ===========================================================  ==========================
 Row  Unit    What the first run missed                                    Now caught by
 ===  ======  ===========================================================  ==========================
-M03  pred    forwarding of buffered training records                      waived (see below)
+M03  pred    forwarding of buffered training records                      ``unit_pred_train``
 M05  pred    a garbage second slot written into the BTB                   ``random_mixed_1``, after the
                                                                           trace port's block shape
                                                                           checks were added
@@ -52,17 +52,34 @@ eqy (a SAT pass, then SymbiYosys with yices to depth 20) on the module with
 and without the change. The proof takes about five minutes on eight cores,
 so CI does not repeat it.
 
-Two rows are waived, the most the rules allow.
+One row is waived.
 
 * M15. The changed line only decides whether a walk response counts when no
   walk is outstanding, and the interface forbids the walker to answer then,
   so no legal stimulus can tell the two apart. eqy cannot prove it either,
   because it does not know the walker's rule.
-* M03. Without forwarding, a block trained twice while both records wait in
-  the update buffer is rebuilt from what it read at prediction, so the first
-  record's slot can be lost and is learned again on a later mispredict. The
-  delivered stream and every port-level invariant stay the same. Only the
-  buffer's timing decides whether two records for one block meet, and no
-  port shows it, so ``steady_loop`` (a trained loop runs with no override or
-  redirect) does not catch it. A test would need a unit bench of the
-  predictor's training path, which does not exist yet.
+
+M03 was waived until the training-path bench ``unit_pred_train`` existed. That
+bench trains one block twice while both records wait in the update buffer and
+checks the BTB write against its own model of the buffer, and it kills M03
+(``scripts/mutants.py run --all --test unit_pred_train M03``).
+
+Later changes
+-------------
+
+When a file changes, ``scripts/mutants.py relocate`` moves a row to the line
+that now holds its old text, where that text occurs once. After the
+micro-op cache, the TAGE tables, the indirect table, the prefetcher and PMP
+were added, the lines of M01, M06, M07, M08, M19 and M23 were gone (the
+return stack and the MSHR logic were rewritten), so those rows left the
+table. M04's text occurs twice now, and its row was moved by hand to the line
+in the same statement as before.
+
+Rows M31 to M52 were then drawn for the new units with ``scripts/mutants.py
+draw`` (a unit may now be a file prefix inside a folder): the micro-op cache
+(``cu_uc``, ``cu_uc_read``), the fill unit, the TAGE tables, the indirect
+table, the prefetcher and PMP, half from control lines where the unit has
+enough of them. They are marked ``no`` in the ci column because they have
+not been run yet. Each joins CI once it has been run against its test and
+killed.
+

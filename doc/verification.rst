@@ -770,10 +770,9 @@ Not covered yet
   the fill unit after ``fence.i`` through inclusion, not through changed
   code. Stale BTB entries are reached with two address spaces
   (``uc_two_spaces``).
-* The micro-op cache is not wired into the unit on the main line yet, so
-  every ``uc_*`` test except ``uc_no_uop_cache_switch`` fails and is listed
-  in the known issues. The prefetcher and the indirect table are not built,
-  so an invalidation racing a pending prefetch fill is not tested here.
+* The ``uc_*`` tests that fail are listed with their reasons in
+  ``dv/tests/known_issues.txt``. An invalidation racing a pending prefetch
+  fill is tested by ``inval_prefetch_race`` and ``random_inval_prefetch``.
 * The accuracy bounds are those of :doc:`history` ("Direction-accuracy
   bounds") and :doc:`pred` ("Dispatch loop bound"). A jump to the next
   instruction looks not taken in the commit log, so the kernels never use

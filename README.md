@@ -104,52 +104,58 @@ per-instruction execution log stands in for Spike's commit log.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 5.90 | `make test` (`perf_decode`) |
-| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 8, mean 6.05 over 401 redirects | `make test` (`perf_redirect`) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | not measured, micro-op cache not built | |
-| Micro-op cache delivery on resident loops | at least 6.0 micro-ops a cycle | not measured, micro-op cache not built | |
-| Path switch | at most one bubble (the specification's limit) | not measured, micro-op cache not built | |
-| Prefetch benefit on a 256 KiB footprint | demand-miss stall cycles down by at least 40% | 97.3% (2,829 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
+Each figure comes from one run of `make test` on main, seed as in
+`dv/tests/testlist.txt`.
 
-`make test` runs 55 tests (seven unit benches, the rest RV64GC programs at
-the top level under random traffic, checked against the reference model) and
-the assertion-macro check. On two cores it took about six minutes, most of it
-compiling the four builds. `make mutants` settles all 30 mutants of the table
-(27 killed, one proved equivalent, two waived).
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.85 | `make test` (`perf_decode`) |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 8 | `make test` (`perf_redirect`) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | not measured, the test hangs (known issues) | `make test` (`uc_redirect_latency`) |
+| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_copy` 6.98, `uc_k_mixed` 8.00, `uc_k_sum` 7.76, `uc_k_hash` 8.00 (53% from the cache), `uc_k_fp` 5.94 | `make test` (`uc_k_*`) |
+| Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 5.99 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
+| Path switch | at most one bubble (the specification's limit) | at most one bubble on `uc_switch` | `make test` (`uc_switch`) |
+| Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.3% (2,828 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
+| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | passes on `tage_corr`, `tage_loop24` and `tage_hist80` | `make test` (`tage_*`) |
+| Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | passes on `ind_path` | `make test` (`ind_path`) |
+
+`make test` runs the unit benches, the RV64GC programs at the top level under
+random traffic, checked against the reference model, and the assertion-macro
+check. `make mutants` runs the mutant rows marked for CI in
+`dv/mutants/table.tsv` (`doc/mutants.rst`).
 
 ## Known issues
 
-- Not built: the micro-op cache and its fill unit with path switching, the
-  indirect target table and the six tagged TAGE tables. The rules they must
-  follow, settled in review, are in `doc/microarchitecture.rst`. Until they
-  exist the build parameters `UOP_CACHE_EN` and `INDIRECT_EN` change nothing,
-  and the micro-op cache and path-switch targets are not measured.
-- The prefetch benefit on a 256 KiB footprint is not measured yet. The
-  demand-miss stall cycle it is measured in is defined in `doc/icache.rst`
-  and counted in `cuicstall`.
-- The aligner does not yet turn a PMP-denied line (`pmp_deny0`,
-  `pmp_deny1`) into an access fault, so PMP denials are reported by the ITLB
-  and counted in `cupmpdeny` but not yet delivered as faults.
-- The PMP check runs behind the ITLB search in one cycle and has not been
-  timed on its own.
+- With the micro-op cache built, delivery can stop after a redirect or a
+  reset in mid-traffic. `random_branchy_5` and `reset_mid_traffic`, which
+  passed before the micro-op cache was added, fail this way in the default
+  build and pass in the `no_uop_cache` build. They, `uc_redirect_latency` and
+  `uc_switch_redirect` are listed in `dv/tests/known_issues.txt`. This is a
+  hang and must be fixed before a release.
+- The other failing fast-path and forward-progress tests are in
+  `dv/tests/known_issues.txt` with their reasons: two compiled kernels and
+  the uncompressed 12-instruction loop fall short of 6.0 micro-ops a cycle or
+  of full residency, the 17-micro-op block is never a hit, the kill cover
+  points are not reached, and the line checker sees a stale fill serve a
+  second block.
+- The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
+  by the 32-byte block, a known miss of the 6.0 target.
+- Timing is not known for this design. The hierarchical synthesis of the
+  previous design gave a worst setup slack of -1,097 ps at 2,778 ps
+  (`doc/synthesis.rst`). The back-end ports and every internal redirect now
+  reach recovery from registers, but the decode path was not restructured,
+  and no synthesis of the current design finished (`doc/synthesis.rst`).
+  Place and route was not run.
+- The mutant rows drawn for the micro-op cache, fill unit, TAGE tables,
+  indirect table, prefetcher and PMP are in the table but have not been run,
+  so they are not in CI yet.
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.
-- Mutant M15 is waived and M03 is waived, with reasons in `doc/mutants.rst`.
-  M17 was proved equivalent with eqy outside CI (about five minutes on eight
-  cores).
+- Mutant M15 is waived with its reason in `doc/mutants.rst`. M17 was proved
+  equivalent with eqy outside CI.
 - Coverage (line, branch and cover points against 90%) and the SymbiYosys
-  proofs of ordering and squash are not run yet. They join CI once every unit
-  runs at the top level.
-- Timing is not met. Hierarchical synthesis on ASAP7 (`scripts/synth.sh
-  SYNTH_HIERARCHICAL=1`) gives 1,084,162 cells, 181,704 um² and a worst setup
-  slack of -1,097 ps at 2,778 ps with an ideal clock. The worst paths run
-  from the predecode early redirect through recovery into the return stack's
-  restart, then through the decoders, the history folds and the tag arrays
-  (`doc/synthesis.rst`). The flattened `make synth` did not finish its abc
-  mapping within an hour. Place and route was not run.
+  proofs of ordering and squash are not run yet.
 
 ## Layout
 

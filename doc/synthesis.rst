@@ -124,6 +124,41 @@ to register the early redirect and restart a cycle later, which costs one
 cycle on every early redirect but not on back-end redirects. These paths must
 be fixed in the RTL before a release.
 
+The figures above are for the design before the micro-op cache, the tagged
+TAGE tables, the indirect table, the prefetcher and PMP were added, and before
+the redirect paths were registered.
+
+Current design
+--------------
+
+The back-end ports, the predecode early redirect and the continuity redirect
+now reach recovery from registers, and recovery forms the return offset and
+the history pattern from the registered redirect, so the first path above
+starts from flops. The decode path was not restructured.
+
+No synthesis of the current design has finished. A hierarchical run of the
+design before the new units was started and stopped when the machine's other
+builds needed its cores. Three hierarchical runs of the integrated design
+(with the micro-op cache, fill unit, TAGE tables, indirect table, prefetcher
+and PMP) were started:
+
+* The first stopped at the memory check: with the TAGE and indirect metadata
+  the FTQ's entry array had grown to 37,952 bits. The FTQ now keeps its
+  prediction metadata in an array of its own, and the limit stays at 36,864.
+* The second stopped in elaboration, because the fill unit's placement checks
+  unroll past slang's default limit of 4,000 loop iterations. The
+  configuration now sets ``--unroll-limit=65536`` (``SYNTH_SLANG_ARGS``), and
+  ``make elab`` does the same.
+* The third passed elaboration and the memory check and was stopped in
+  coarse synthesis before the end of the working session.
+
+The decoders were synthesized alone (inputs at 250 ps, outputs at 833 ps),
+which gave a worst setup slack of +119 ps, and -163 ps when the squash and
+the predecode outputs were given their arrival times in the full design
+(1,100 ps and 1,300 ps). Recovery and predecode alone did not finish. The
+new arrays (micro-op cache tags and data, TAGE tables, indirect table) go
+through ``cu_ram_1p``, and their macro tiling was not checked in a run.
+
 Not run
 -------
 

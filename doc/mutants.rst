@@ -79,7 +79,24 @@ Rows M31 to M52 were then drawn for the new units with ``scripts/mutants.py
 draw`` (a unit may now be a file prefix inside a folder): the micro-op cache
 (``cu_uc``, ``cu_uc_read``), the fill unit, the TAGE tables, the indirect
 table, the prefetcher and PMP, half from control lines where the unit has
-enough of them. They are marked ``no`` in the ci column because they have
-not been run yet. Each joins CI once it has been run against its test and
-killed.
+enough of them. All 22 were run once against their tests
+(``scripts/mutants.py run --all M31 ... M52``): 16 were killed and joined CI.
+Six survived and stay out of CI until a test catches them or they are proved
+equivalent; none is waived:
+
+===  ========  ==========================================================  ===============
+Row  Unit      Line                                                        Ran against
+===  ========  ==========================================================  ===============
+M31  uc        reset value of the line valid bits (all ones)               ``uc_k_copy``
+M33  uc        reset value of the fill tag-read wait counter               ``uc_k_copy``
+M36  uc        lane position of a cached instruction                       ``uc_k_copy``
+M41  hist      reset value of a TAGE table's P2 valid flag                 ``unit_tage``
+M47  pred      indirect table hold registers with the reset test inverted  ``ind_path``
+M50  prefetch  recent-line filter pointer after a full squash (all ones)   ``unit_icache``
+===  ========  ==========================================================  ===============
+
+``uc_k_copy`` is a single resident loop that starts from reset only once, so
+M31 and M33 need a passing fast-path test with mid-traffic resets, and M36 one
+whose blocks start at other parcels. M41, M47 and M50 need their unit benches
+to reset in mid-traffic and check the first result after it.
 

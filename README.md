@@ -146,9 +146,10 @@ check. `make mutants` runs the mutant rows marked for CI in
   reach recovery from registers, but the decode path was not restructured,
   and no synthesis of the current design finished (`doc/synthesis.rst`).
   Place and route was not run.
-- The mutant rows drawn for the micro-op cache, fill unit, TAGE tables,
-  indirect table, prefetcher and PMP are in the table but have not been run,
-  so they are not in CI yet.
+- Of the 22 mutant rows drawn for the micro-op cache, fill unit, TAGE
+  tables, indirect table, prefetcher and PMP, 16 were killed and run in CI.
+  Six survived (M31, M33, M36, M41, M47, M50) and need tests
+  (`doc/mutants.rst`); they are not in CI.
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.

@@ -109,15 +109,15 @@ Each figure comes from one run of `make test` on main, seed as in
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.85 | `make test` (`perf_decode`) |
-| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 8 | `make test` (`perf_redirect`) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | not measured, the test hangs (known issues) | `make test` (`uc_redirect_latency`) |
-| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_copy` 6.98, `uc_k_mixed` 8.00, `uc_k_sum` 7.76, `uc_k_hash` 8.00 (53% from the cache), `uc_k_fp` 5.94 | `make test` (`uc_k_*`) |
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.84 | `make test` (`perf_decode`) |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 7, mean 6.04 over 186 redirects | `make test` (`perf_redirect`) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 192 redirects | `make test` (`uc_redirect_branchy`) |
+| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_copy` 6.98 and `uc_k_fp` 6.00 (all from the cache); `uc_k_sum` 7.74, `uc_k_hash` 8.00 and `uc_k_mixed` 7.99 with part of the window from the slow path (known issues) | `make test` (`uc_k_*`) |
 | Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 5.99 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
-| Path switch | at most one bubble (the specification's limit) | at most one bubble on `uc_switch` | `make test` (`uc_switch`) |
+| Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow, 0 slow to fast, over 407 switches each way | `make test` (`uc_switch`) |
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.3% (2,828 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
-| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | passes on `tage_corr`, `tage_loop24` and `tage_hist80` | `make test` (`tage_*`) |
-| Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | passes on `ind_path` | `make test` (`ind_path`) |
+| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | within the bounds on `tage_corr`, `tage_loop24` and `tage_hist80` | `make test` (`tage_*`) |
+| Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | within the bound on `ind_path` | `make test` (`ind_path`) |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
@@ -127,17 +127,21 @@ check. `make mutants` runs the mutant rows marked for CI in
 ## Known issues
 
 - With the micro-op cache built, delivery can stop after a redirect or a
-  reset in mid-traffic. `random_branchy_5` and `reset_mid_traffic`, which
-  passed before the micro-op cache was added, fail this way in the default
-  build and pass in the `no_uop_cache` build. They, `uc_redirect_latency` and
-  `uc_switch_redirect` are listed in `dv/tests/known_issues.txt`. This is a
-  hang and must be fixed before a release.
+  reset in mid-traffic. `mixed`, `random_branchy_5` and `reset_mid_traffic`,
+  which passed before the micro-op cache was added, fail this way in the
+  default build (`random_branchy_5` and `reset_mid_traffic` pass in the
+  `no_uop_cache` build), and so do `random_inval_prefetch`,
+  `uc_redirect_latency`, `uc_switch_redirect` and `uc_fencei`. All are in
+  `dv/tests/known_issues.txt`. This is a hang and must be fixed before a
+  release. A related race, a re-request of a block that the fast path
+  cancels in the same cycle, is closed by holding the aligner's requests in
+  a cancel cycle.
 - The other failing fast-path and forward-progress tests are in
-  `dv/tests/known_issues.txt` with their reasons: two compiled kernels and
-  the uncompressed 12-instruction loop fall short of 6.0 micro-ops a cycle or
-  of full residency, the 17-micro-op block is never a hit, the kill cover
-  points are not reached, and the line checker sees a stale fill serve a
-  second block.
+  `dv/tests/known_issues.txt` with their reasons: three kernels deliver more
+  than 6.0 micro-ops a cycle but not all from the micro-op cache, the
+  uncompressed 12-instruction loop reaches 5.99, the 17-micro-op block is
+  never a hit, the kill cover points are not reached, and the line checker
+  sees a stale fill serve a second block.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing is not known for this design. The hierarchical synthesis of the

@@ -206,7 +206,7 @@ module cu_tb_tage;
   int unsigned p3_checked = 0, p3_tagged = 0, p3_alt_used = 0;
   int unsigned writes = 0, change_seen = 0, change_clear = 0;
   int unsigned allocs = 0, alloc_fails = 0, provider_writes = 0, useful_writes = 0, agings = 0;
-  int unsigned use_alt_moves = 0, steady_blocks = 0;
+  int unsigned use_alt_moves = 0, steady_blocks = 0, reset_cases = 0;
 
   function automatic logic [BimIdxWidth-1:0] bim_idx(logic [VaddrWidth-1:0] start);
     return start[BimIdxWidth:1];
@@ -577,6 +577,8 @@ module cu_tb_tage;
     train_t chk;
     bit wr;
     train_t wr_rec;
+    // reset asserted in the middle of this cycle
+    bit reset_in_cycle;
   } stim_t;
 
   function automatic stim_t quiet();
@@ -597,6 +599,7 @@ module cu_tb_tage;
     s.chk = '0;
     s.wr = 0;
     s.wr_rec = '0;
+    s.reset_in_cycle = 0;
     return s;
   endfunction
 
@@ -711,6 +714,11 @@ module cu_tb_tage;
 
     if (p3_valid) check_p3();
 
+    if (s.reset_in_cycle) begin
+      #2 rst_ni = 1'b0;
+      reset_model_state();
+    end
+
     @(posedge clk_i);
     if (rst_ni) begin
       if (s.p2_fire) begin
@@ -745,14 +753,20 @@ module cu_tb_tage;
     @(negedge clk_i);
   endtask
 
-  task automatic do_reset(int unsigned cycles = 3);
-    idle();
-    #1 rst_ni = 1'b0;
+  // P3 outputs are defined only once a block has fired from P2, so they are
+  // not checked between a reset and the first P2 fire after it.
+  function automatic void reset_model_state();
     hist_reset();
     model_reset();
     p2_valid = 0;
     p3_valid = 0;
     predicted.delete();
+  endfunction
+
+  task automatic do_reset(int unsigned cycles = 3);
+    idle();
+    #1 rst_ni = 1'b0;
+    reset_model_state();
     repeat (cycles) @(negedge clk_i);
     rst_ni = 1'b1;
   endtask
@@ -968,6 +982,140 @@ module cu_tb_tage;
     end
   endtask
 
+  // Slot 0 predicted not taken went taken, with no tagged provider and only
+  // table t free, so the record allocates in t. The fields are fixed, so a
+  // repeated record writes the same RAM words.
+  function automatic train_t alloc_record(logic [VaddrWidth-1:0] start, int t);
+    train_t r = rand_train();
+    plan_t  p;
+    r.entry.start = start;
+    r.entry.hist = '0;
+    r.entry.len = BlockLenWidth'(BlockParcels);
+    r.entry.slots = '0;
+    r.entry.slots[0].valid = 1'b1;
+    r.entry.slots[0].br_type = BrCond;
+    r.entry.taken = 1'b0;
+    r.entry.taken_slot = 1'b0;
+    r.entry.meta = '0;
+    r.entry.meta.tage.free = TageTables'(1 << t);
+    r.entry.resolve = '0;
+    r.entry.resolve.valid = 1'b1;
+    r.entry.resolve.br_type = BrCond;
+    r.entry.resolve.taken = 1'b1;
+    p = model_plan(r.entry);
+    if (p.alloc_table != t) $fatal(1, "bench: allocation record for table %0d goes to %0d", t,
+                                   p.alloc_table);
+    return r;
+  endfunction
+
+  // P1 fires a start on the current history, P2 fires in the next cycle
+  task automatic lookup_now(logic [VaddrWidth-1:0] start, bit spec = 0);
+    stim_t s = quiet();
+    s.p1_valid = 1;
+    s.p1_pc = start;
+    s.p1_fire = 1;
+    s.p2_fire = p2_valid;
+    s.spec = spec;
+    s.spec_upd = rand_upd();
+    step(s);
+    s = quiet();
+    s.p2_fire = 1;
+    step(s);
+  endtask
+
+  // Starts whose entries on the history right after reset (all zero) fill
+  // every tagged table. The RAMs keep those tags over a reset, so a lookup
+  // after it hits unless the valid bits were cleared.
+  task automatic case_reset_tagged();
+    localparam int Starts = 4;
+    stim_t s;
+    logic [VaddrWidth-1:0] starts[Starts];
+    for (int n = 0; n < Starts; n++) starts[n] = start_pool[n];
+    do_reset(2);
+
+    // read port idle, only writes and checks, history and checks compared
+    for (int i = 0; i < Starts * TageTables; i++) begin
+      s = quiet();
+      s.wr = 1;
+      s.wr_rec = alloc_record(starts[i%Starts], i / Starts);
+      s.chk = rand_train();
+      step(s);
+    end
+    for (int n = 0; n < Starts; n++) begin
+      lookup_now(starts[n]);
+      step(quiet());
+      if (p3_pred.meta.provider != TageProviderWidth'(TageTables))
+        $fatal(1, "bench: start %h does not hit in the longest table", starts[n]);
+    end
+
+    // reset while P2 holds a hit, P1 waits and a write has the port
+    s = quiet();
+    s.p1_valid = 1;
+    s.p1_pc = starts[0];
+    s.p1_fire = 1;
+    step(s);
+    s = quiet();
+    s.p1_valid = 1;
+    s.p1_pc = starts[1];
+    s.wr = 1;
+    s.wr_rec = alloc_record(starts[2], 5);
+    s.chk = rand_train();
+    s.reset_in_cycle = 1;
+    step(s);
+
+    // nothing is taken while reset is held: allocations, lookups, history updates
+    for (int i = 0; i < 3; i++) begin
+      s = quiet();
+      s.p1_valid = 1;
+      s.p1_pc = starts[i];
+      s.p1_fire = i != 1;
+      s.p2_fire = 1;
+      s.spec = 1;
+      s.spec_upd = rand_upd();
+      s.repair = i == 1;
+      s.repair_upd = rand_upd();
+      s.wr = 1;
+      s.wr_rec = alloc_record(starts[i], i);
+      s.chk = rand_train();
+      step(s);
+    end
+    idle();
+    rst_ni = 1'b1;
+
+    // a lookup in the first cycle after reset misses in every table, and P3
+    // keeps its result while the read port is idle
+    lookup_now(starts[0], 1);
+    repeat (20) begin
+      s = quiet();
+      s.chk = rand_train();
+      step(s);
+    end
+    if (p3_pred.meta.provider != 0) $fatal(1, "bench: the model hit right after reset");
+
+    // a plain reset, a stretch with the read port idle, then allocations for
+    // two starts only: the other two must still miss
+    do_reset(2);
+    repeat (30) begin
+      s = quiet();
+      s.chk = rand_train();
+      step(s);
+    end
+    for (int i = 0; i < 2 * 3; i++) begin
+      s = quiet();
+      s.wr = 1;
+      s.wr_rec = alloc_record(starts[i%2], i / 2);
+      step(s);
+    end
+    for (int n = 0; n < Starts; n++) begin
+      lookup_now(starts[n]);
+      step(quiet());
+      if ((p3_pred.meta.provider != 0) != (n < 2))
+        $fatal(1, "bench: start %h provider %0d after the second reset", starts[n],
+               p3_pred.meta.provider);
+    end
+    reset_cases++;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -1039,6 +1187,8 @@ module cu_tb_tage;
     case_aging();
     case_steady();
     random_phase(RandomCycles / 2, 1);
+    case_reset_tagged();
+    random_phase(RandomCycles / 4, 1);
     // reset in the middle of traffic, then an update in the first cycle after it
     do_reset(2);
     random_phase(RandomCycles / 2);
@@ -1053,7 +1203,7 @@ module cu_tb_tage;
     $display("P3 %0d blocks checked, %0d with a tagged provider, %0d slots on the alternate",
              p3_checked, p3_tagged, p3_alt_used);
     $display("%0d blocks trained with their own outcome settled", steady_blocks);
-    if (p3_tagged < 1000 || allocs == 0 || alloc_fails == 0 || agings == 0 ||
+    if (p3_tagged < 1000 || reset_cases == 0 || allocs == 0 || alloc_fails == 0 || agings == 0 ||
         p3_alt_used == 0 || use_alt_moves == 0)
       $fatal(1, "bench: a tagged-table case was not reached");
     $display("TEST PASSED");

@@ -1,10 +1,11 @@
 Unit testbenches
 ================
 
-Eight units are verified on their own, because their corner cases are hard
+Ten units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
-target queue, the instruction cache, the ITLB, the direction predictor base,
-the predecode stages of the slow path and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+target queue, the instruction cache, the ITLB, the direction predictor, the
+indirect target table, the predecode stages of the slow path, the micro-op
+cache's fill unit and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed
@@ -197,6 +198,82 @@ fires. The bench ends with a failure unless it saw at least 1,000 P3 blocks
 with a tagged provider, allocations, failed allocations, an aging, a slot
 taken from the alternate and a move of the use-alternate counter.
 
+The reset case uses the fact that the history right after reset is all
+zeros. Training writes with the read port idle allocate entries for four
+starts on that history in all six tables, and each start must then find its
+provider in T5. The bench then resets in the middle of a cycle in which P2
+holds one of these hits, P1 waits and an allocation has the write port.
+While reset is held it drives lookups, history updates and the same
+allocations again, which must all be ignored. A lookup in the first cycle
+after reset must miss in every table and report every table free, although
+the RAMs still hold the matching tags, and P3 must keep that result through
+20 idle cycles. After a second reset and 30 cycles with the read port idle,
+two of the starts are allocated again in three tables, and only those two
+may hit. The RAM words written during reset are the ones already stored, so
+the model stays exact whether the RAM took them or not. P3 outputs are not
+checked between a reset and the first P2 fire after it, because the
+specification defines them only from a P2 fire on.
+
+Indirect target table
+---------------------
+
+The bench stands in for P1, P2 and the training stage of ``cu_pred`` around
+``cu_ind``. Set and tag come from a block start and a path history as the
+next-fetch predictor document gives them, written bit by bit. The bench
+first compares ``ind_set`` and ``ind_tag`` of the package with them on
+20,000 random values, and checks that for one start all 65,536 paths give
+different pairs of set and tag. Contexts (a start and a path) are drawn
+from six sets that hold seven contexts each, so that ways are replaced all
+the time, and from 24 contexts anywhere.
+
+The model holds the valid bit, confidence counter and RAM word of every way.
+A lookup is decided from the model in the cycle P1 fires, because no write
+can come in that cycle, and ``hit_o``, ``hit_way_o``, ``hit_fall_o`` and
+``hit_target_o`` must show that result in every cycle from the next one until
+P2 leaves. While P2 waits, P1 keeps reading its own or other sets without
+firing, and training writes land, sometimes on the entry that P2 holds.
+
+A training check is compared in every cycle with ``chk_i.valid`` set:
+``chk_write_o`` always, and ``chk_way_o`` when a write is due. Counter
+changes reach the model in cycles with ``chk_apply_i``. A write that a
+check asks for is queued as the update buffer would queue it, its way is
+claimed for later checks of the same set, and it lands in a cycle in which
+P1 would not move, or steals a cycle when more than six wait. One check in
+eight also claims a random way, as a record the bench does not model would.
+Checks come from recent lookups with the hit and way they saw, from contexts
+that were not looked up, and now and then with ``valid`` low, which must
+change nothing.
+
+Directed cases cover a lookup in the first cycle after reset, all four ways
+of a set written and read back with tags that miss and a ``fall`` entry, a
+hit held for eight cycles while P1 reads other sets and the held entry is
+rewritten, a write followed by a lookup of the same entry in the next cycle,
+a write in the compare cycle of a lookup of the same entry (P2 must show the
+entry as read), and the replacement rules: claimed ways skipped, the lowest
+way at confidence 0, saturation at 3, a way at 3 that survives three
+conflicting misses and goes on the fourth, wrong hits counted down and then
+rewritten, and a decrement that stops at 0. Two ways with one tag must give
+the lower way, and once that way is replaced the tag must miss, which shows
+that the lookup cleared the higher copy.
+
+Random traffic runs in three phases on the seeds 101, 202 and 303, first
+with P2 stalling 30% of the cycles and then 70%. Between the two halves of
+each phase the bench resets in the middle of a cycle in which P2 holds a
+hit, and for one to three cycles in reset drives writes to way 0 of that
+set, counter changes and lookups. ``hit_o`` must stay low in reset. After
+it, a lookup in the first cycle must miss, and a miss in that set must
+choose way 0, which it would not if the write in reset had been taken. A
+plain reset follows the last phase. The bench fails unless it saw at least
+1,000 hits and 1,000 held hit cycles, new ways, ways replaced at confidence
+0 and after a wrong hit, decrements of a whole set, misses with claimed ways
+and a cleared duplicate.
+
+Where the specification is silent, the bench assumes that ``hit_o`` is low
+from reset until the first compare after it, that a duplicate is cleared by
+the end of the cycle after the compare (checks of that set are not compared
+until then), that a decrement of a whole set includes claimed ways, and it
+never sends a counter change and a write of the same set in one cycle.
+
 Slow-path predecode
 -------------------
 
@@ -355,11 +432,21 @@ and phases of up to 13 records make the buffer steal cycles.
        starts, flushes and P2 stalls over writes; allocation, failed
        allocation with decrements, aging; blocks trained with their own
        outcome settle; ``chk_change_o`` for every training rule and for
-       saturated counters
-       update in one cycle; the wrap from ``ptr`` 510; a reset in the middle
-       of traffic; ``p3_ctr_o`` and ``p3_taken_o`` for words written by
-       training, with aliasing starts, flushes and P2 stalls over writes;
-       ``chk_change_o`` for every training rule and for saturated counters
+       saturated counters; a reset while P2 holds a tagged hit and a write
+       has the port, with lookups, updates and writes ignored in reset, then
+       a lookup in the first cycle after it that misses every table, and
+       lookups after a stretch with the read port idle that hit only the
+       entries written since
+   * - ``unit_ind``
+     - ``ind_set`` and ``ind_tag`` against the specification; hit, way,
+       ``fall`` and target in every P2 cycle; a hit held while P2 waits, P1
+       reads other sets and the entry is rewritten; a write and a lookup of
+       one entry in consecutive cycles in both orders; victim order, claimed
+       ways, confidence up and down with saturation, set decrements, a wrong
+       hit rewritten; a duplicate tag cleared by a lookup; ``chk_write_o``
+       and ``chk_way_o`` on every valid check; ``hit_o`` low in reset;
+       resets in mid-traffic with writes, counter changes and lookups
+       ignored in reset; a lookup in the first cycle after reset
    * - ``unit_pred_train``
      - a block that missed trained twice while both records wait (the
        second adds a slot before the first's and both stay, in one way); a

@@ -238,7 +238,8 @@ A training check is compared in every cycle with ``chk_i.valid`` set:
 changes reach the model in cycles with ``chk_apply_i``. A write that a
 check asks for is queued as the update buffer would queue it, its way is
 claimed for later checks of the same set, and it lands in a cycle in which
-P1 would not move, or steals a cycle when more than six wait. One check in
+P1 would not move, or steals a cycle when more than six wait and now and
+then before that. One check in
 eight also claims a random way, as a record the bench does not model would.
 Checks come from recent lookups with the hit and way they saw, from contexts
 that were not looked up, and now and then with ``valid`` low, which must
@@ -263,7 +264,7 @@ hit, and for one to three cycles in reset drives writes to way 0 of that
 set, counter changes and lookups. ``hit_o`` must stay low in reset. After
 it, a lookup in the first cycle must miss, and a miss in that set must
 choose way 0, which it would not if the write in reset had been taken. A
-plain reset follows the last phase. The bench fails unless it saw at least
+plain reset with a lookup in its first cycle follows the last phase. The bench fails unless it saw at least
 1,000 hits and 1,000 held hit cycles, new ways, ways replaced at confidence
 0 and after a wrong hit, decrements of a whole set, misses with claimed ways
 and a cleared duplicate.

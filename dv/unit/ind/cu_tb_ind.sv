@@ -74,9 +74,9 @@ module cu_tb_ind;
                                             logic [PathHistWidth-1:0] path);
     context_t c;
     c.start = start;
-    c.path = path;
-    c.set = spec_set(start, path);
-    c.tag = spec_tag(start, path);
+    c.path  = path;
+    c.set   = spec_set(start, path);
+    c.tag   = spec_tag(start, path);
     return c;
   endfunction
 
@@ -137,7 +137,8 @@ module cu_tb_ind;
   context_t p1_block;
   lookup_t p2_look;
   bit looked_since_reset;
-  // sets whose duplicate clear may land in this or the next cycle
+  // The cycle in which a duplicate is cleared is not specified, so checks of
+  // that set are skipped until the end of the cycle after the compare.
   int clear_set = -1;
   int clear_until = 0;
 
@@ -186,10 +187,8 @@ module cu_tb_ind;
   // Way that a wrong target takes: the lowest invalid way, else the lowest
   // with confidence 0, skipping claimed ways. -1 when there is none.
   function automatic int model_victim(ind_chk_t c);
-    for (int w = 0; w < IndWays; w++)
-    if (!c.claimed[w] && !table_q[c.set][w].valid) return w;
-    for (int w = 0; w < IndWays; w++)
-    if (!c.claimed[w] && table_q[c.set][w].conf == 0) return w;
+    for (int w = 0; w < IndWays; w++) if (!c.claimed[w] && !table_q[c.set][w].valid) return w;
+    for (int w = 0; w < IndWays; w++) if (!c.claimed[w] && table_q[c.set][w].conf == 0) return w;
     return -1;
   endfunction
 
@@ -216,8 +215,7 @@ module cu_tb_ind;
     end else if (c.hit && !write) begin
       table_q[c.set][c.way].conf--;
     end else if (!c.hit && !c.correct && !write) begin
-      for (int w = 0; w < IndWays; w++)
-      if (table_q[c.set][w].conf > 0) table_q[c.set][w].conf--;
+      for (int w = 0; w < IndWays; w++) if (table_q[c.set][w].conf > 0) table_q[c.set][w].conf--;
       set_decrements++;
     end
     if (write && c.hit) hit_replaces++;
@@ -306,14 +304,30 @@ module cu_tb_ind;
 
   task automatic check_lookup();
     if (hit_o !== p2_look.hit)
-      $fatal(1, "hit_o %b, want %b (set %0d tag %h, cycle %0d)", hit_o, p2_look.hit, p2_look.set,
-             p2_look.tag, cycle);
+      $fatal(
+          1,
+          "hit_o %b, want %b (set %0d tag %h, cycle %0d)",
+          hit_o,
+          p2_look.hit,
+          p2_look.set,
+          p2_look.tag,
+          cycle
+      );
     if (p2_look.hit &&
         (hit_way_o !== IndWayWidth'(p2_look.way) || hit_fall_o !== p2_look.data.fall ||
          hit_target_o !== p2_look.data.target))
-      $fatal(1, "hit way %0d fall %b target %h, want way %0d fall %b target %h (set %0d, cycle %0d)",
-             hit_way_o, hit_fall_o, hit_target_o, p2_look.way, p2_look.data.fall,
-             p2_look.data.target, p2_look.set, cycle);
+      $fatal(
+          1,
+          "hit way %0d fall %b target %h, want way %0d fall %b target %h (set %0d, cycle %0d)",
+          hit_way_o,
+          hit_fall_o,
+          hit_target_o,
+          p2_look.way,
+          p2_look.data.fall,
+          p2_look.data.target,
+          p2_look.set,
+          cycle
+      );
   endtask
 
   // Drive at the falling edge, check 1 ns later, update the model at the rising edge
@@ -322,9 +336,9 @@ module cu_tb_ind;
     bit expect_write;
     int expect_way;
 
-    rd_req_i = s.rd_req;
+    rd_req_i  = s.rd_req;
     rd_fire_i = s.rd_fire;
-    rd_set_i = IndSetWidth'(s.rd_set);
+    rd_set_i  = IndSetWidth'(s.rd_set);
     if (p2_full) cmp_tag_i = p2_look.tag;
     chk_i = s.chk;
     chk_apply_i = s.chk_apply;
@@ -334,6 +348,9 @@ module cu_tb_ind;
     wr_entry_i = s.wr_rec.entry;
     #1;
 
+    // The specification gives hit_o no value from reset to the first compare
+    // after it. We expect it low there, as the result flops of a production
+    // table are reset.
     if (!rst_ni) begin
       if (hit_o !== 1'b0) $fatal(1, "hit_o high in reset (cycle %0d)", cycle);
       reset_cycles++;
@@ -346,12 +363,29 @@ module cu_tb_ind;
     if (rst_ni && s.chk.valid && !(clear_set == int'(s.chk.set) && cycle <= clear_until)) begin
       model_check(s.chk, expect_write, expect_way);
       if (chk_write_o !== expect_write)
-        $fatal(1, "chk_write_o %b, want %b (set %0d hit %b way %0d correct %b claimed %b, cycle %0d)",
-               chk_write_o, expect_write, s.chk.set, s.chk.hit, s.chk.way, s.chk.correct,
-               s.chk.claimed, cycle);
+        $fatal(
+            1,
+            "chk_write_o %b, want %b (set %0d hit %b way %0d correct %b claimed %b, cycle %0d)",
+            chk_write_o,
+            expect_write,
+            s.chk.set,
+            s.chk.hit,
+            s.chk.way,
+            s.chk.correct,
+            s.chk.claimed,
+            cycle
+        );
       if (expect_write && chk_way_o !== IndWayWidth'(expect_way))
-        $fatal(1, "chk_way_o %0d, want %0d (set %0d hit %b claimed %b, cycle %0d)", chk_way_o,
-               expect_way, s.chk.set, s.chk.hit, s.chk.claimed, cycle);
+        $fatal(
+            1,
+            "chk_way_o %0d, want %0d (set %0d hit %b claimed %b, cycle %0d)",
+            chk_way_o,
+            expect_way,
+            s.chk.set,
+            s.chk.hit,
+            s.chk.claimed,
+            cycle
+        );
       checks++;
     end
 
@@ -473,11 +507,33 @@ module cu_tb_ind;
     for (int n = 0; n < 20000; n++) begin
       logic [VaddrWidth-1:0] start = {$urandom(), $urandom()};
       logic [PathHistWidth-1:0] path = PathHistWidth'($urandom());
-      if (int'(ind_set(start, path)) != spec_set(start, path) ||
-          ind_tag(start, path) != spec_tag(start, path))
-        $fatal(1, "ind_set/ind_tag of start %h path %h: %0d/%h, want %0d/%h", start, path,
-               ind_set(start, path), ind_tag(start, path), spec_set(start, path),
-               spec_tag(start, path));
+      if (int'(ind_set(
+              start, path
+          )) != spec_set(
+              start, path
+          ) || ind_tag(
+              start, path
+          ) != spec_tag(
+              start, path
+          ))
+        $fatal(
+            1,
+            "ind_set/ind_tag of start %h path %h: %0d/%h, want %0d/%h",
+            start,
+            path,
+            ind_set(
+                start, path
+            ),
+            ind_tag(
+                start, path
+            ),
+            spec_set(
+                start, path
+            ),
+            spec_tag(
+                start, path
+            )
+        );
     end
     for (int n = 0; n < 2; n++) begin
       seen.delete();
@@ -717,13 +773,14 @@ module cu_tb_ind;
       s.wr_rec = pending[0];
     end else begin
       s.rd_fire = p1_full && (!p2_full || s.p2_leave) && ($urandom() % 10) != 0;
-      s.rd_req = s.rd_fire || (p1_full && ($urandom() % 4) != 0) || ($urandom() % 10) == 0;
-      s.rd_set = p1_full && ($urandom() % 3) != 0 ? p1_block.set : int'($urandom() % IndSets);
+      s.rd_req  = s.rd_fire || (p1_full && ($urandom() % 4) != 0) || ($urandom() % 10) == 0;
+      s.rd_set  = p1_full && ($urandom() % 3) != 0 ? p1_block.set : int'($urandom() % IndSets);
       if (s.rd_fire) s.rd_set = p1_block.set;
     end
     if (($urandom() % 3) != 0) begin
       s.chk = rand_check();
-      // a counter change never meets a write of its own set
+      // a counter change never meets a write of its own set, because which
+      // one wins is not specified
       s.chk_apply = !(s.wr && int'(s.chk.set) == s.wr_rec.set) && ($urandom() % 4) != 0 &&
           pending.size() < BufferEntries;
       if (s.wr && int'(s.chk.set) == s.wr_rec.set) s.chk.valid = 0;
@@ -749,7 +806,7 @@ module cu_tb_ind;
     context_t known = contexts[0];
     int known_way = -1;
     for (int w = 0; w < IndWays; w++)
-    if (table_q[known.set][w].valid && table_q[known.set][w].data.tag == known.tag) known_way = w;
+      if (table_q[known.set][w].valid && table_q[known.set][w].data.tag == known.tag) known_way = w;
     if (known_way < 0) begin
       step(write_now(known.set, 0, rand_entry(known.tag)));
       known_way = 0;
@@ -766,10 +823,19 @@ module cu_tb_ind;
     for (int unsigned i = 0; i < reset_len; i++) begin
       s = quiet();
       s.wr = 1;
-      s.wr_rec = '{set: (i % 2) == 0 ? known.set : int'($urandom() % IndSets), way: 0,
-                   entry: rand_entry(known.tag)};
-      s.chk = '{valid: 1'b1, set: IndSetWidth'(known.set), hit: 1'b1, way: '0, correct: 1'b1,
-                claimed: '0};
+      s.wr_rec = '{
+          set: (i % 2) == 0 ? known.set : int'($urandom() % IndSets),
+          way: 0,
+          entry: rand_entry(known.tag)
+      };
+      s.chk = '{
+          valid: 1'b1,
+          set: IndSetWidth'(known.set),
+          hit: 1'b1,
+          way: '0,
+          correct: 1'b1,
+          claimed: '0
+      };
       s.chk_apply = 1;
       s.rd_req = 1;
       s.rd_fire = 1;

@@ -1003,8 +1003,8 @@ module cu_tb_tage;
     r.entry.resolve.br_type = BrCond;
     r.entry.resolve.taken = 1'b1;
     p = model_plan(r.entry);
-    if (p.alloc_table != t) $fatal(1, "bench: allocation record for table %0d goes to %0d", t,
-                                   p.alloc_table);
+    if (p.alloc_table != t)
+      $fatal(1, "bench: allocation record for table %0d goes to %0d", t, p.alloc_table);
     return r;
   endfunction
 
@@ -1110,8 +1110,12 @@ module cu_tb_tage;
       lookup_now(starts[n]);
       step(quiet());
       if ((p3_pred.meta.provider != 0) != (n < 2))
-        $fatal(1, "bench: start %h provider %0d after the second reset", starts[n],
-               p3_pred.meta.provider);
+        $fatal(
+            1,
+            "bench: start %h provider %0d after the second reset",
+            starts[n],
+            p3_pred.meta.provider
+        );
     end
     reset_cases++;
   endtask

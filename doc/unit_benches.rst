@@ -250,7 +250,7 @@ of a set written and read back with tags that miss and a ``fall`` entry, a
 hit held for eight cycles while P1 reads other sets and the held entry is
 rewritten, a write followed by a lookup of the same entry in the next cycle,
 a write in the compare cycle of a lookup of the same entry (P2 must show the
-entry as read), and the replacement rules: claimed ways skipped, the lowest
+entry as read, whether it hit or missed), and the replacement rules: claimed ways skipped, the lowest
 way at confidence 0, saturation at 3, a way at 3 that survives three
 conflicting misses and goes on the fourth, wrong hits counted down and then
 rewritten, and a decrement that stops at 0. Two ways with one tag must give

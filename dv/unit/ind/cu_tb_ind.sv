@@ -609,11 +609,13 @@ module cu_tb_ind;
     if (p2_look.data != new_entry) $fatal(1, "bench: hold case did not read the new entry");
   endtask
 
-  // A write and a lookup of one entry back to back in both orders, and a
-  // write in the compare cycle that replaces the way with another tag
+  // A write and a lookup of one entry back to back in both orders, a write in
+  // the compare cycle that replaces the way with another tag, and a held miss
+  // whose entry is written
   task automatic case_meet();
     context_t c = context_in_set(start_pool[3], hot_set[3]);
     context_t d = fresh_context(hot_set[3], 4, '{c});
+    context_t e;
     stim_t s;
     // write, then a lookup in the next cycle sees it
     step(write_now(c.set, 2, rand_entry(c.tag)));
@@ -634,6 +636,14 @@ module cu_tb_ind;
     look(c);
     if (p2_look.hit) $fatal(1, "bench: meet case still hits the old tag");
     look(d);
+    // a miss stays a miss while the entry it looked for is written
+    e = fresh_context(hot_set[3], 5, '{c, d});
+    step(fire(e));
+    step(write_now(e.set, 0, rand_entry(e.tag)));
+    repeat (2) step(quiet());
+    if (p2_look.hit) $fatal(1, "bench: meet case miss turned into a hit");
+    look(e);
+    if (!p2_look.hit) $fatal(1, "bench: meet case write not read back");
   endtask
 
   // Victim order, claimed ways, confidence up and down, and a way that keeps

@@ -76,7 +76,10 @@ Prediction
 The RAMs are read in the cycle P1 fires and return at P2, where the output is
 used at once and also captured, because P2 may wait over a training write that
 leaves the RAM output unknown. The valid bits and useful counters are read from
-the flops at P1 and registered. The tags for P2 are computed at P1 and
+the flops at P1 and registered. These registers (a table's ``p2_valid_o`` and
+``p2_useful_o``) are control state and reset to zero, so a table shows an
+invalid entry with a useful counter of 0 from reset until its first read, and
+a read keeps them until the next one. The tags for P2 are computed at P1 and
 registered. At P2:
 
 #. A table hits when its entry is valid and its tag equals the block's tag.

@@ -1,10 +1,10 @@
 Unit testbenches
 ================
 
-Ten units are verified on their own, because their corner cases are hard
+Eleven units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
-target queue, the instruction cache, the ITLB, the direction predictor, the
-indirect target table, the predecode stages of the slow path, the micro-op
+target queue, the instruction cache, the ITLB, the direction predictor, one
+tagged table of the direction predictor, the indirect target table, the predecode stages of the slow path, the micro-op
 cache's fill unit and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
@@ -213,6 +213,67 @@ may hit. The RAM words written during reset are the ones already stored, so
 the model stays exact whether the RAM took them or not. P3 outputs are not
 checked between a reset and the first P2 fire after it, because the
 specification defines them only from a P2 fire on.
+
+Tagged table
+------------
+
+The bench drives one ``cu_tage_table`` as P1 and the training write of
+``cu_tage`` would. A read fires with its request, and some cycles request a
+read without firing, as P1 does while it waits. RAM writes come in cycles
+without a read request. State writes (``StateWrite``, ``StateDec``) and
+aging come in any cycle, also in the cycle of a read of the same entry.
+Three quarters of the indices come from twelve hot entries, so reads, holds
+and writes meet on one entry often.
+
+The model holds the valid bit and useful counter of every entry, the RAM
+word of every entry once it has been written, and the registered read state.
+The valid bits and counters are cleared by reset and the words are kept. A
+read takes the flops as they are in its cycle. Aging halves every counter, a
+state write in the same cycle replaces the halved value, and a decrement in
+that cycle starts from the value before halving (both as "Aging" in
+:doc:`history` states). ``p2_valid_o`` and ``p2_useful_o`` are compared in
+every cycle, in reset as well, and again 0.5 ns after reset falls in the
+middle of a cycle. ``p2_entry_o`` is compared in every cycle from a read of
+an entry whose word is known, so a word that is not captured at P2 shows up
+as soon as a RAM write or another read request changes the RAM output.
+
+Directed cases cover 30 cycles after reset with allocations, an aging, a
+decrement and read requests that do not fire, in which the read state must
+stay invalid with a useful counter of 0. Then a written entry is read and
+held over idle cycles, reads of another entry, RAM and state writes of
+itself and a RAM write in the cycle right after the fire. A write followed by
+a read of the entry in the next cycle, back-to-back reads and a read of an
+entry never written follow. The useful counter is written, decremented to 0
+and once more, and a decrement of an invalid entry leaves it invalid. Aging
+meets a write and a decrement of one entry, a read of that entry, and a
+second aging in the next cycle, and a sweep of all 1,024 entries checks every
+counter after it. In the reset case, P2 holds a valid entry when reset falls
+in a cycle with an allocation and an aging. While reset is held, the entry
+is rewritten, decremented, read and aged, and a read in the first cycle after
+reset must find it invalid with useful 0 and its old RAM word.
+
+Random traffic runs in three phases of 12,000 cycles on the seeds 101, 102
+and 103 (``+seed=1`` times 100 plus the phase number). Each phase resets four
+times at a random point of a busy cycle, before or after its rising edge,
+drives random reads, writes and agings for one to four cycles while reset is
+held, and reads an entry that was valid before the reset in the first cycle
+after it. A final reset is followed by 30 cycles without a read and 1,000
+random cycles. The bench fails unless it saw at least 100 valid reads with
+each useful value, 20 reads of unwritten entries, 100 held cycles over a RAM
+write of the held entry and 100 over other read requests, 50 state writes
+meeting a read of their entry, 100 decrements at 0, 100 agings (20 with a
+write and 5 with a decrement of a counter above 1), 12 resets in traffic and
+12 first reads of an entry that was valid before its reset.
+
+RAM writes driven in reset carry the word the entry already holds, so the
+model is exact whether the RAM takes them or not. The last case then writes
+another word in the cycle reset falls and while it is held, and a read after
+reset must show the old word, since no port accepts a transfer in reset. The
+table takes these writes, so ``unit_tage_table`` fails there and is listed
+as a known issue. Where the specification is silent, the bench assumes that
+a read request without a fire changes no output, that ``p2_entry_o`` is
+undefined from reset until a read of a written entry, and that a state write
+or aging in the cycle of a read leaves the read with the values before it.
 
 Indirect target table
 ---------------------
@@ -438,6 +499,15 @@ and phases of up to 13 records make the buffer steal cycles.
        a lookup in the first cycle after it that misses every table, and
        lookups after a stretch with the read port idle that hit only the
        entries written since
+   * - ``unit_tage_table``
+     - ``p2_valid_o`` and ``p2_useful_o`` in every cycle, in reset and
+       from reset until the first read; ``p2_entry_o`` from every read of a
+       written entry, held over idle cycles, read requests that do not fire
+       and RAM writes; state writes, decrements down to 0 and not below,
+       RAM writes, aging of every entry with a write or decrement of one
+       entry in the same cycle; resets in mid-traffic with traffic ignored
+       in reset; a read of a formerly valid entry in the first cycle after
+       reset; RAM writes in reset not taken
    * - ``unit_ind``
      - ``ind_set`` and ``ind_tag`` against the specification; hit, way,
        ``fall`` and target in every P2 cycle; a hit held while P2 waits, P1

@@ -4,8 +4,9 @@ Unit testbenches
 Eleven units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
 target queue, the instruction cache, the ITLB, the direction predictor, one
-tagged table of the direction predictor, the indirect target table, the predecode stages of the slow path, the micro-op
-cache's fill unit and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+of its tagged tables, the indirect target table, the predecode stages of the
+slow path, the micro-op cache's fill unit and the predictor's training path.
+Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed

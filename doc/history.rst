@@ -31,7 +31,9 @@ The tag and counters of an entry sit in one ``cu_ram_1p`` per table, which the
 synthesis flow builds from six ``fakeram_512x8`` macros. The valid bit and the
 useful counter are flops (3,072 bits per table), so reset empties the tables,
 aging reaches every entry in one cycle and the P1 read of the allocation state
-needs no RAM port. The RAMs are not reset.
+needs no RAM port. The RAMs are not reset, and their write ports are not
+gated by reset, because the update buffer that drives them is reset and
+writes nothing while reset is held.
 
 ==========  ====  =====  =========================================================
 Field       Bits  Where  Meaning

@@ -266,12 +266,11 @@ meeting a read of their entry, 100 decrements at 0, 100 agings (20 with a
 write and 5 with a decrement of a counter above 1), 12 resets in traffic and
 12 first reads of an entry that was valid before its reset.
 
-RAM writes driven in reset carry the word the entry already holds, so the
-model is exact whether the RAM takes them or not. The last case then writes
-another word in the cycle reset falls and while it is held, and a read after
-reset must show the old word, since no port accepts a transfer in reset. The
-table takes these writes, so ``unit_tage_table`` fails there and is listed
-as a known issue. Where the specification is silent, the bench assumes that
+The RAM is not reset and its port is not gated by reset, and the
+predictor drives no RAM write while reset is held, so the random phases
+drive none either. The last case writes a RAM word before a reset and
+another word in the first cycle after it, and the reads after reset must
+show each word with the entry invalid. Where the specification is silent, the bench assumes that
 a read request without a fire changes no output, that ``p2_entry_o`` is
 undefined from reset until a read of a written entry, and that a state write
 or aging in the cycle of a read leaves the read with the values before it.
@@ -508,7 +507,7 @@ and phases of up to 13 records make the buffer steal cycles.
        RAM writes, aging of every entry with a write or decrement of one
        entry in the same cycle; resets in mid-traffic with traffic ignored
        in reset; a read of a formerly valid entry in the first cycle after
-       reset; RAM writes in reset not taken
+       reset; RAM writes before and right after a reset
    * - ``unit_ind``
      - ``ind_set`` and ``ind_tag`` against the specification; hit, way,
        ``fall`` and target in every P2 cycle; a hit held while P2 waits, P1

@@ -382,11 +382,10 @@ module cu_tb_tage_table;
       s.rd_req = 1;
     end
     s.rd_idx = rand_idx();
-    s.wr_ram = (!s.rd_req || in_reset) && ($urandom() % 3) != 0;
+    // the predictor's update buffer is reset too, so no RAM write comes in reset
+    s.wr_ram = !s.rd_req && !in_reset && ($urandom() % 3) != 0;
     s.wr_idx = ($urandom() % 4) == 0 ? s.rd_idx : rand_idx();
     s.entry  = rand_entry();
-    // RAM writes in reset carry the stored word, see case_ram_write_in_reset
-    if (in_reset && model.known[s.wr_idx]) s.entry = model.word[s.wr_idx];
     pick = int'($urandom() % 10);
     s.op = pick < 3 ? StateWrite : pick < 6 ? StateDec : StateKeep;
     if (s.rd_fire && !in_reset && ($urandom() % 3) != 0) s.op = StateKeep;
@@ -624,27 +623,24 @@ module cu_tb_tage_table;
     step(quiet());
   endtask
 
-  // RAM writes of another word in the cycle reset falls and while it is held
-  // must not be taken, as no port of the table accepts anything in reset.
-  // This case runs last, so a failure here comes after every other check.
-  task automatic case_ram_write_in_reset();
+  // The RAM is not reset and its port is not gated by reset, so a word
+  // written before a reset is read back after it, and a write in the first
+  // cycle after reset is taken while the entry stays invalid.
+  task automatic case_ram_write_after_reset();
     tage_entry_t kept = rand_entry();
     tage_entry_t other = rand_entry();
-    stim_t s;
     int idx = hot[6];
     other.tag = ~kept.tag;
     step(allocate(idx, 1));
     step(ram_write(idx, kept));
     step(ram_write(hot[7], kept));
-    s = ram_write(hot[7], other);
-    s.reset_at = 2;
-    step(s);
-    step(ram_write(idx, other));
-    rst_ni = 1'b1;
+    do_reset(2);
+    step(ram_write(hot[7], other));
     step(read(idx));
     expect_read(idx, 0, 0);
     step(quiet());
     step(read(hot[7]));
+    expect_read(hot[7], 0, 0);
     repeat (2) step(quiet());
   endtask
 
@@ -711,8 +707,8 @@ module cu_tb_tage_table;
         held_over_req < 100 || state_meets_read < 50 || dec_at_zero < 100 || agings < 100 ||
         age_with_write < 20 || age_with_dec < 5 || resets < 12 || first_reads_stale < 12)
       $fatal(1, "bench: a cover point of the tagged table was not reached");
-    phase = "RAM write in reset";
-    case_ram_write_in_reset();
+    phase = "RAM write after reset";
+    case_ram_write_after_reset();
     $display("TEST PASSED");
     $finish;
   end

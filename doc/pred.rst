@@ -351,6 +351,36 @@ skipping ways that a waiting record of the same set is about to write. So the
 table only takes jumps whose target the BTB got wrong, and an entry that keeps
 predicting right survives three conflicting misses.
 
+Port timing
+~~~~~~~~~~~
+
+``cu_ind`` has one read, one compare, one training check and one write port.
+Their timing and what happens where two of them meet:
+
+=================================  =============================================
+Event                              Behaviour
+=================================  =============================================
+``rd_fire_i`` in cycle t           the four ways are read; ``rd_req_i`` is high
+                                   with it and ``wr_valid_i`` is low
+compare in t + 1                   ``hit_o``, ``hit_way_o``, ``hit_fall_o`` and
+                                   ``hit_target_o`` from the RAM words and
+                                   ``cmp_tag_i``; the lowest matching way wins
+P2 waits after t + 1               the outputs keep the compare's result,
+                                   whatever is read or written meanwhile
+reset and until the first compare  ``hit_o`` is low
+duplicate tag at the compare       every matching way other than the winner is
+                                   cleared at the end of the compare cycle
+training check                     ``chk_write_o`` and ``chk_way_o`` follow
+                                   ``chk_i`` and the current flops in the same
+                                   cycle; counters change at the clock edge of
+                                   a cycle with ``chk_apply_i``
+write and counter change of one    the write wins: the way becomes valid with
+way in one cycle                   confidence 0; other ways of the set take
+                                   their counter change
+write and duplicate clear of one   the write wins and the way stays valid
+way in one cycle
+=================================  =============================================
+
 Dispatch loop bound
 ~~~~~~~~~~~~~~~~~~~
 

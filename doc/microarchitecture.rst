@@ -107,8 +107,8 @@ A+3    P2              BTB data, translation, FTQ enqueue, provisional dispatch
 A+4    P3 and S1       final prediction and override; cache tag compare, way
                        select and align
 A+5    S2              predecode, prediction check, early redirect, placeholder
-                       allocation
-A+6    decode          six decoders, micro-op queue write
+                       allocation, instruction buffer write with RVC expansion
+A+6    decode          buffer read, six decoders, micro-op queue write
 A+7    deliver         first micro-op leaves the queue
 =====  ==============  ==========================================================
 

@@ -20,8 +20,9 @@ d      dispatch  block handshake, cache request issued combinationally
 d+1    S1        cache response, rotation, final record of a provisional
                  block
 d+2    S2        instruction starts, micro-op count, prediction check,
-                 early redirect, allocation, hand-off to the decoders
-d+3    decode    decoders write micro-ops into their placeholders
+                 early redirect, allocation, instruction buffer write
+d+3    decode    buffer read, decoders write micro-ops into their
+                 placeholders
 d+4    deliver   first micro-op leaves the queue
 =====  ========  ===========================================================
 
@@ -222,6 +223,52 @@ Allocation field          Value
                           slot
 ``from_fast``             0
 ========================  ====================================================
+
+Decoders
+--------
+
+``cu_decode`` keeps a 32-entry ring of instructions between predecode and the
+six decoders. Predecode hands over a whole block in one cycle, so the ring
+takes a block only while it holds at most 16 entries (``insn_ready_o`` is a
+register computed from that count). Every instruction of the hand-off
+carries its first placeholder (``slot``), so the decode stage only has to
+pack micro-ops into its eight write ports.
+
+The work is split over S2 and the decode cycle as follows.
+
+=====  ==============================================================
+Cycle  Work
+=====  ==============================================================
+d+2    Predecode packs the block's instructions into lanes late in
+       the cycle. The ring writes all 16 entries behind its tail,
+       whether or not the lane is valid, so its write enables come
+       from registers. Each entry is prepared on the way in: a
+       compressed instruction is expanded (an illegal one keeps its
+       raw parcel and a flag), and an AMO other than ``lr`` and
+       ``sc`` is marked as cracking. The new count adds the arrivals
+       last, and the six one-hot lane selects for the next cycle are
+       registered from the new head.
+d+3    Each lane reads its entry through its registered select. The
+       six decoders decode 32-bit instructions only. The crack bits
+       of the lanes give each lane its first write port (its lane
+       number plus the cracks before it), and lanes that do not fit
+       the eight ports stay for the next cycle. A lane of a block
+       that this cycle's squash drops is not written. The queue
+       writes every micro-op into its placeholder and sets its filled
+       bit.
+d+4    The first micro-op can leave the queue.
+=====  ==============================================================
+
+With six instructions and no AMO, six ports are used. Two cracking AMOs in
+lanes 1 and 3 put lane 0 on port 0, lane 1 on ports 1 and 2, lane 2 on port
+3, lane 3 on ports 4 and 5, lane 4 on port 6 and lane 5 on port 7. A third AMO
+in lane 4 would need ports 6 and 7, so lane 4 fits and lane 5 waits.
+
+A squash that keeps older blocks counts the ring entries it keeps. The ring
+is in FTQ order and each hand-off is one block, so the survivors are a prefix
+of the ring followed by all or none of this cycle's arrivals. Every lane of
+the hand-off carries the block's FTQ pointer straight from the S2 register for
+this check.
 
 Micro-op queue
 --------------

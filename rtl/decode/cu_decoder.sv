@@ -1,9 +1,8 @@
-// One instruction into one or two micro-ops with their queue entries.
-// A compressed instruction is expanded first, then every instruction goes
-// through the same 32-bit decode. AMOs other than lr and sc come out as two
-// micro-ops, wr_o[0] then wr_o[1] in the following queue entry. crack_o is
-// taken straight from the raw bits so that the write budget of the decode
-// stage does not wait on the full decode.
+// One prepared instruction into one or two micro-ops with their queue entries.
+// The instruction buffer has already expanded a compressed instruction and
+// worked out whether it cracks, so every instruction takes the same 32-bit
+// decode here. AMOs other than lr and sc come out as two micro-ops, wr_o[0]
+// then wr_o[1] in the next queue entry.
 `include "cu_assert.svh"
 
 module cu_decoder
@@ -11,9 +10,12 @@ module cu_decoder
 (
     input  logic              clk_i,
     input  logic              rst_ni,
+    // bits hold the prepared instruction: the expansion of a legal compressed
+    // one, the raw parcel of an illegal one, and a 32-bit one as fetched
     input  pd_insn_t          insn_i,
-    output uopq_write_t [1:0] wr_o,
-    output logic              crack_o
+    input  logic              rvc_illegal_i,
+    input  logic              crack_i,
+    output uopq_write_t [1:0] wr_o
 );
 
   // opcodes
@@ -92,18 +94,8 @@ module cu_decoder
 
   localparam logic [4:0] RegZero = 5'd0;
 
-  // expansion
-  logic [31:0] rvc_insn;
-  logic        rvc_illegal;
-
-  cu_rvc_expand u_rvc_expand (
-      .parcel_i (insn_i.bits[15:0]),
-      .insn_o   (rvc_insn),
-      .illegal_o(rvc_illegal)
-  );
-
   logic [31:0] insn;
-  assign insn = insn_i.rvc ? rvc_insn : insn_i.bits;
+  assign insn = insn_i.bits;
 
   // instruction fields
   logic [6:0] opcode;
@@ -164,21 +156,6 @@ module cu_decoder
   end
 
   assign amo_width_ok = (funct3 == F3Word) || (funct3 == F3Double);
-
-  logic amo_rmw_raw;
-
-  always_comb begin
-    unique case (insn_i.bits[31:27])
-      AmoSwap, AmoAdd, AmoXor, AmoAnd, AmoOr, AmoMin, AmoMax, AmoMinu, AmoMaxu: amo_rmw_raw = 1'b1;
-      default: amo_rmw_raw = 1'b0;
-    endcase
-  end
-
-  // Taken from the raw bits on purpose: a compressed or faulting instruction
-  // never cracks, and this keeps the expander off the budget path.
-  assign crack_o = !insn_i.rvc && (insn_i.fault == FaultNone) &&
-      (insn_i.bits[6:0] == OpAmo) && (insn_i.bits[14:12] == F3Word || insn_i.bits[14:12] == F3Double) &&
-      amo_rmw_raw;
 
   // main decode
   logic              legal;
@@ -529,7 +506,7 @@ module cu_decoder
   logic rd_writes;
 
   assign is_fault   = (insn_i.fault != FaultNone);
-  assign is_illegal = !legal || (insn_i.rvc && rvc_illegal);
+  assign is_illegal = !legal || (insn_i.rvc && rvc_illegal_i);
   assign rd_writes  = rd_valid && (rd_fp || rd_idx != RegZero);
 
   uop_t base;
@@ -552,6 +529,7 @@ module cu_decoder
       base.fault_second = insn_i.fault_second;
     end else if (is_illegal) begin
       base.uclass = UcIllegal;
+      // an illegal compressed instruction was prepared as its raw parcel
       base.insn   = insn_i.rvc ? {16'b0, insn_i.bits[15:0]} : insn_i.bits;
       base.funct3 = base.insn[14:12];
       base.funct7 = base.insn[31:25];
@@ -586,7 +564,7 @@ module cu_decoder
     wr_o[1].slot = insn_i.slot + 1'b1;
     wr_o[1].uop  = base;
 
-    if (crack_o) begin
+    if (crack_i) begin
       wr_o[0].uop.rs2        = '0;
       wr_o[0].uop.crack_last = 1'b0;
       wr_o[0].uop.pred_taken = 1'b0;
@@ -598,9 +576,10 @@ module cu_decoder
     end
   end
 
-  // The decoder has no state. The clock only samples the checks below.
-  `CU_ASSERT(CrackIsAmo, crack_o |-> (base.uclass == UcAmo))
-  `CU_ASSERT(UncrackedAmoIsLrSc,
-             (base.uclass == UcAmo && !crack_o) |-> (funct5 == AmoLr || funct5 == AmoSc))
+  // The decoder has no state. The clock only samples the checks below, and the
+  // checks that need the lane valid sit in cu_decode, because a lane past the
+  // ring's count reads an entry that may never have been written.
+  `CU_ASSERT(CompressedNeverCracks, crack_i |-> !insn_i.rvc)
+  `CU_ASSERT(FaultNeverCracks, crack_i |-> !is_fault)
 
 endmodule

@@ -388,7 +388,9 @@ module cu_pdcheck
     end
   end
 
-  // lane n takes the instruction of rank n
+  // Lane n takes the instruction of rank n. Every lane carries the block's
+  // pointer straight from the register, so the decoders' squash check does not
+  // wait for the lane selection.
   always_comb begin
     for (int n = 0; n < MaxBlockInsns; n++) begin
       insn_valid_o[n] = 1'b0;
@@ -399,6 +401,7 @@ module cu_pdcheck
           insn_o[n] = insn_o[n] | rec[k];
         end
       end
+      insn_o[n].ftq = blk_i.ptr;
     end
   end
 

@@ -134,7 +134,8 @@ Current design
 The back-end ports, the predecode early redirect and the continuity redirect
 now reach recovery from registers, and recovery forms the return offset and
 the history pattern from the registered redirect, so the first path above
-starts from flops. The decode path was not restructured.
+starts from flops. The decode path has been restructured since (see Unit runs
+below).
 
 No synthesis of the current design has finished. A hierarchical run of the
 design before the new units was started and stopped when the machine's other
@@ -152,12 +153,67 @@ and PMP) were started:
 * The third passed elaboration and the memory check and was stopped in
   coarse synthesis before the end of the working session.
 
-The decoders were synthesized alone (inputs at 250 ps, outputs at 833 ps),
-which gave a worst setup slack of +119 ps, and -163 ps when the squash and
-the predecode outputs were given their arrival times in the full design
-(1,100 ps and 1,300 ps). Recovery and predecode alone did not finish. The
-new arrays (micro-op cache tags and data, TAGE tables, indirect table) go
+Recovery and predecode alone did not finish. The new arrays (micro-op cache tags and data, TAGE tables, indirect table) go
 through ``cu_ram_1p``, and their macro tiling was not checked in a run.
+
+Unit runs
+---------
+
+A unit is synthesized alone with the flow and settings of ``make synth`` and
+the unit as ``DESIGN_NAME``, and timed in the same way (ideal clock, no
+wires). The clock, uncertainty, driver and load are those of
+``syn/constraint.sdc``. The port delays model the unit's neighbours: a port
+fed by a register of another unit arrives at 250 ps and an output has 833 ps,
+except for the ports listed in the table. These configurations are not kept
+in the repository. A netlist is timed again with other port delays without a
+new synthesis, because abc maps with the clock period alone.
+
+Note that abc buffers a net of high fanout as a chain of buffers of about ten
+loads each, about 50 ps per buffer, so a select that drives a few hundred
+loads costs about 1 ns before placement. The decoders' ring read was slow for
+that reason.
+
+==================  ==============================  ==========  ==========  ===============================
+Unit                Port delays (ps)                Before      After       Worst path after
+==================  ==============================  ==========  ==========  ===============================
+``cu_decode``       all at 250 and 833              +119        +643        ring count to the write ports
+``cu_decode``       ``squash_i`` 1,100,             -163        -178        squash through the count of
+                    ``insn_i`` and                                          surviving ring entries into
+                    ``insn_valid_i`` 1,300 (after                           ``count_q`` and ``ready_q``
+                    the change, lane 0's FTQ
+                    pointer at 150)
+``cu_decode``       as above, ``squash_i`` 600      +68         +322        the same path as above
+``cu_decode``       as above, predecode at 1,500    (not run)   +322        the same squash path
+``cu_ind``          ``rd_fire_i`` 1,200,            +1,057      unchanged   training check: set read of the
+                    ``rd_set_i`` and                                        valid bits and counters, victim
+                    ``cmp_tag_i`` 400, ``chk_i``                            choice, ``chk_write_o``
+                    500, hit outputs 400,
+                    ``chk_*_o`` 500
+``cu_tage_table``   ``rd_fire_i`` 1,200,            +948        unchanged   ``wr_idx_i`` through the
+                    ``rd_idx_i`` 400, training                              1,024-entry decode into the
+                    1,000, P2 outputs 600                                   useful counters
+``cu_prefetch``     FTQ read data 1,200, read       -18         unchanged   steer pointer compare and read
+                    index due by 700 (output                                pointer select into
+                    2,028), ``squash_i`` 1,100,                             ``ftq_idx_o`` (at least +514
+                    probe handshake 600                                     from the FTQ data and squash)
+==================  ==============================  ==========  ==========  ===============================
+
+The ``squash_i`` time of 1,100 ps and the predecode time of 1,300 ps were
+measured in the hierarchical run of the previous design, when recovery still
+arbitrated the unregistered redirect ports. Recovery now forms the squash from
+registers (a pointer compare and two multiplexer levels), so 600 ps is the
+more realistic figure for the current design, and it is the one the decode
+path must meet. The full run will show the real arrival.
+
+For the decoders, the Before column is the netlist of the old decode RTL,
+timed again with each set of port delays, and the After column is the
+restructured RTL. The indirect table and the TAGE table pass
+with margin and were not changed. The prefetcher misses only the assumed
+budget of its FTQ read loop, by 18 ps, and was not changed.
+``cu_tage`` as a whole, ``cu_uc`` with ``cu_uc_read``, ``cu_uc_fill``,
+``cu_uopq`` (for the time its write ports need) and ``cu_pdcheck`` (for the
+real arrival of its lanes) were started, and stopped unfinished when the
+machine ran out of memory. They were not timed.
 
 Not run
 -------

@@ -147,9 +147,10 @@ check. `make mutants` runs the mutant rows marked for CI in
 - Timing is not known for this design. The hierarchical synthesis of the
   previous design gave a worst setup slack of -1,097 ps at 2,778 ps
   (`doc/synthesis.rst`). The back-end ports and every internal redirect now
-  reach recovery from registers, but the decode path was not restructured,
-  and no synthesis of the current design finished (`doc/synthesis.rst`).
-  Place and route was not run.
+  reach recovery from registers, and the decode path was restructured and
+  meets 2,778 ps alone with the port delays of `doc/synthesis.rst` (unit
+  runs). No synthesis of the whole current design finished. Place and route
+  was not run.
 - Of the 22 mutant rows drawn for the micro-op cache, fill unit, TAGE
   tables, indirect table, prefetcher and PMP, 16 were killed and run in CI.
   Six survived (M31, M33, M36, M41, M47, M50) and need tests

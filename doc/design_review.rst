@@ -151,4 +151,5 @@ is in the known issues (``dv/tests/known_issues.txt``).
        read, and P3 keeps the path that the final range selects.
      - Built: the block goes to both paths and the cache cancels the slow
        path's copy when P3 confirms coverage. ``uc_switch`` measures the
-       switch; ``uc_redirect_latency`` is in the known issues (it hangs).
+       switch and ``uc_redirect_latency`` the latency after redirects to such
+       blocks.

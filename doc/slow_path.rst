@@ -29,7 +29,7 @@ The fast path delivers three cycles after dispatch, so this stage count is
 fixed. Work that does not fit a stage is moved ahead, never into a new stage.
 
 A block is accepted when S1 has a free entry, no re-request is waiting, the
-cache is ready and no squash is in progress. A block whose start page faults
+cache is ready, and no squash or cancel flush (see Cancel) is in progress. A block whose start page faults
 needs no request and is accepted without the cache. S1 has two entries, so
 ``blk_ready_o`` depends only on registered occupancy and not on whether S2
 fires. At one block per cycle S1 holds one block, and the second entry
@@ -69,6 +69,50 @@ still busy the re-request is held until it is taken.
 When a squash drops the S1 block whose request is outstanding,
 ``ic_flush_o`` is raised in that cycle, unless the response arrives in the
 same cycle. No response is expected for a flushed request.
+
+Cancel
+------
+
+A provisional block that the steer stage hands to both paths waits in S1 for
+its final record, and the micro-op cache path waits for the same record. When
+the final range is covered, the fast path keeps the block and raises
+``cancel_valid_i`` with the block's pointer in the cycle the record arrives,
+so a cancel is exactly one cycle long and always names an entry that is still
+waiting. S1 then drops that entry as if a squash had named it alone, and the
+block never reaches S2. When the range is not covered, the fast path drops
+its copy instead and S1 carries on as for any provisional block.
+
+A cancel never raises a re-request, and it holds back new requests only in
+the cycle it flushes one. The table gives what S1 does in each case.
+
+=========================================  ==========================================
+Case in the cancel cycle                   What S1 does
+=========================================  ==========================================
+request of the cancelled entry             entry dropped, ``ic_flush_o`` raised, no
+outstanding, no response                   request of any kind issued in this cycle
+response of the cancelled entry arrives    response discarded with the entry, no
+                                           flush, other requests may go out
+cancelled entry already holds its data     entry dropped, no flush
+final length needs the upper half-line     no re-request, the entry is dropped
+that was not read
+the other entry has a re-request waiting   re-request issued unless the cancel
+                                           flushes, in which case it goes next cycle
+cancelled entry is the head                the other entry, if valid, becomes head
+cancelled entry is the younger one         head stays, the freed entry takes the
+                                           next block
+block offered by the steer stage           accepted when an entry is free and no
+                                           flush is raised (both entries full in
+                                           S1 refuses it as usual)
+squash drops the block                     the fast path raises no cancel, the
+                                           squash drops the entry
+squash keeps the block                     cancel and squash both apply, nothing is
+                                           issued because of the squash
+reset                                      no cancel, S1 is empty
+=========================================  ==========================================
+
+An early redirect or a continuity refusal reaches S1 as a squash without
+``all`` and falls under the two squash rows. A block is never steered in a
+squash cycle, so a squash and a new block never meet in S1.
 
 Alignment
 ---------

@@ -183,10 +183,10 @@ module cu_align
         blk_now[e].taken_slot = final_i.taken_slot;
         blk_now[e].target     = final_i.target;
       end
-      final_more[e] = final_hit[e] && !ent_req_hi_q[e] && make_req(
-          ent_blk_q[e].start[PageOffsetWidth-1:1], final_i.len, ent_blk_q[e].trans).need_hi;
       ent_drop[e] = ent_valid_q[e] && (dropped(ent_blk_q[e].ptr, squash_i) ||
                                        (cancel_valid_i && (ent_blk_q[e].ptr == cancel_ptr_i)));
+      final_more[e] = final_hit[e] && !ent_drop[e] && !ent_req_hi_q[e] && make_req(
+          ent_blk_q[e].start[PageOffsetWidth-1:1], final_i.len, ent_blk_q[e].trans).need_hi;
     end
   end
 
@@ -276,12 +276,12 @@ module cu_align
   end
 
   // A pending re-request goes ahead of new blocks. Nothing is issued in a squash cycle,
-  // because the block offered then is always younger than the one kept.
-  // No request goes out in a cancel cycle either, so a re-request never names the
-  // entry that the cancel removes.
-  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid && !cancel_valid_i &&
+  // because the steer stage offers no block then and a re-request may name a dropped
+  // entry. Nothing is issued while a cancel flushes the outstanding request either,
+  // because the cache takes the flush alone.
+  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid && !ic_flush_o &&
       (ic_req_ready_i || !blk_need_any);
-  assign ic_req_valid_o = !squash_i.valid && !cancel_valid_i &&
+  assign ic_req_valid_o = !squash_i.valid && !ic_flush_o &&
       (reissue_any || (blk_valid_i && !entries_full && blk_need_any));
   assign ic_req_o = reissue_any ? reissue_req : blk_req;
 
@@ -495,11 +495,19 @@ module cu_align
   `CU_ASSERT(HeadValidWhenAny, |ent_valid_q |-> ent_valid_q[head_q])
   `CU_ASSERT(OneFinalMore, $onehot0(final_more))
   `CU_ASSERT(ReissueReadsBoth, reissue_any |-> (reissue_req.need_lo && reissue_req.need_hi))
+  `CU_ASSERT(ReissueNamesLive, reissue_fire |-> ent_valid_q[reissue_idx] && !ent_drop[reissue_idx])
+  `CU_ASSERT(EntriesInOrder, &ent_valid_q |-> ftq_younger(ent_blk_q[~head_q].ptr,
+                                                          ent_blk_q[head_q].ptr))
   `CU_COVER(BothEntries, &ent_valid_q)
   `CU_COVER(Reissue, reissue_fire)
   `CU_COVER(ReissueWithFinal, reissue_fire && !reissue_held)
   `CU_COVER(Flush, ic_flush_o)
   `CU_COVER(CancelHead, cancel_head)
+  `CU_COVER(CancelTail, cancel_valid_i && ent_drop[~head_q] && !dropped(ent_blk_q[~head_q].ptr,
+                                                                        squash_i))
+  `CU_COVER(CancelFlush, ic_flush_o && !squash_i.valid)
+  `CU_COVER(CancelUnreadUpper,
+            cancel_valid_i && !squash_i.valid && (|(final_hit & ent_drop & ~ent_req_hi_q)))
   `CU_ASSERT(CancelWaiting, cancel_valid_i && !squash_i.valid |-> (ent_valid_q & ent_wait_q) != '0)
 
 endmodule

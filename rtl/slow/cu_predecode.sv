@@ -292,6 +292,7 @@ module cu_predecode
   `CU_ASSERT(EarlyNamesS2, early_valid_o |-> s2_valid_q && early_o.ptr == s2_blk_q.ptr)
   `CU_ASSERT(LoadIntoFree, s2_load |-> !s2_valid_q || s2_fire)
   `CU_ASSERT(OneBlockEnds, !(s2_fire && fast_end_valid_i))
+  `CU_ASSERT(StagesInOrder, s1_valid && s2_valid_q |-> ftq_younger(s1_blk.ptr, s2_blk_q.ptr))
   `CU_COVER(ZeroUopBlock, alloc_valid_o && alloc_ready_i && alloc_o.count == '0)
   `CU_COVER(EntryParcelOne, s2_valid_q && entry)
 

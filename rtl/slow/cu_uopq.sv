@@ -269,6 +269,8 @@ module cu_uopq
   `CU_ASSERT(AllocSlowFlag, alloc_valid_i |-> !alloc_i.from_fast)
   `CU_ASSERT(AllocFastFlag, fast_valid_i |-> fast_i.from_fast)
   `CU_ASSERT(OnePathAtHead, !(slow_next && fast_next))
+  `CU_ASSERT(PathsHoldDistinctBlocks,
+             !(alloc_valid_i && fast_valid_i && (alloc_i.ptr == fast_i.ptr)))
   `CU_ASSERT(AllocInFtqOrder, alloc_fire |-> (alloc.ptr == next_ptr_q))
   `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
   `CU_ASSERT(DeliverWithinQueue, PtrWidth'(deliver_count) <= used)

@@ -126,16 +126,11 @@ check. `make mutants` runs the mutant rows marked for CI in
 
 ## Known issues
 
-- With the micro-op cache built, delivery can stop after a redirect or a
-  reset in mid-traffic. `mixed`, `random_branchy_5` and `reset_mid_traffic`,
-  which passed before the micro-op cache was added, fail this way in the
-  default build (`random_branchy_5` and `reset_mid_traffic` pass in the
-  `no_uop_cache` build), and so do `random_inval_prefetch`,
-  `uc_redirect_latency`, `uc_switch_redirect` and `uc_fencei`. All are in
-  `dv/tests/known_issues.txt`. This is a hang and must be fixed before a
-  release. A related race, a re-request of a block that the fast path
-  cancels in the same cycle, is closed by holding the aligner's requests in
-  a cancel cycle.
+- `uc_switch_redirect` fails its inclusion check. A slow-path block that a
+  stale instruction cache fill served (its line was invalidated while the
+  miss was out) is written into the micro-op cache, which later hits on a
+  line that is no longer in the instruction cache. The cache reports no kill
+  for a line it never installed.
 - The other failing fast-path and forward-progress tests are in
   `dv/tests/known_issues.txt` with their reasons: three kernels deliver more
   than 6.0 micro-ops a cycle but not all from the micro-op cache, the

@@ -265,12 +265,9 @@ module cu_ftq
   assign force_slow = stick_slow_q || (force_q && (steer_ptr_q == force_ptr_q));
   assign choose_fast = !force_slow && (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i);
 
-  // A provisional fast-path block goes to both paths at once, so the slow path has
-  // its cache read under way when P3 finds the final range uncovered. Each path
-  // is offered the block only when the other can take it too.
-  // Nothing is offered in a squash cycle. The block at the steer pointer then is
-  // usually one the squash drops, and a path that took it would hold it with no
-  // later squash to clear it.
+  // A provisional fast-path block goes to both paths at once, so the slow path reads the cache
+  // while P3 decides, and each path is offered it only when the other can take it too. Nothing
+  // is offered in a squash cycle, as a path would keep a block that the squash drops.
   assign dual = choose_fast && sp_block_o.provisional;
   assign sp_valid_o = steer_valid && !squash_i.valid && (!choose_fast || (dual && fast_ready_i));
   assign fast_valid_o = steer_valid && !squash_i.valid && choose_fast && (!dual || sp_ready_i);

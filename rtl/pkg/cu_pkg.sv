@@ -1,4 +1,13 @@
 // Shared types of the Culiacan-IFU fetch unit
+
+// queue depths, made smaller only by the formal proofs
+`ifndef CU_FTQ_DEPTH
+`define CU_FTQ_DEPTH 48
+`endif
+`ifndef CU_UOPQ_DEPTH
+`define CU_UOPQ_DEPTH 64
+`endif
+
 package cu_pkg;
 
   // ---------------------------------------------------------------------------
@@ -29,12 +38,12 @@ package cu_pkg;
   localparam int unsigned NumSlots = 2;
 
   // fetch target queue
-  localparam int unsigned FtqDepth = 48;
-  localparam int unsigned FtqIdxWidth = 6;
+  localparam int unsigned FtqDepth = `CU_FTQ_DEPTH;
+  localparam int unsigned FtqIdxWidth = $clog2(FtqDepth);
 
   // micro-op queue and delivery
-  localparam int unsigned UopqDepth = 64;
-  localparam int unsigned UopqIdxWidth = 6;
+  localparam int unsigned UopqDepth = `CU_UOPQ_DEPTH;
+  localparam int unsigned UopqIdxWidth = $clog2(UopqDepth);
   localparam int unsigned DeliverWidth = 8;
   localparam int unsigned DecodeWidth = 6;
   localparam int unsigned DecodeWriteWidth = 8;

@@ -1,0 +1,261 @@
+// Pointer, squash and hand-off properties of the fetch target queue
+
+// We count the four pointers from the handshakes we see, remember a tag of every
+// enqueued block's start and its final length, and check the pointers, the steered
+// blocks and the training walk against them. A squash rewinds the tail and the
+// steer pointer as the queue specification says, so an entry that outlives a squash
+// or is steered twice shows up as a wrong pointer or tag. The SymbiYosys harness
+// runs the same properties as immediate assertions under FORMAL.
+module cu_ftq_props
+  import cu_pkg::*;
+#(
+    // low start bits compared as the tag of a block
+    parameter int unsigned TagWidth = VaddrWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       enq_valid_i,
+    input ftq_enq_t   enq_i,
+    input logic       enq_ready_o,
+    input ftq_ptr_t   enq_ptr_o,
+    input logic       final_valid_i,
+    input ftq_final_t final_i,
+
+    input logic         sp_valid_o,
+    input logic         sp_ready_i,
+    input fetch_block_t sp_block_o,
+    input logic         fast_valid_o,
+    input logic         fast_ready_i,
+
+    input logic           uc_hit_first_i,
+    input logic           uc_hit_full_i,
+    input logic           cont_valid_i,
+    input cont_redirect_t cont_i,
+    input ftq_ptr_t       steer_ptr_o,
+
+    input squash_t squash_i,
+
+    input logic    commit_valid_i,
+    input commit_t commit_i,
+    input logic    train_valid_o,
+    input train_t  train_o,
+    input logic    train_ready_i,
+
+    // model pointers for the proof's interface rules
+    output ftq_ptr_t train_ptr_o,
+    output ftq_ptr_t commit_ptr_o,
+    output ftq_ptr_t steer_ptr_model_o,
+    output ftq_ptr_t tail_ptr_o
+);
+
+  typedef logic [TagWidth-1:0] tag_t;
+
+  // steps from b forward to a
+  function automatic int unsigned ftq_dist(ftq_ptr_t a, ftq_ptr_t b);
+    int d;
+    d = int'(a.idx) - int'(b.idx) + ((a.wrap != b.wrap) ? FtqDepth : 0);
+    if (d < 0) d = d + 2 * FtqDepth;
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  ftq_ptr_t                                           train_q;
+  ftq_ptr_t                                           commit_q;
+  ftq_ptr_t                                           steer_q;
+  ftq_ptr_t                                           tail_q;
+  tag_t        [     FtqDepth-1:0]                    tag_q;
+  logic        [     FtqDepth-1:0]                    final_seen_q;
+  logic        [     FtqDepth-1:0][BlockLenWidth-1:0] len_q;
+  logic                                               forced_valid_q;
+  ftq_ptr_t                                           forced_ptr_q;
+  // last cycle's block, and whether it waited on the slow path alone or at all
+  ftq_ptr_t                                           offered_ptr_q;
+  tag_t                                               offered_tag_q;
+  logic                                               held_valid_q;
+  logic                                               waited_valid_q;
+  logic                                               waited_provisional_q;
+  logic        [BlockLenWidth-1:0]                    waited_len_q;
+
+  // ages from the oldest live entry
+  int unsigned                                        commit_age;
+  int unsigned                                        steer_age;
+  int unsigned                                        tail_age;
+  assign commit_age = ftq_dist(commit_q, train_q);
+  assign steer_age  = ftq_dist(steer_q, train_q);
+  assign tail_age   = ftq_dist(tail_q, train_q);
+
+  logic     full;
+  logic     enq_fire;
+  logic     sp_fire;
+  logic     fast_fire;
+  logic     steer_any;
+  logic     bypass;
+  logic     train_fire;
+  ftq_ptr_t keep_next;
+
+  assign full       = tail_age >= FtqDepth;
+  assign enq_fire   = enq_valid_i && enq_ready_o;
+  assign sp_fire    = sp_valid_o && sp_ready_i;
+  assign fast_fire  = fast_valid_o && fast_ready_i;
+  assign steer_any  = sp_fire || fast_fire;
+  assign bypass     = steer_q == tail_q;
+  assign train_fire = train_valid_o && train_ready_i;
+  assign keep_next  = ftq_inc(squash_i.keep_ptr);
+
+  // a final record for an entry that is no longer live is dropped
+  logic final_live;
+  assign final_live = final_valid_i && ftq_dist(final_i.ptr, train_q) < tail_age;
+
+  // final range of the entry at the steer pointer, a final record of this cycle included
+  logic                     steer_final;
+  logic [BlockLenWidth-1:0] steer_len;
+  always_comb begin
+    steer_final = final_seen_q[steer_q.idx];
+    steer_len   = len_q[steer_q.idx];
+    if (final_live && final_i.ptr == steer_q) begin
+      steer_final = 1'b1;
+      steer_len   = final_i.len;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model update
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_q              <= '0;
+      commit_q             <= '0;
+      steer_q              <= '0;
+      tail_q               <= '0;
+      tag_q                <= '0;
+      final_seen_q         <= '0;
+      len_q                <= '0;
+      forced_valid_q       <= 1'b0;
+      forced_ptr_q         <= '0;
+      held_valid_q         <= 1'b0;
+      offered_ptr_q        <= '0;
+      offered_tag_q        <= '0;
+      waited_valid_q       <= 1'b0;
+      waited_provisional_q <= 1'b0;
+      waited_len_q         <= '0;
+    end else begin
+      ftq_ptr_t steer_next;
+      steer_next = steer_any ? ftq_inc(steer_q) : steer_q;
+
+      if (final_live) begin
+        final_seen_q[final_i.ptr.idx] <= 1'b1;
+        len_q[final_i.ptr.idx]        <= final_i.len;
+      end
+
+      // a block enqueued in the squash cycle belongs to the old path
+      if (squash_i.valid) begin
+        tail_q <= keep_next;
+        // ages, because a full queue spans a whole FTQ and ftq_younger cannot tell
+        if (ftq_dist(steer_next, train_q) > ftq_dist(keep_next, train_q)) begin
+          steer_next = keep_next;
+        end
+      end else if (enq_fire) begin
+        tag_q[tail_q.idx]        <= enq_i.start[TagWidth-1:0];
+        final_seen_q[tail_q.idx] <= 1'b0;
+        tail_q                   <= ftq_inc(tail_q);
+      end
+      steer_q <= steer_next;
+
+      if (commit_valid_i) begin
+        commit_q <= ftq_inc(commit_i.ptr);
+      end
+      if (train_fire) begin
+        train_q <= ftq_inc(train_q);
+      end
+
+      if (cont_valid_i) begin
+        forced_valid_q <= 1'b1;
+        forced_ptr_q   <= cont_i.ptr;
+      end else if (sp_fire && sp_block_o.ptr == forced_ptr_q) begin
+        forced_valid_q <= 1'b0;
+      end
+
+      held_valid_q         <= sp_valid_o && !fast_valid_o && !sp_ready_i && !squash_i.valid;
+      offered_ptr_q        <= sp_block_o.ptr;
+      offered_tag_q        <= sp_block_o.start[TagWidth-1:0];
+
+      waited_valid_q       <= (sp_valid_o || fast_valid_o) && !steer_any && !squash_i.valid;
+      waited_provisional_q <= sp_block_o.provisional;
+      waited_len_q         <= sp_block_o.len;
+    end
+  end
+
+  assign train_ptr_o       = train_q;
+  assign commit_ptr_o      = commit_q;
+  assign steer_ptr_model_o = steer_q;
+  assign tail_ptr_o        = tail_q;
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  // Yosys takes only immediate assertions, so the proof checks each expression
+  // every cycle out of reset, and simulation checks the same one as a property.
+`ifdef FORMAL
+  `define CU_FTQ_PROP(__name, __expr) \
+  always_comb if (rst_ni) __name : assert (__expr);
+`else
+  `define CU_FTQ_PROP(__name, __expr) \
+  __name : assert property (@(posedge clk_i) disable iff (!rst_ni) (__expr)) \
+    else $error("[ASSERT FAILED] %m %s", `"__name`");
+`endif
+
+  logic steered;
+  logic queued;
+  assign steered = sp_valid_o || fast_valid_o;
+  assign queued  = steered && !bypass;
+
+  // pointers
+  `CU_FTQ_PROP(PointerOrder,
+               commit_age <= steer_age && steer_age <= tail_age && tail_age <= FtqDepth)
+  `CU_FTQ_PROP(TailPointer, enq_ptr_o == tail_q)
+  `CU_FTQ_PROP(SteerPointer, steer_ptr_o == steer_q)
+  `CU_FTQ_PROP(EnqReady, enq_ready_o == !full)
+
+  // steer stage
+  logic same_block;
+  logic bypass_block;
+  logic kept_provisional;
+  logic one_or_both;
+  logic held_block;
+  logic final_held;
+  assign same_block = sp_block_o.ptr == offered_ptr_q;
+  assign bypass_block = enq_fire && sp_block_o.provisional && sp_block_o.start == enq_i.start;
+  assign kept_provisional = waited_valid_q && waited_provisional_q && same_block;
+  assign one_or_both = (sp_fire && !fast_valid_o) || (fast_fire && !sp_valid_o) ||
+      (sp_fire && fast_fire && sp_block_o.provisional);
+  assign held_block = sp_valid_o && same_block && sp_block_o.start[TagWidth-1:0] == offered_tag_q;
+  assign final_held = (sp_valid_o || fast_valid_o) && same_block && !sp_block_o.provisional &&
+      sp_block_o.len == waited_len_q;
+
+  `CU_FTQ_PROP(SteerInOrder, !steered || sp_block_o.ptr == steer_q)
+  `CU_FTQ_PROP(SteerBypass, !(steered && bypass) || bypass_block)
+  `CU_FTQ_PROP(SteerEntry, !queued || sp_block_o.start[TagWidth-1:0] == tag_q[steer_q.idx])
+  // a provisional block that waits may keep the flag once its final record is in
+  `CU_FTQ_PROP(SteerProvisional,
+               !queued || sp_block_o.provisional == !steer_final || kept_provisional)
+  `CU_FTQ_PROP(SteerFinalRange, !(queued && !sp_block_o.provisional) || sp_block_o.len == steer_len)
+  `CU_FTQ_PROP(OnePathOrBoth, !steer_any || one_or_both)
+  `CU_FTQ_PROP(FastOnHit,
+               !fast_valid_o || (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i))
+  `CU_FTQ_PROP(RefetchSlow, !(forced_valid_q && sp_block_o.ptr == forced_ptr_q) || !fast_valid_o)
+  `CU_FTQ_PROP(SlowHold, !held_valid_q || held_block)
+  `CU_FTQ_PROP(SlowStaysSlow, !held_valid_q || !fast_valid_o)
+  `CU_FTQ_PROP(FinalHold, !(waited_valid_q && !waited_provisional_q) || final_held)
+  `CU_FTQ_PROP(SteerProgress,
+               !(!bypass && !squash_i.valid && sp_ready_i && fast_ready_i) || steer_any)
+
+  // training walk
+  `CU_FTQ_PROP(TrainValid, train_valid_o == (commit_age != 0))
+  `CU_FTQ_PROP(TrainInOrder, !train_valid_o || train_o.ptr == train_q)
+
+  `undef CU_FTQ_PROP
+
+endmodule

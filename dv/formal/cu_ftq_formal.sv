@@ -213,7 +213,7 @@ module cu_ftq_formal
       // a commit names a steered block with its final record, never one younger
       // than a squash of the same cycle
       if (commit_valid_i) begin
-        assume (commit_i.ptr.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(commit_i.ptr.idx) < FtqDepth);
         assume (ftq_dist(ftq_inc(commit_i.ptr), train_ptr) >= commit_age);
         assume (ftq_dist(ftq_inc(commit_i.ptr), train_ptr) <= steer_age);
         if (pending_valid_q) begin
@@ -226,16 +226,16 @@ module cu_ftq_formal
 
       // a squash keeps every committed entry
       if (squash_i.valid) begin
-        assume (squash_i.keep_ptr.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(squash_i.keep_ptr.idx) < FtqDepth);
         assume (ftq_dist(keep_next, train_ptr) >= commit_age);
         assume (ftq_dist(keep_next, train_ptr) <= tail_age);
       end
       if (resolve_valid_i) begin
-        assume (resolve_ptr_i.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(resolve_ptr_i.idx) < FtqDepth);
         assume (ftq_dist(resolve_ptr_i, train_ptr) < tail_age);
       end
       if (cont_valid_i) begin
-        assume (cont_i.ptr.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(cont_i.ptr.idx) < FtqDepth);
         assume (ftq_dist(cont_i.ptr, train_ptr) < steer_age);
       end
       // the micro-op cache never reports a hit for a block with a fault

@@ -170,7 +170,7 @@ module cu_uopq_formal
       // blocks come from the live window, at or after the next one to allocate
       if (alloc_valid_i) begin
         assume (!alloc_i.from_fast);
-        assume (alloc_i.ptr.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(alloc_i.ptr.idx) < FtqDepth);
         assume (alloc_i.count <= BlockUopCntWidth'(MaxBlockUops));
         assume (ftq_dist(alloc_i.ptr, low_q) >= next_dist);
         assume (ftq_dist(alloc_i.ptr, low_q) < FtqDepth);
@@ -179,7 +179,7 @@ module cu_uopq_formal
       end
       if (fast_valid_i) begin
         assume (fast_i.from_fast);
-        assume (fast_i.ptr.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(fast_i.ptr.idx) < FtqDepth);
         assume (fast_i.count <= BlockUopCntWidth'(MaxBlockUops));
         assume (ftq_dist(fast_i.ptr, low_q) >= next_dist);
         assume (ftq_dist(fast_i.ptr, low_q) < FtqDepth);
@@ -211,7 +211,7 @@ module cu_uopq_formal
       // A back-end squash names an allocated block that is not committed. An
       // internal squash names a live block and never drops a delivered micro-op.
       if (squash_i.valid) begin
-        assume (squash_i.keep_ptr.idx < FtqIdxWidth'(FtqDepth));
+        assume (int'(squash_i.keep_ptr.idx) < FtqDepth);
         assume (ftq_dist(squash_i.keep_ptr, low_q) < FtqDepth);
         if (squash_i.all) begin
           assume (ftq_dist(squash_i.keep_ptr, low_q) >= 1);

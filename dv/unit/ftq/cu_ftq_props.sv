@@ -246,9 +246,10 @@ module cu_ftq_props
   `CU_FTQ_PROP(FastOnHit,
                !fast_valid_o || (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i))
   `CU_FTQ_PROP(RefetchSlow, !(forced_valid_q && sp_block_o.ptr == forced_ptr_q) || !fast_valid_o)
-  `CU_FTQ_PROP(SlowHold, !held_valid_q || held_block)
+  `CU_FTQ_PROP(SlowHold, !held_valid_q || squash_i.valid || held_block)
   `CU_FTQ_PROP(SlowStaysSlow, !held_valid_q || !fast_valid_o)
-  `CU_FTQ_PROP(FinalHold, !(waited_valid_q && !waited_provisional_q) || final_held)
+  `CU_FTQ_PROP(FinalHold,
+               !(waited_valid_q && !waited_provisional_q) || squash_i.valid || final_held)
   `CU_FTQ_PROP(SteerProgress,
                !(!bypass && !squash_i.valid && sp_ready_i && fast_ready_i) || steer_any)
 

@@ -8,7 +8,7 @@ cd "$(dirname "$0")/.."
 harnesses=("$@")
 [ ${#harnesses[@]} -gt 0 ] || harnesses=(uopq ftq)
 out="$(pwd)/${BUILD:-build}/formal"
-limit=${FORMAL_TIMEOUT:-540}
+limit=${FORMAL_TIMEOUT:-600}
 known_list=dv/tests/known_issues.txt
 export TMPDIR=/tmp
 
@@ -16,12 +16,13 @@ for tool in sby yosys yosys-abc yices-smt2 python3; do
   command -v "$tool" >/dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 
-# every task runs on one core, all side by side
+# every task of every harness runs on one core, all side by side
 mkdir -p "$out"
 start=$(date +%s)
 runs=()
 for harness in "${harnesses[@]}"; do
-  for task in prove cover; do
+  [ -f "dv/formal/$harness.sby" ] || { echo "formal: no dv/formal/$harness.sby"; exit 1; }
+  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "dv/formal/$harness.sby"); do
     run="${harness}_$task"
     runs+=("$run")
     rm -rf "${out:?}/$run"
@@ -35,7 +36,7 @@ done
 wait
 
 python3 - "$out" "$known_list" "${runs[@]}" <<'EOF'
-import json, os, sqlite3, sys
+import json, os, re, sqlite3, sys
 out, known_list, runs = sys.argv[1], sys.argv[2], sys.argv[3:]
 known = set()
 if os.path.exists(known_list):
@@ -44,6 +45,9 @@ failed = 0
 for run in runs:
     harness, task = run.rsplit('_', 1)
     rc = open(os.path.join(out, run + '.rc')).read().strip()
+    config = open(os.path.join('dv/formal', harness + '.sby')).read()
+    depth = re.search(rf'^{task}: depth (\d+)', config, re.M)
+    bounded = re.search(rf'^{task}: mode bmc', config, re.M)
     db = os.path.join(out, run, 'status.sqlite')
     rows = []
     if os.path.exists(db):
@@ -60,6 +64,9 @@ for run in runs:
     for hdlname, kind, status in rows:
         name = f'formal_{harness}.' + hdlname.replace('\\', '').split('.')[-1]
         state, _, data = (status or 'UNKNOWN').partition(' ')
+        # a bounded run that passes marks no property itself
+        if bounded and rc == '0' and state == 'UNKNOWN':
+            state = 'PASS'
         step = json.loads(data).get('step') if data else None
         if kind == 'COVER':
             state = {'PASS': 'REACHED', 'FAIL': 'UNREACHED'}.get(state, state)
@@ -67,7 +74,9 @@ for run in runs:
         if old is None or old[0] in ('PASS', 'REACHED'):
             results[name] = (state, step)
     for name, (state, step) in results.items():
-        if state == 'PASS':
+        if state == 'PASS' and bounded:
+            line = f'no counterexample to depth {depth.group(1)} (bounded)'
+        elif state == 'PASS':
             line = 'proved, unbounded'
         elif state == 'REACHED':
             line = f'cover reached at depth {step}'

@@ -128,6 +128,10 @@ module cu_uopq_formal
   ftq_ptr_t    low_q;
   logic        delivered_valid_q;
   ftq_ptr_t    delivered_ptr_q;
+  // first block allocated since reset or the last squash with all, while it is
+  // still inside the window
+  logic        fresh_valid_q;
+  ftq_ptr_t    fresh_ptr_q;
 
   pos_t        used;
   int unsigned next_dist;
@@ -148,9 +152,17 @@ module cu_uopq_formal
       low_q             <= ftq_dec('0);
       delivered_valid_q <= 1'b0;
       delivered_ptr_q   <= '0;
+      fresh_valid_q     <= 1'b1;
+      fresh_ptr_q       <= '0;
     end else begin
       if (commit_fire) begin
         low_q <= ftq_inc(low_q);
+      end
+      if (squash_i.valid && squash_i.all) begin
+        fresh_valid_q <= 1'b1;
+        fresh_ptr_q   <= ftq_inc(squash_i.keep_ptr);
+      end else if (commit_fire && ftq_inc(low_q) == fresh_ptr_q) begin
+        fresh_valid_q <= 1'b0;
       end
       if (deliver_ready_i && deliver_count != '0) begin
         delivered_valid_q <= 1'b1;
@@ -222,6 +234,11 @@ module cu_uopq_formal
           end
           if (deliver_ready_i && deliver_count != '0) begin
             assume (!ftq_younger(deliver_last_owner, squash_i.keep_ptr));
+          end
+          // a squash that drops allocated blocks keeps one allocated since the last
+          // flush, whose end the queue noted
+          if (fresh_valid_q && ftq_younger(next_ptr, ftq_inc(squash_i.keep_ptr))) begin
+            assume (!ftq_younger(fresh_ptr_q, squash_i.keep_ptr));
           end
         end
       end

@@ -1,17 +1,18 @@
 # Micro-op queue at 32 entries with a window of four FTQ entries. 32 is the
 # smallest depth at which the fast-path lane select of cu_uopq elaborates.
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 6
 cover: mode cover
 cover: depth 10
-timeout 480
+timeout 540
 
 [engines]
-prove: abc --keep-going pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -1,8 +1,9 @@
 // Order, squash and progress properties of the micro-op queue
 
 // We keep a model of the queue built from the specification alone: the head and
-// tail as positions, and per position a filled bit, a fault bit, the owning FTQ
-// entry and a tag of the micro-op written there. Delivery must show exactly the
+// tail as positions, per position a filled bit, a fault bit, the owning FTQ entry
+// and a tag of the micro-op written there, and per FTQ entry the tail after its
+// block, to which a squash that keeps the block returns. Delivery must show exactly the
 // filled run from the head, each lane with the tag written at its position, so a
 // lost, repeated, reordered or squashed micro-op fails. The SymbiYosys harness
 // runs the same properties as immediate assertions under FORMAL.
@@ -139,22 +140,13 @@ module cu_uopq_props
       !mismatch;
 
   // ---------------------------------------------------------------------------
-  // Squash: entries of blocks younger than keep_ptr form a suffix, which goes
+  // Squash: the tail goes back to the end of the kept block, noted at allocation
   // ---------------------------------------------------------------------------
-  pos_t kept;
-  logic drops_entries;
-
-  always_comb begin
-    kept = '0;
-    for (int n = 0; n < UopqDepth; n++) begin
-      if (pos_t'(n) < used && !ftq_younger(
-              owner_q[index(head_q+pos_t'(n))], squash_i.keep_ptr
-          )) begin
-        kept = kept + 1'b1;
-      end
-    end
-  end
-  assign drops_entries = squash_i.valid && !squash_i.all && (kept != used);
+  pos_t [FtqDepth-1:0] end_q;
+  logic                drops_entries;
+  assign drops_entries = squash_i.valid && !squash_i.all && last_valid_q && ftq_younger(
+      last_ptr_q, squash_i.keep_ptr
+  );
 
   // ---------------------------------------------------------------------------
   // Model update
@@ -167,6 +159,7 @@ module cu_uopq_props
       fault_q      <= '0;
       owner_q      <= '0;
       tag_q        <= '0;
+      end_q        <= '0;
       stop_q       <= 1'b0;
       next_q       <= '0;
       prev_ft_q    <= 1'b0;
@@ -197,12 +190,13 @@ module cu_uopq_props
             tag_q[index(tail_q + pos_t'(k))]    <= fast_uops_i[k].imm[TagWidth-1:0];
           end
         end
-        tail_q       <= tail_q + pos_t'(offer.count);
-        next_q       <= ftq_inc(offer.ptr);
-        prev_ft_q    <= offer.fell_through;
-        prev_exit_q  <= offer.exit_pc;
-        last_valid_q <= 1'b1;
-        last_ptr_q   <= offer.ptr;
+        tail_q               <= tail_q + pos_t'(offer.count);
+        end_q[offer.ptr.idx] <= tail_q + pos_t'(offer.count);
+        next_q               <= ftq_inc(offer.ptr);
+        prev_ft_q            <= offer.fell_through;
+        prev_exit_q          <= offer.exit_pc;
+        last_valid_q         <= 1'b1;
+        last_ptr_q           <= offer.ptr;
       end
 
       if (squash_i.valid && squash_i.all) begin
@@ -212,7 +206,7 @@ module cu_uopq_props
         last_valid_q <= 1'b0;
       end else if (squash_i.valid) begin
         if (drops_entries) begin
-          tail_q <= head_q + kept;
+          tail_q <= end_q[squash_i.keep_ptr.idx];
         end
         if (ftq_younger(next_q, ftq_inc(squash_i.keep_ptr))) begin
           next_q <= ftq_inc(squash_i.keep_ptr);
@@ -288,6 +282,22 @@ module cu_uopq_props
     assign younger = owner_q[index(head_q+pos_t'(n))];
     `CU_UOPQ_PROP(ModelOwnerOrder, !(pos_t'(n) < used) || !ftq_younger(older, younger))
   end
+
+  // model check: a squash splits the queue where the kept block ends, so with
+  // the order above exactly the younger blocks go
+  pos_t     split;
+  ftq_ptr_t before_split;
+  ftq_ptr_t at_split;
+  logic     older_kept;
+  logic     younger_dropped;
+  assign split = end_q[squash_i.keep_ptr.idx];
+  assign before_split = owner_q[index(split-1'b1)];
+  assign at_split = owner_q[index(split)];
+  assign older_kept = split == head_q || !ftq_younger(before_split, squash_i.keep_ptr);
+  assign younger_dropped = split == tail_q || ftq_younger(at_split, squash_i.keep_ptr);
+
+  `CU_UOPQ_PROP(ModelSquashSplit,
+                !drops_entries || ((split - head_q) <= used && older_kept && younger_dropped))
 
   `undef CU_UOPQ_PROP
 

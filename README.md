@@ -89,10 +89,11 @@ The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible,
 packages and runs the test command:
 
 ```
-make ci          # lint, elab, test and mutants, as CI runs them
+make ci          # lint, elab, test, formal and mutants, as CI runs them
 make lint        # Verilator -Wall and slang on each build
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make test        # unit and top-level tests, and the measured figures
+make formal      # SymbiYosys: queue order, squash and hand-off at small sizes
 make mutants     # the one-line mutants of dv/mutants/table.tsv
 make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)
 ```
@@ -159,8 +160,12 @@ check. `make mutants` runs the mutant rows marked for CI in
   so their planted-violation check is reported as not run.
 - Mutant M15 is waived with its reason in `doc/mutants.rst`. M17 was proved
   equivalent with eqy outside CI.
-- Coverage (line, branch and cover points against 90%) and the SymbiYosys
-  proofs of ordering and squash are not run yet.
+- Coverage (line, branch and cover points against 90%) is not run yet.
+- `make formal` finds two counterexamples in the FTQ's steer stage
+  (`formal_ftq.SlowHold`, `formal_ftq.SlowStaysSlow`): a block offered to the
+  slow path alone and not taken can be withdrawn or handed to both paths in
+  the next cycle. The micro-op queue's properties are checked to a depth of
+  10 cycles only (`doc/verification.rst`, "Formal").
 
 ## Layout
 

@@ -743,6 +743,276 @@ alone rather than the full list, measured 2,829 demand-miss stall cycles
 with the prefetcher against 106,550 without, a reduction of 97.3 % against
 the target of 40 %.
 
+Formal
+------
+
+``make formal`` runs SymbiYosys on the micro-op queue and the fetch target
+queue at small sizes, where the solver tries every input sequence. Each harness
+in ``dv/formal`` instantiates the unit and a property module, which holds a
+model of the queue written from the specification (:doc:`slow_path`,
+:doc:`ftq`, :doc:`uop_cache`) and the properties. The harness adds the
+interface rules as assumptions and leaves every other input free. The same
+property modules are bound into the unit benches (``unit_uopq``,
+``unit_ftq``), where every property is a concurrent assertion. Yosys accepts
+only immediate assertions through ``read_slang``, so each property is written
+once as a Boolean expression that holds in every cycle out of reset, and a
+macro makes it an immediate assertion under ``FORMAL`` and an ``assert
+property`` otherwise.
+
+Each harness has a proof task and a cover task. The FTQ's ``prove`` task
+runs ``abc pdr``, so a passing property holds at every depth. The micro-op
+queue's ``bmc`` task is bounded: ``abc bmc3`` searches every input sequence
+of up to 6 cycles from reset. Within 6 cycles the queue fills (3 cycles),
+eight micro-ops leave at once, the fast path allocates behind an unfilled
+slow-path block, a squash drops allocated blocks and the head wraps (6
+cycles), as the cover task shows.
+``abc pdr`` did not decide the queue's properties within the time limit,
+with the properties solved together or one by one, and ``smtbmc`` did not
+get past depth 3 in ten minutes on a loaded machine, because 32 entries with
+their filled bits, tags and owners are far more state than the FTQ's
+pointers.
+
+The ``cover`` tasks run ``smtbmc`` and must reach every cover point of the
+harness within their depth, which shows that the assumptions leave full
+queues, squashes and both paths reachable. A property that fails, a property left undecided, a cover point
+not reached, a missing tool, a crash and a time-out (540 s per task, and
+``FORMAL_TIMEOUT`` of 600 s around each) all fail the target, unless
+``dv/tests/known_issues.txt`` lists the property as
+``formal_<harness>.<property>``. The script prints one line per property
+with its result and depth, and the tasks run side by side.
+
+Sizes
+~~~~~
+
+The depths come from the ``CU_UOPQ_DEPTH`` and ``CU_FTQ_DEPTH`` macros of
+``cu_pkg``, and the index widths follow them. Without the macros the
+package gives the shipped 64 and 48.
+
+=====================  ==================================================
+Harness                Size
+=====================  ==================================================
+``cu_uopq_formal``     32 micro-op queue entries and a window of four FTQ
+                       entries. 32 is the smallest depth at which
+                       ``cu_uopq`` elaborates, because its fast-path lane
+                       select takes five bits of a slot distance.
+``cu_ftq_formal``      three FTQ entries, which like 48 is not a power of
+                       two, so the wrap and age arithmetic is the shipped
+                       one.
+=====================  ==================================================
+
+Micro-op queue
+~~~~~~~~~~~~~~
+
+The model keeps the head and tail as positions and, per position, a filled
+bit, a fault bit, the FTQ pointer of the allocating block and a tag, the low
+bits of ``imm`` of the micro-op written there. Per FTQ entry it notes the
+tail after the block's allocation, and a squash without ``all`` that drops
+blocks moves the tail back there. Two tag bits are enough
+in the proof, because the solver chooses the tags and any exchange of two
+entries shows. The bench compares all 32 bits of ``imm``.
+
+=====================  ============================================================
+Property               Rule
+=====================  ============================================================
+``AllocInOrder``       a slow-path allocation that the squash of its cycle does not
+                       drop names the next block in FTQ order
+``FastInOrder``        the same for the fast path
+``OnePathAtOnce``      the two paths never allocate in one cycle
+``AllocFits``          an allocation is accepted only when its count fits
+``AllocProgress``      ``alloc_ready_o`` is high exactly when the slow path offers
+                       the next block, it fits and passes the continuity check
+``FastProgress``       the same for ``fast_ready_o``
+``AllocSlot``          ``alloc_slot_o`` is the tail of the model, also after a
+                       squash
+``ContinuityRefusal``  ``cont_valid_o`` exactly when the next block offered does
+                       not start at the exit of a block that fell through
+``ContinuityPointer``  ``cont_o.ptr`` names that block
+``DeliverLanes``       lanes are valid exactly for the filled run from the head,
+                       up to eight, ending after a fault micro-op, and none after
+                       a fault micro-op left until a squash with ``all``
+``DeliverProgress``    a filled head entry is on lane 0, so with
+                       ``deliver_ready_i`` it leaves in the same cycle
+``DeliverCount``       ``ev_uops_o`` counts the lanes taken
+``DeliverEntry``       every valid lane carries the tag written at its position
+``DeliverOwner``       every valid lane carries the FTQ pointer of its block
+``ModelOwnerOrder``    check of the model: owners never fall from the head
+``ModelSquashSplit``   check of the model: a squash that drops blocks returns to
+                       a position with only older owners before it and only
+                       younger ones from it on
+=====================  ============================================================
+
+Together these give the queue's invariant. ``DeliverLanes`` and
+``DeliverEntry`` make every allocated position leave exactly once, in
+allocation order, unless a squash removes it. ``AllocSlot`` after a squash,
+with the two checks of the model, shows that exactly the younger blocks
+went.
+
+The interface rules are these. A block is offered from the live FTQ window
+at or after the next block to allocate, with at most 17 micro-ops, and never
+on both paths at once. The fast path's micro-ops carry the block's pointer.
+The decoders write distinct, allocated, unfilled positions with the pointer
+of the position's block. A squash with ``all`` names an allocated block that
+is not committed. A squash without it names a live block and never one older
+than a micro-op already delivered or delivered in its cycle, and when it
+drops allocated blocks it keeps one allocated since the last squash with
+``all`` or reset, because only such a block has its end noted. A block commits
+only after all its micro-ops left. ``first_pc`` and ``exit_pc`` vary only in
+their low four bits, which is enough for the continuity check to match or
+not.
+
+Fetch target queue
+~~~~~~~~~~~~~~~~~~
+
+The model counts the train, commit, steer and tail pointers from the
+handshakes and keeps, per entry, a tag of the start address (the low four
+bits in the proof, all 48 in the bench), whether its final record came and
+its final length.
+
+=====================  ============================================================
+Property               Rule
+=====================  ============================================================
+``PointerOrder``       commit, steer and tail never pass each other, and at most
+                       a full queue lies between the train pointer and the tail
+``TailPointer``        ``enq_ptr_o`` is the tail, which a squash sets to
+                       ``keep_ptr + 1``
+``SteerPointer``       ``steer_ptr_o`` is the steer pointer, which a squash sets
+                       back to ``keep_ptr + 1`` when it was younger
+``EnqReady``           ``enq_ready_o`` is low exactly while the queue is full
+``SteerInOrder``       a block offered to either path is the one at the steer
+                       pointer
+``SteerBypass``        with nothing older to steer, the block offered is the one
+                       being enqueued, marked provisional
+``SteerEntry``         a block steered from the queue carries the start that was
+                       enqueued at its entry, never one squashed before
+``SteerProvisional``   such a block is provisional exactly when its final record
+                       has not come, except that a provisional block that waits
+                       may keep the flag
+``SteerFinalRange``    a block that is not provisional carries its final length
+``OnePathOrBoth``      a steered block is taken by the one path that was offered
+                       it, or by both in one cycle when it is provisional
+``FastOnHit``          the fast path is offered a block only on a hit of its first
+                       instruction (provisional) or of its whole range (final)
+``RefetchSlow``        a block that the continuity check refused goes to the slow
+                       path when it is steered again
+``SlowHold``           a block offered to the slow path alone and not taken is
+                       offered again in the next cycle, unless a squash comes
+``SlowStaysSlow``      and it is not offered to the fast path then
+``FinalHold``          a final block that waits keeps its pointer and range,
+                       unless a squash comes
+``SteerProgress``      with an entry to steer, no squash and both paths ready, a
+                       block is steered in that cycle
+``TrainValid``         ``train_valid_o`` exactly while committed entries wait
+``TrainInOrder``       training takes the entries in order
+=====================  ============================================================
+
+The interface rules are these. P2 enqueues a block only after the final
+record of the previous one has come or comes in the same cycle, and not in
+the cycle after a squash. The final record names the block that waits for
+it. A commit names a steered block whose final record is in, never one older
+than the last commit, nor one younger than a squash of the same cycle. A
+squash keeps every committed entry. Resolve and continuity pointers name
+live entries, the continuity one a steered entry. The micro-op cache reports
+no hit for a block with a fault status.
+
+Cover points
+~~~~~~~~~~~~
+
+==========================  ========================================================
+Cover point                 Reached when
+==========================  ========================================================
+``QueueFull`` (queue)       all 32 entries are allocated
+``DeliverEight``            eight micro-ops leave in one cycle
+``FastAfterSlow``           the fast path allocates behind an unfilled head entry
+``PartialSquash``           a squash without ``all`` drops allocated entries
+``ContinuityRefused``       the continuity check refuses a block
+``HeadWraps``               the head has wrapped and the queue holds entries
+``QueueFull`` (FTQ)         all FTQ entries are live
+``BothPaths``               a provisional block is taken by both paths
+``SquashSteered``           a squash drops blocks that were already steered
+``TrainFull``               an entry is trained while the queue is full
+``TailWraps``               train and tail pointers have wrapped with a commit
+                            waiting
+==========================  ========================================================
+
+Results
+~~~~~~~
+
+The figures below are from ``make formal`` and from the same SymbiYosys
+tasks run one at a time, on a shared eight-core machine whose load stood
+between 40 and 85 throughout, with its memory exhausted at the end. Run
+times there are longer than on an idle machine, and a time-out there is not
+a measure of the CI run.
+
+=====================  ==================================================  ===================
+Task                   Result                                              Run time
+=====================  ==================================================  ===================
+``ftq`` ``prove``      all 18 properties decided: 16 proved, unbounded,    236 s alone, about
+                       and ``SlowHold`` and ``SlowStaysSlow`` failed with  180 s in ``make
+                       counterexamples of depth 2                          formal``
+``ftq`` ``cover``      all five cover points reached                       about 50 s
+``uopq`` ``cover``     all six cover points reached, the deepest           173 s alone
+                       (``HeadWraps``) at depth 6
+``uopq`` ``bmc``       not finished: ``smtbmc`` found no counterexample    time-out
+                       to depth 3 and was stopped at 540 s, ``abc bmc3``
+                       none to depth 2
+=====================  ==================================================  ===================
+
+The last full ``make formal`` run therefore failed, on the time-outs of the
+two ``uopq`` tasks, which under that load did not get past reading the
+design. The FTQ proofs ran in ``make formal`` and alone with the same
+result. Before the fix of an interface rule of the harness (see below), the
+bounded check of the queue found a counterexample at depth 3, which is why
+the queue's properties are known to be reachable and able to fail.
+
+Two checks showed that the proofs are not vacuous. An early version of the
+queue harness truncated ``FtqDepth`` to a zero-width comparison, so no block
+could ever be offered, and every property "passed". The cover task exposed
+it (no cover point reached), and a planted fault in ``cu_uopq`` (lane 3
+valid without its filled bit) passed the proof of that version. Since then
+the cover tasks are part of the target. The counterexample at depth 3 came
+from a squash that dropped allocated blocks while keeping the block before
+the first one allocated after reset, whose end the queue never noted.
+Recovery never issues such a squash, so it is now an interface rule of the
+harness.
+
+The unit benches ``unit_uopq`` and ``unit_ftq`` pass with the property
+modules bound (``BUILD=build/unit TESTS='unit_uopq' dv/run_tests.sh`` and
+the same for ``unit_ftq``).
+
+Known issues
+~~~~~~~~~~~~
+
+Both failing properties are real counterexamples, listed in
+``dv/tests/known_issues.txt``.
+
+``formal_ftq.SlowHold``
+  Out of reset, P2 enqueues a block into the empty queue and it is offered
+  provisional to the slow path alone (``fast_valid_o`` low), because there
+  was no lookup for it in the cycle before, and ``sp_ready_i`` is low. In the
+  next cycle the micro-op cache reports a hit of its first instruction, the
+  block becomes a provisional fast-path block for both paths, and with
+  ``fast_ready_i`` low ``sp_valid_o`` falls although the slow path never took
+  the block. :doc:`ftq` ("Path choice") requires such a block to stay on the
+  slow path until taken. Any lookup lost to the fill unit leads to the same
+  case.
+
+``formal_ftq.SlowStaysSlow``
+  The same case with ``fast_ready_i`` high: the block waiting on the slow path
+  is then offered to both paths.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Only the pointer and order state is proved. Payload fields other than the
+  tag, the FTQ pointer and the class of a micro-op, and FTQ fields other than
+  the start tag, the length and the flags above, are left out.
+* The unit benches never drive the fast path of ``cu_uopq`` or a hit into
+  ``cu_ftq``, so ``FastInOrder``, ``FastProgress``, ``BothPaths`` and the
+  hold properties of the steer stage are checked in simulation only on the
+  slow path. The top-level testbench does not bind the property modules.
+* The recovery arbitration, the slow path and the micro-op cache are not
+  proved.
+
 Running
 -------
 

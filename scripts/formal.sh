@@ -25,7 +25,7 @@ for harness in "${harnesses[@]}"; do
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "dv/formal/$harness.sby"); do
     run="${harness}_$task"
     runs+=("$run")
-    rm -rf "${out:?}/$run"
+    rm -rf "${out:?}/$run" "$out/$run.rc" "$out/$run.log"
     (
       cd dv/formal && timeout "$limit" sby -f -d "$out/$run" "$harness.sby" "$task" \
         >"$out/$run.log" 2>&1

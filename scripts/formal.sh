@@ -49,13 +49,14 @@ for run in runs:
     depth = re.search(rf'^{task}: depth (\d+)', config, re.M)
     bounded = re.search(rf'^{task}: mode bmc', config, re.M)
     db = os.path.join(out, run, 'status.sqlite')
+    kind = 'COVER' if task == 'cover' else 'ASSERT'
     rows = []
     if os.path.exists(db):
         rows = sqlite3.connect(db).execute(
             'select p.hdlname, p.kind, (select s.status || " " || s.data'
             ' from task_property_status s where s.task_property = p.id'
             ' order by s.id desc limit 1) from task_property p'
-            ' where p.kind in ("ASSERT", "COVER") order by p.id').fetchall()
+            ' where p.kind = ? order by p.id', (kind,)).fetchall()
     if not rows:
         print(f'formal_{harness} {task}: no result (sby exit {rc}), see {out}/{run}.log')
         failed = 1

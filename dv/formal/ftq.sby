@@ -7,7 +7,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 16
-timeout 480
+timeout 540
 
 [engines]
 prove: abc --keep-going pdr

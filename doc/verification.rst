@@ -765,19 +765,18 @@ queue's ``bmc`` task is bounded: ``abc bmc3`` searches every input sequence
 of up to 6 cycles from reset. Within 6 cycles the queue fills (3 cycles),
 eight micro-ops leave at once, the fast path allocates behind an unfilled
 slow-path block, a squash drops allocated blocks and the head wraps (6
-cycles), as the cover task shows.
-``abc pdr`` did not decide the queue's properties within the time limit,
-with the properties solved together or one by one, and ``smtbmc`` did not
-get past depth 3 in ten minutes on a loaded machine, because 32 entries with
-their filled bits, tags and owners are far more state than the FTQ's
-pointers.
+cycles), as the cover task shows. ``abc pdr`` did not decide the queue's
+properties within the time limit, with the properties solved together or one
+by one, and ``smtbmc`` did not get past depth 3 in ten minutes on a loaded
+machine, because 32 entries with their filled bits, tags and owners are far
+more state than the FTQ's pointers.
 
 The ``cover`` tasks run ``smtbmc`` and must reach every cover point of the
 harness within their depth, which shows that the assumptions leave full
-queues, squashes and both paths reachable. A property that fails, a property left undecided, a cover point
-not reached, a missing tool, a crash and a time-out (540 s per task, and
-``FORMAL_TIMEOUT`` of 600 s around each) all fail the target, unless
-``dv/tests/known_issues.txt`` lists the property as
+queues, squashes and both paths reachable. A property that fails, a property
+left undecided, a cover point not reached, a missing tool, a crash and a
+time-out (540 s per task, and ``FORMAL_TIMEOUT`` of 600 s around each) all
+fail the target, unless ``dv/tests/known_issues.txt`` lists the property as
 ``formal_<harness>.<property>``. The script prints one line per property
 with its result and depth, and the tasks run side by side.
 
@@ -993,7 +992,7 @@ Both failing properties are real counterexamples, listed in
   block becomes a provisional fast-path block for both paths, and with
   ``fast_ready_i`` low ``sp_valid_o`` falls although the slow path never took
   the block. :doc:`ftq` ("Path choice") requires such a block to stay on the
-  slow path until taken. Any lookup lost to the fill unit leads to the same
+  slow path until taken. A lookup lost to the fill unit can lead to the same
   case.
 
 ``formal_ftq.SlowStaysSlow``
@@ -1006,10 +1005,12 @@ What the proofs leave out
 * Only the pointer and order state is proved. Payload fields other than the
   tag, the FTQ pointer and the class of a micro-op, and FTQ fields other than
   the start tag, the length and the flags above, are left out.
+* The queue's properties are bounded at 6 cycles, and on the loaded machine
+  even that bound was not finished (see Results).
 * The unit benches never drive the fast path of ``cu_uopq`` or a hit into
-  ``cu_ftq``, so ``FastInOrder``, ``FastProgress``, ``BothPaths`` and the
-  hold properties of the steer stage are checked in simulation only on the
-  slow path. The top-level testbench does not bind the property modules.
+  ``cu_ftq``, so ``FastInOrder``, ``FastProgress`` and the hold properties
+  of the steer stage are checked in simulation only on the slow path. The
+  top-level testbench does not bind the property modules.
 * The recovery arbitration, the slow path and the micro-op cache are not
   proved.
 

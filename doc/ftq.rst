@@ -84,6 +84,12 @@ carries its final range.
 block waits, its pointer and start are held. A final block is held whole,
 while a provisional one may change its range to the final one.
 
+Nothing is offered in a squash cycle (``sp_valid_o`` and ``fast_valid_o``
+are low). The block at the steer pointer then is nearly always one that the
+squash drops, and a path that took it would keep it past the squash and wait
+for an allocation that never comes. A block that the squash keeps is offered
+again in the next cycle.
+
 Path choice
 ~~~~~~~~~~~
 

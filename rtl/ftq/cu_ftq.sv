@@ -268,9 +268,12 @@ module cu_ftq
   // A provisional fast-path block goes to both paths at once, so the slow path has
   // its cache read under way when P3 finds the final range uncovered. Each path
   // is offered the block only when the other can take it too.
+  // Nothing is offered in a squash cycle. The block at the steer pointer then is
+  // usually one the squash drops, and a path that took it would hold it with no
+  // later squash to clear it.
   assign dual = choose_fast && sp_block_o.provisional;
-  assign sp_valid_o = steer_valid && (!choose_fast || (dual && fast_ready_i));
-  assign fast_valid_o = steer_valid && choose_fast && (!dual || sp_ready_i);
+  assign sp_valid_o = steer_valid && !squash_i.valid && (!choose_fast || (dual && fast_ready_i));
+  assign fast_valid_o = steer_valid && !squash_i.valid && choose_fast && (!dual || sp_ready_i);
   assign steer_valid_o = steer_valid;
   assign steer_fire = (sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i);
   assign steer_fire_o = steer_fire;
@@ -430,14 +433,16 @@ module cu_ftq
                             ) <= steer_age)))
 
   // A provisional block may be replaced by its final range while it waits,
-  // so only its identity is held; a final block is held whole.
+  // so only its identity is held; a final block is held whole. A squash in the
+  // next cycle withdraws the offer.
   `CU_ASSERT(
       SpBlockStable,
-      (sp_valid_o && !sp_ready_i && !squash_i.valid && !sp_block_o.provisional && !dual) |=> (sp_valid_o && $stable
-      (sp_block_o)))
-  `CU_ASSERT(SpBlockIdentityStable,
-             (sp_valid_o && !sp_ready_i && !squash_i.valid && !dual) |=> (sp_valid_o && $stable
-             (sp_block_o.ptr) && $stable(sp_block_o.start)))
+      (sp_valid_o && !sp_ready_i && !squash_i.valid && !sp_block_o.provisional && !dual) |=> (squash_i.valid || (sp_valid_o && $stable
+      (sp_block_o))))
+  `CU_ASSERT(
+      SpBlockIdentityStable,
+      (sp_valid_o && !sp_ready_i && !squash_i.valid && !dual) |=> (squash_i.valid || (sp_valid_o && $stable
+      (sp_block_o.ptr) && $stable(sp_block_o.start))))
   `CU_ASSERT_STABLE_HS(TrainStable, train_valid_o, train_ready_i, train_o)
   `CU_ASSERT_KNOWN(SpValidKnown, sp_valid_o)
   `CU_ASSERT_KNOWN(EnqReadyKnown, enq_ready_o)
@@ -445,6 +450,7 @@ module cu_ftq
   `CU_ASSERT_KNOWN(RasCommitValidKnown, ras_commit_valid_o)
 
   `CU_ASSERT(DualTakesBoth, (steer_fire && dual) |-> (sp_ready_i && fast_ready_i))
+  `CU_ASSERT(NoSteerInSquash, squash_i.valid |-> !sp_valid_o && !fast_valid_o)
   `CU_ASSERT(FastOnlyChosen, fast_valid_o |-> choose_fast)
   `CU_ASSERT(NoFastWhenForced, fast_valid_o |-> !force_slow)
   `CU_ASSERT(

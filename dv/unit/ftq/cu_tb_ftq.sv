@@ -86,11 +86,11 @@ module cu_tb_ftq;
   SteerHolds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (sp_valid_o && !sp_ready_i && !squash_i.valid) |=>
-      (sp_valid_o && sp_block_o.ptr == $past(
+      (squash_i.valid || (sp_valid_o && sp_block_o.ptr == $past(
       sp_block_o.ptr
   ) && sp_block_o.start == $past(
       sp_block_o.start
-  )))
+  ))))
   else $fatal(1, "steered block not held");
   TrainHolds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -389,6 +389,8 @@ module cu_tb_ftq;
       want_sp.trans = enq_i.trans;
       seen_provisional++;
     end
+    // nothing is offered in a squash cycle
+    if (sq) want_sp_valid = 0;
     if (sp_valid_o !== want_sp_valid)
       $fatal(
           1,

@@ -116,8 +116,11 @@ A provisional block that goes fast is handed to both paths in one cycle:
 or cancels the slow path's copy once the P3 record shows whether its final
 range is covered (see :doc:`uop_cache`).
 
-``ev_path_switch_o`` pulses for every steered block whose path differs from
-the previous steered block's. The first block after reset does not count.
+A block that is not forced to the slow path waits while ``uc_tags_ready_i``
+is low, which means the micro-op cache lost the tag read of its rows to a fill
+access. It is then offered to neither path, and the lookup reads its rows
+again for the next cycle. Without the wait the block would take the slow path
+and start a fill of lines that are already there.
 
 Squash
 ------

@@ -327,8 +327,9 @@ Address    Name                      Access  Meaning
                                              micro-op delivered
 ``0xFC8``  ``cuucblocks``            RO      blocks allocated by the micro-op cache
                                              path
-``0xFC9``  ``cupathswitch``          RO      steered blocks whose path differs from
-                                             the previous steered block's
+``0xFC9``  ``cupathswitch``          RO      delivered micro-ops whose path
+                                             (``from_uc``) differs from that of the
+                                             micro-op delivered before them
 ``0xFCA``  ``cuicstall``             RO      demand-miss stall cycles: cycles in
                                              which the instruction cache holds a
                                              fetch that waits for a missing line

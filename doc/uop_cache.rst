@@ -24,8 +24,8 @@ so both are looked up in the same cycle.
 Array                  Organization                     Implementation
 =====================  ===============================  ====================
 tags                   2 banks x 8 ways, 32 x 78 bits   ``cu_ram_1p``, flops
-data                   2 banks x 8 ways, 32 x 1,096     ``cu_ram_1p``, SRAM
-                       bits                             macros
+data                   2 banks x 8 ways, 32 x 888 bits  ``cu_ram_1p``, SRAM
+                                                        macros
 valid, owner ways      2 x 32 x 8 entries               flops
 =====================  ===============================  ====================
 
@@ -47,11 +47,10 @@ Field          Meaning
 =============  =================================================================
 
 A line holds ``popcount(starts) + popcount(cracks)`` micro-ops in program
-order in slots 0 up. A stored micro-op (``uc_uop_t``) drops the fields that
-are rebuilt at read (pc, FTQ index, block offset, prediction bits, fault
-fields) and adds the window parcel of its instruction and the original low
-parcel (``raw``), because ``insn`` holds the expanded form of a compressed
-instruction.
+order in slots 0 up. A stored micro-op (``uc_uop_t``, 111 bits) drops the
+fields that are rebuilt at read (pc, FTQ index, block offset, prediction bits,
+fault fields, and ``funct3`` and ``funct7``, which the decoders always take
+from ``insn``) and adds the window parcel of its instruction.
 
 The lines of one window never overlap in parcels. Lines that meet end to start
 form a chain, and a window may hold several chains (a loop that jumps over
@@ -72,10 +71,18 @@ enqueued, or the block in P1. Both banks' tags of the two windows after that
 start are read one cycle ahead of the steer cycle. In the steer cycle the
 tags are compared with the physical windows of the block, which come from the
 block's translation (``ppn0``, and ``ppn1`` for a second window in the next
-page). A way hits when its valid bit is set, the tag matches and the row read
-in the previous cycle is the row of the block. A read that was lost to the
-fill unit, or that named another block, gives no hit and the block takes the
-slow path.
+page). A way hits when its valid bit is set and the tag matches.
+
+The tags of a bank stay in the array's output register until the next access
+of that bank, so a block that waits in the steer stage is not read again. When
+the rows in the output registers are not both the rows of the offered block
+(the read was lost to a fill access, or it named another block),
+``tags_ready_o`` is low and the steer stage holds the block for a cycle while
+the lookup reads its rows again. A fault block and a disabled cache never
+wait. We hold the block rather than send it down the slow path because a
+slow-path block of a resident window starts a fill, whose tag read would then
+push the next block out of the cache too. In a loop kernel this used to repeat
+every few blocks.
 
 Coverage
 --------
@@ -100,7 +107,8 @@ The entry parcel ``e`` is one when the previous block fell through (as
 predicted) and the cached lines have no instruction at ``s`` but one at
 ``s + 1``, which is the straddle of the previous block's last instruction.
 The guess is checked by the micro-op queue's continuity check at allocation.
-After any squash the first block has ``e = 0``.
+After any squash, with or without ``all`` and whichever block it keeps, the
+first block steered has ``e = 0``.
 
 Steer stage and path choice
 ---------------------------
@@ -112,7 +120,11 @@ takes the slow path. Otherwise:
   when its whole range is covered (``hit_full_o``),
 * a provisional block, steered at P2 with the micro-BTB's guess of its range,
   goes to the fast path when its first instruction is covered
-  (``hit_first_o``), because the guess is often short after a redirect,
+  (``hit_first_o``), because the guess is often short after a redirect.
+  ``hit_first_o`` only asks whether an instruction of a hit line starts at
+  ``s + e``, whatever the guessed length, so a one-parcel block whose parcel
+  is the second half of the previous block's last instruction still reports
+  it (``hit_full_o`` stays low),
 * a block that the continuity check refused is fetched again on the slow
   path, and a block offered to the slow path alone stays there until taken.
 
@@ -242,10 +254,21 @@ Fill access
 The fill unit reads the tags of one bank row, invalidates ways (valid bits
 only, always accepted) and writes lines (tag, eight micro-ops and owner
 ways). Tag reads and line writes are granted in cycles when the lookup does
-not use the arrays. A request that has waited seven cycles is granted in the
-next one, and the lookup of that cycle is lost (its block takes the slow
-path). A line write is never granted while F1 holds read data that it has not
+not use the arrays. The lookup needs no array access when both rows it names
+are already in the output registers and no fill access of their banks came
+since, so a fill may be granted in such a cycle too. The hit outputs of that
+cycle still come from the held rows. From the next cycle the bank that the
+fill used no longer holds a lookup row, so the block offered then waits with
+``tags_ready_o`` low while its rows are read again. The other bank keeps its
+rows. A request that has waited seven cycles is granted in the
+next one, and the lookup of that cycle is lost (its block waits a cycle in
+the steer stage). A line write is never granted while F1 holds read data that it has not
 used yet.
+
+The two cycles after a squash with ``all`` are the tag read and the line read
+of the redirected block, and its latency has no cycle to spare. In them the
+fill unit gets no tag read and no line write, not even after waiting seven
+cycles, and the lookup reads its rows even when they are held.
 
 Events
 ------
@@ -254,9 +277,10 @@ Events
 Event               Counts
 ==================  ==========================================================
 ``EvUcBlocks``      blocks allocated by the fast path
-``EvPathSwitch``    steered blocks whose path differs from the previous steered
-                    block's (a block handed to both paths counts as fast, and
-                    its bounce is not counted again)
+``EvPathSwitch``    delivered micro-ops whose path (``from_uc``) differs from
+                    that of the micro-op delivered before them, so a block
+                    handed to both paths counts for the path that wrote it.
+                    The count reaches the counter a cycle after delivery.
 ==================  ==========================================================
 
 Ports of ``cu_uc``
@@ -271,6 +295,8 @@ Port                       Dir   Meaning
 ``steer_valid_i``,         in    block offered by the steer stage, either path
 ``steer_block_i``
 ``steer_fire_i``           in    the steer stage handed a block to a path
+``tags_ready_o``           out   the tags of the offered block's rows are read,
+                                 so the two hit outputs are meaningful
 ``hit_first_o``            out   first instruction of the offered block covered
 ``hit_full_o``             out   whole range of the offered block covered
 ``fast_valid_i``,          in,   dispatch to the fast path

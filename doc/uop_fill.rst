@@ -75,7 +75,7 @@ Closing
 The window of the last usable lane stays open. Every other window touched in
 a cycle is closed. The open window is also closed when its last instruction
 ends at parcel 16 or 17, when four cycles pass without any decoder write, and
-when a kill, fence.i, back-end redirect or the enable bit drops it. A closed
+when a kill, fence.i or the enable bit drops it. A closed
 window joins a four-entry queue for the writer, or is dropped when the queue
 is full. The idle close matters for a loop whose other blocks hit in the
 cache: without it, the only slow-path window of the loop would wait for the
@@ -91,7 +91,7 @@ Placement
 
 The writer takes one closed window at a time from the queue. It reads the
 tags and valid bits of the window's bank row, works out the lines to write in
-three registered steps and then writes them. The rules follow.
+four registered steps and then writes them. The rules follow.
 
 Lines of the window
 ~~~~~~~~~~~~~~~~~~~
@@ -159,15 +159,23 @@ Our check starts in the cycle a record arrives. A kill that hits a block's
 lines between its cache read and its record is handled by predecode, which
 then marks the record not cacheable.
 
-Fence.i, a back-end redirect (``squash_i.all``) and ``enable_i`` at 0 drop
-every record, the open window, the queue and the writer's windows. A write
-already requested is withdrawn in the next cycle. A write granted in the
-cycle of a redirect goes ahead, because its bytes were read before the
-redirect and are still current, while one in the cycle of fence.i or of the
-enable going low is cleared by the cache with everything else. A squash
-without ``all`` drops the records and registered lanes of blocks younger than
-``keep_ptr``. Windows already collected stay, since every instruction in
-them is a correct decode of its bytes.
+Fence.i and ``enable_i`` at 0 drop every record, the open window, the queue
+and the writer's windows. A write already requested is withdrawn in the next
+cycle, and one granted in the same cycle is cleared by the cache with
+everything else.
+
+Any other squash drops the records and registered lanes of blocks younger
+than ``keep_ptr``. A back-end redirect (``squash_i.all``) also drops the
+records of older blocks, because the decoders are emptied and those records
+will never see another micro-op. Windows already collected stay, and so does
+the open window, since every instruction in them is a correct decode of bytes
+that are still in the instruction cache (a kill drops them otherwise). This is
+what lets a loop whose back edge mispredicts on every pass become resident: a
+window is collected a few cycles before the redirect of its pass, and the
+write takes longer than that. For example, the 17-micro-op block of 15
+compressed instructions and an AMO is decoded about three cycles before the
+back-end redirect of its loop, and its three lines are written while the next
+pass runs.
 
 A tag read that has been requested is never withdrawn. When its window was
 dropped meanwhile, the response is ignored.
@@ -185,10 +193,12 @@ Cycle       Work
 ``t + 3``   tag read requested
 ``g``       tag read granted
 ``g + 1``   tags and valid bits of the row return
-``g + 2``   lines of the window, clashes and chain links
-``g + 3``   removal, trimming and packing
-``g + 4``   eviction and way choice
-``g + 5``   invalidation and first line write requested
+``g + 2``   lines of the window, clashes, chain links and the window's
+            running micro-op count
+``g + 3``   removal and trimming
+``g + 4``   packing into lines
+``g + 5``   eviction and way choice
+``g + 6``   invalidation and first line write requested
 ==========  ================================================================
 
 A request waits for a cycle in which the lookup does not use the arrays, at
@@ -278,7 +288,8 @@ Every line write is checked against the memory at the time of the write:
 * the owner way still holds the window's line, and a last instruction that
   straddles into the next line carries that line's way (and only then),
 * every instruction came from a cacheable block recorded since the last
-  flush, and the target way is free after the same cycle's invalidation,
+  fence.i or disable (a back-end redirect restarts the block stream but
+  keeps what was collected), and the target way is free after the same cycle's invalidation,
 * afterwards no window holds more than three lines or two that overlap.
 
 Directed cases, one block at a time, check the whole row after each fill
@@ -302,5 +313,3 @@ Open points
   trim stage and a pack stage. The eviction and way choice step is next.
 * A fill that surrounds a kept chain is dropped rather than written in two
   pieces.
-* The fill unit stores no fetched parcel, so ``uc_uop_t.raw`` is written as
-  zero.

@@ -171,6 +171,7 @@ module cu_ifu
   logic                                                 fast_ready;
   logic                                                 uc_lookup_valid;
   logic            [      VaddrWidth-1:0]               uc_lookup_start;
+  logic                                                 uc_tags_ready;
   logic                                                 uc_hit_first;
   logic                                                 uc_hit_full;
   logic                                                 uc_cancel_valid;
@@ -185,7 +186,7 @@ module cu_ifu
   logic                                                 fast_early_valid;
   early_redirect_t                                      fast_early;
   logic                                                 ev_uc_block;
-  logic                                                 ev_path_switch;
+  logic            [                 3:0]               ev_path_switch_q;
 
   // back-end port registers
   logic                                                 be_q_valid;
@@ -385,7 +386,7 @@ module cu_ifu
   assign event_inc[EvEarlyRedir]   = {3'd0, ev_early};
   assign event_inc[EvDeliverIdle]  = {3'd0, ev_idle || (deliver_ready_i && be_q_valid)};
   assign event_inc[EvUcBlocks]     = {3'd0, ev_uc_block};
-  assign event_inc[EvPathSwitch]   = {3'd0, ev_path_switch};
+  assign event_inc[EvPathSwitch]   = ev_path_switch_q;
   assign event_inc[EvIcacheStall]  = {3'd0, ev_ic_stall};
   assign event_inc[EvPrefetchReq]  = {3'd0, ev_pf_request};
   assign event_inc[EvPrefetchDrop] = {2'd0, ev_pf_drop};
@@ -448,11 +449,11 @@ module cu_ifu
       .p1_start_i        (tage_p1_pc),
       .uc_lookup_valid_o (uc_lookup_valid),
       .uc_lookup_start_o (uc_lookup_start),
+      .uc_tags_ready_i   (uc_tags_ready),
       .uc_hit_first_i    (uc_hit_first),
       .uc_hit_full_i     (uc_hit_full),
       .cont_valid_i      (cont_valid),
       .cont_i            (cont),
-      .ev_path_switch_o  (ev_path_switch),
       .rd_ptr_i          (ftq_rd_ptr),
       .rd_entry_o        (ftq_rd_entry),
       .squash_i          (squash),
@@ -678,6 +679,7 @@ module cu_ifu
         .steer_valid_i       (steer_valid),
         .steer_block_i       (sp_block),
         .steer_fire_i        (steer_fire),
+        .tags_ready_o        (uc_tags_ready),
         .hit_first_o         (uc_hit_first),
         .hit_full_o          (uc_hit_full),
         .fast_valid_i        (fast_valid),
@@ -741,6 +743,7 @@ module cu_ifu
     );
   end else begin : g_no_uc
     // every block takes the slow path
+    assign uc_tags_ready     = 1'b1;
     assign uc_hit_first      = 1'b0;
     assign uc_hit_full       = 1'b0;
     assign fast_ready        = 1'b0;
@@ -789,6 +792,51 @@ module cu_ifu
   );
 
   // ---------------------------------------------------------------------------
+  // Path switches
+  // ---------------------------------------------------------------------------
+  // We count where a delivered micro-op comes from the other path than the one
+  // delivered before it, so a block handed to both paths counts for the path that
+  // wrote it. The count is registered on its way to the counter.
+  logic       last_from_uc_q;
+  logic       last_known_q;
+  logic [3:0] path_switches;
+
+  always_comb begin
+    logic from_uc;
+    logic known;
+    from_uc = last_from_uc_q;
+    known = last_known_q;
+    path_switches = '0;
+    for (int lane = 0; lane < DeliverWidth; lane++) begin
+      if (deliver_valid_o[lane] && deliver_ready_i) begin
+        if (known && (deliver_uop_o[lane].from_uc != from_uc)) begin
+          path_switches = path_switches + 1'b1;
+        end
+        from_uc = deliver_uop_o[lane].from_uc;
+        known   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_from_uc_q   <= 1'b0;
+      last_known_q     <= 1'b0;
+      ev_path_switch_q <= '0;
+    end else begin
+      ev_path_switch_q <= path_switches;
+      if (deliver_ready_i && deliver_valid_o[0]) begin
+        last_known_q <= 1'b1;
+      end
+      for (int lane = 0; lane < DeliverWidth; lane++) begin
+        if (deliver_valid_o[lane] && deliver_ready_i) begin
+          last_from_uc_q <= deliver_uop_o[lane].from_uc;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reset gate
   // ---------------------------------------------------------------------------
   // An asynchronous reset that is already low at power-up has no falling edge,
@@ -814,6 +862,8 @@ module cu_ifu
       !rst_ni |-> !(inval_ready_o || csr_ready_o || m_axi_rready_o || m_axi_arvalid_o || ptw_req_valid_o || csr_resp_valid_o || trace_valid_o || (|deliver_valid_o)),
       clk_i, 1'b1)
   `CU_ASSERT(NoDeliveryWhileRedirecting, be_q_valid |-> (deliver_valid_o == '0))
+  `CU_COVER(CoverPathSwitch, path_switches != '0)
+  `CU_COVER(CoverTwoPathSwitches, path_switches > 4'd1)
   `CU_ASSERT(EarlyRegisteredOnce, pd_early_q_valid |-> !pd_early_load)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)

@@ -38,11 +38,11 @@ module cu_ftq
     input  logic           [VaddrWidth-1:0] p1_start_i,
     output logic                            uc_lookup_valid_o,
     output logic           [VaddrWidth-1:0] uc_lookup_start_o,
+    input  logic                            uc_tags_ready_i,
     input  logic                            uc_hit_first_i,
     input  logic                            uc_hit_full_i,
     input  logic                            cont_valid_i,
     input  cont_redirect_t                  cont_i,
-    output logic                            ev_path_switch_o,
 
     // prefetcher read port
     input  logic     [    FtqIdxWidth-1:0] pf_idx_i,
@@ -218,12 +218,11 @@ module cu_ftq
   logic     steer_valid;
   logic     force_slow;
   logic     choose_fast;
+  logic     tags_wait;
   logic     dual;
   logic     force_q;
   ftq_ptr_t force_ptr_q;
   logic     stick_slow_q;
-  logic     last_fast_q;
-  logic     last_known_q;
 
   always_comb begin
     ftq_entry_t steer_entry;
@@ -264,6 +263,7 @@ module cu_ftq
   // stay on the slow path.
   assign force_slow = stick_slow_q || (force_q && (steer_ptr_q == force_ptr_q));
   assign choose_fast = !force_slow && (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i);
+  assign tags_wait = !force_slow && !uc_tags_ready_i;
 
   // A provisional fast-path block goes to both paths at once, so the slow path has
   // its cache read under way when P3 finds the final range uncovered. Each path
@@ -272,20 +272,19 @@ module cu_ftq
   // usually one the squash drops, and a path that took it would hold it with no
   // later squash to clear it.
   assign dual = choose_fast && sp_block_o.provisional;
-  assign sp_valid_o = steer_valid && !squash_i.valid && (!choose_fast || (dual && fast_ready_i));
-  assign fast_valid_o = steer_valid && !squash_i.valid && choose_fast && (!dual || sp_ready_i);
+  assign sp_valid_o = steer_valid && !squash_i.valid && !tags_wait &&
+      (!choose_fast || (dual && fast_ready_i));
+  assign fast_valid_o = steer_valid && !squash_i.valid && !tags_wait && choose_fast &&
+      (!dual || sp_ready_i);
   assign steer_valid_o = steer_valid;
   assign steer_fire = (sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i);
   assign steer_fire_o = steer_fire;
-  assign ev_path_switch_o = steer_fire && last_known_q && (choose_fast != last_fast_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_q      <= 1'b0;
       force_ptr_q  <= '0;
       stick_slow_q <= 1'b0;
-      last_fast_q  <= 1'b0;
-      last_known_q <= 1'b0;
     end else begin
       if (cont_valid_i) begin
         force_q     <= 1'b1;
@@ -298,11 +297,6 @@ module cu_ftq
         stick_slow_q <= 1'b0;
       end else if (sp_valid_o && !dual) begin
         stick_slow_q <= 1'b1;
-      end
-
-      if (steer_fire) begin
-        last_fast_q  <= choose_fast;
-        last_known_q <= 1'b1;
       end
     end
   end
@@ -460,8 +454,7 @@ module cu_ftq
   `CU_COVER(CoverFull, full)
   `CU_COVER(CoverDual, steer_fire && dual)
   `CU_COVER(CoverDualWaitsSlow, steer_valid && dual && fast_ready_i && !sp_ready_i)
-  `CU_COVER(CoverFastToSlow, steer_fire && !choose_fast && last_known_q && last_fast_q)
-  `CU_COVER(CoverSlowToFast, steer_fire && choose_fast && last_known_q && !last_fast_q)
+  `CU_COVER(CoverTagsWait, steer_valid && tags_wait)
   `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
   `CU_COVER(CoverFinalBypass, steer_fire && final_fire && (final_i.ptr == steer_ptr_q))
   `CU_COVER(CoverSquashWrap, squash_i.valid && (squash_i.keep_ptr.wrap != tail_ptr_q.wrap))

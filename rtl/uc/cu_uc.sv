@@ -27,6 +27,7 @@ module cu_uc
     input  logic         steer_valid_i,
     input  fetch_block_t steer_block_i,
     input  logic         steer_fire_i,
+    output logic         tags_ready_o,
     output logic         hit_first_o,
     output logic         hit_full_o,
     input  logic         fast_valid_i,
@@ -147,20 +148,27 @@ module cu_uc
   logic                                 tag_steal;
   logic                                 wr_steal;
   logic                                 wr_blocked;
+  logic [          1:0]                 redirect_q;
+  logic                                 quiet;
+
+  // The two cycles after a back-end redirect's squash are the tag read and the
+  // line read of the redirected block, whose latency has no cycle to spare. The
+  // fill unit gets no array access in them, not even by waiting.
+  assign quiet = |redirect_q;
 
   // A fill that has waited WaitWidth'max cycles takes the arrays; the lookup in
-  // that cycle is simply lost and its block takes the slow path.
-  assign tag_steal = fill_tag_req_valid_i && (&tag_wait_q);
-  assign wr_steal = fill_wr_valid_i && (&wr_wait_q) && !read_hold;
+  // that cycle is lost and its block waits a cycle in the steer stage.
+  assign tag_steal = fill_tag_req_valid_i && (&tag_wait_q) && !quiet;
+  assign wr_steal = fill_wr_valid_i && (&wr_wait_q) && !read_hold && !quiet;
   // The tag read data stays in the arrays' output registers, so a row that is
   // already there is not read again. This leaves the tags to the fill unit
   // while the steer stage waits on one block.
   assign lookup_read = lookup_valid_i && enable_i && !tag_steal && !wr_steal &&
-      !((&read_ok_q) && (read_row_q == lookup_row));
+      (quiet || !((&read_ok_q) && (read_row_q == lookup_row)));
 
-  assign fill_tag_grant = fill_tag_req_valid_i && !lookup_read && !wr_steal;
+  assign fill_tag_grant = fill_tag_req_valid_i && !lookup_read && !wr_steal && !quiet;
   assign wr_blocked = lookup_read || fast_fire || read_hold || fill_tag_grant;
-  assign fill_wr_grant = fill_wr_valid_i && enable_i && !wr_blocked;
+  assign fill_wr_grant = fill_wr_valid_i && enable_i && !wr_blocked && !quiet;
   assign fill_tag_req_ready_o = fill_tag_grant;
   assign fill_wr_ready_o = fill_wr_grant;
 
@@ -168,7 +176,9 @@ module cu_uc
     if (!rst_ni) begin
       tag_wait_q <= '0;
       wr_wait_q  <= '0;
+      redirect_q <= '0;
     end else begin
+      redirect_q <= {redirect_q[0], squash_i.valid && squash_i.all};
       if (!fill_tag_req_valid_i || fill_tag_grant) begin
         tag_wait_q <= '0;
       end else if (!(&tag_wait_q)) begin
@@ -395,6 +405,13 @@ module cu_uc
       starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+1'b1];
 
 
+  // A block whose rows were not read, or were overwritten by a fill access, is held
+  // for a cycle while the lookup reads them again. Sending it down the slow path
+  // instead would start a fill of lines that are already there, and that fill's
+  // tag read would push the next block out too.
+  assign tags_ready_o = !steer_valid_i || !enable_i || blocked_fault ||
+      ((&read_ok_q) && (read_row_q == need_row));
+
   assign hit_first_o = steer_valid_i && !blocked_fault &&
       starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+UcPosWidth'(entry_guess)];
   assign full_cover = uc_covers(
@@ -454,7 +471,7 @@ module cu_uc
       prev_ptr_q   <= '0;
       prev_taken_q <= 1'b0;
     end else begin
-      if (squash_i.valid && (squash_i.all || (squash_i.keep_ptr != prev_ptr_q))) begin
+      if (squash_i.valid) begin
         prev_known_q <= 1'b0;
       end else if (steer_fire_i) begin
         prev_known_q <= 1'b1;

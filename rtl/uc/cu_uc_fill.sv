@@ -2,8 +2,8 @@
 
 // Fill unit of the micro-op cache. The collector turns the decoders' micro-ops
 // of cacheable slow-path blocks into windows of contiguous instructions, and the
-// writer merges each window into the lines its row already holds. A fence.i, a
-// back-end redirect or a disabled cache drops everything pending.
+// writer merges each window into the lines its row already holds. A fence.i or
+// a disabled cache drops everything pending.
 module cu_uc_fill
   import cu_pkg::*;
   import cu_uc_pkg::*;
@@ -58,7 +58,11 @@ module cu_uc_fill
   lru_age_t     lru_age;
   logic         lru_write_valid;
 
-  assign flush = !enable_i || fencei_i || (squash_i.valid && squash_i.all);
+  // A back-end redirect only drops the records and lanes of squashed blocks, like
+  // any squash. What was collected before it is a correct decode of bytes that
+  // are still in the instruction cache (kills drop the rest), and a loop whose
+  // back edge mispredicts on every pass would otherwise never be written.
+  assign flush = !enable_i || fencei_i;
 
   cu_uc_fill_collect u_collect (
       .clk_i          (clk_i),

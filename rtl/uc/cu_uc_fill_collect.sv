@@ -110,8 +110,6 @@ module cu_uc_fill_collect
     lane.uop.insn       = uop.insn;
     lane.uop.uclass     = uop.uclass;
     lane.uop.fn         = uop.fn;
-    lane.uop.funct3     = uop.funct3;
-    lane.uop.funct7     = uop.funct7;
     lane.uop.word       = uop.word;
     lane.uop.rd         = uop.rd;
     lane.uop.rs1        = uop.rs1;
@@ -192,8 +190,7 @@ module cu_uc_fill_collect
         lane_hit[i][k] = rec_valid_q[k] && rec_q[k].ptr == lane_q[i].ptr;
         if (lane_hit[i][k]) rec = rec_q[k];
       end
-      lane_gone[i] = squash_i.valid &&
-          (squash_i.all || ftq_younger(lane_q[i].ptr, squash_i.keep_ptr));
+      lane_gone[i] = squash_i.valid && ftq_younger(lane_q[i].ptr, squash_i.keep_ptr);
       second = lane_q[i].odd != rec.w0[0];
       lane_addr[i] = second ? rec.w1 : rec.w0;
       lane_owner[i] = second ? rec.way_hi : rec.way_lo;
@@ -428,7 +425,8 @@ module cu_uc_fill_collect
     end
 
     // Records of squashed blocks leave; they are the youngest, so the rest
-    // stays in order.
+    // stays in order. A back-end redirect empties the decoders, so no record
+    // gets another micro-op and all of them leave.
     if (squash_i.valid) begin
       for (int k = 0; k < FillRecords; k++) begin
         if (squash_i.all || ftq_younger(rec_d[k].ptr, squash_i.keep_ptr)) rec_valid_d[k] = 1'b0;

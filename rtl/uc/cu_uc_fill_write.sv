@@ -4,9 +4,9 @@
 // window's bank row, drop the window's chains that disagree with the fill on
 // instruction starts, trim the parts that remaining chains already hold, pack
 // the rest into up to three lines and pick their ways, evicting the window's
-// least recently used chains past three lines. Each stage holds one window, and
-// a row is never in two stages at once, so every plan sees the row as the
-// previous write left it.
+// least recently used chains past three lines. Each of these steps is a stage
+// that holds one window, and a row is never in two stages at once, so every
+// plan sees the row as the previous write left it.
 module cu_uc_fill_write
   import cu_pkg::*;
   import cu_uc_pkg::*;
@@ -56,6 +56,8 @@ module cu_uc_fill_write
   localparam int unsigned UopCntWidth = WindowUopCntWidth;
 
   typedef logic [UcWays-1:0] way_mask_t;
+  // micro-ops of the window before each parcel
+  typedef logic [UcWindowParcels:0][UopCntWidth-1:0] cum_t;
 
   // running counts stop at parcel 16, which never starts an instruction
   function automatic logic [UcEndWidth-1:0] parcel_cap(logic [UcEndWidth-1:0] parcel);
@@ -90,15 +92,27 @@ module cu_uc_fill_write
   way_mask_t    [      UcWays-1:0]                 check_adj_q;
   logic         [      UcWays-1:0][UcEndWidth-1:0] check_lo_q;
   logic         [      UcWays-1:0][UcEndWidth-1:0] check_hi_q;
-  // trimmed and packed fill
-  logic                                            trim_valid_q;
-  fill_window_t                                    trim_window_q;
-  way_mask_t                                       trim_ways_q;
-  way_mask_t                                       trim_keep_q;
-  way_mask_t                                       trim_remove_q;
-  way_mask_t    [      UcWays-1:0]                 trim_conn_q;
-  logic         [LineCntWidth-1:0]                 trim_lines_q;
-  fill_line_t   [       Lines-1:0]                 trim_line_q;
+  cum_t                                            check_cum_q;
+  // trimmed fill
+  logic                                            pack_valid_q;
+  fill_window_t                                    pack_window_q;
+  way_mask_t                                       pack_ways_q;
+  way_mask_t                                       pack_keep_q;
+  way_mask_t                                       pack_remove_q;
+  way_mask_t    [      UcWays-1:0]                 pack_conn_q;
+  logic         [  UcEndWidth-1:0]                 pack_lo_q;
+  logic         [  UcEndWidth-1:0]                 pack_hi_q;
+  logic                                            pack_empty_q;
+  cum_t                                            pack_cum_q;
+  // packed lines
+  logic                                            plan_valid_q;
+  fill_window_t                                    plan_window_q;
+  way_mask_t                                       plan_ways_q;
+  way_mask_t                                       plan_keep_q;
+  way_mask_t                                       plan_remove_q;
+  way_mask_t    [      UcWays-1:0]                 plan_conn_q;
+  logic         [LineCntWidth-1:0]                 plan_lines_q;
+  fill_line_t   [       Lines-1:0]                 plan_line_q;
   // line writes
   logic                                            write_busy_q;
   logic                                            write_inv_q;
@@ -115,8 +129,9 @@ module cu_uc_fill_write
   logic                                            write_grant;
   logic                                            write_last;
   logic                                            write_free;
-  logic                                            trim_skip;
-  logic                                            trim_adv;
+  logic                                            plan_skip;
+  logic                                            plan_adv;
+  logic                                            pack_adv;
   logic                                            check_adv;
   logic                                            read_adv;
   logic                                            req_load;
@@ -128,8 +143,9 @@ module cu_uc_fill_write
   assign write_grant = wr_valid_o && wr_ready_i;
   assign write_last = write_idx_q == write_lines_q - 1'b1;
   assign write_free = !write_busy_q || (write_grant && write_last);
-  assign trim_adv = trim_valid_q && (trim_skip || write_free);
-  assign check_adv = check_valid_q && (!trim_valid_q || trim_adv);
+  assign plan_adv = plan_valid_q && (plan_skip || write_free);
+  assign pack_adv = pack_valid_q && (!plan_valid_q || plan_adv);
+  assign check_adv = check_valid_q && (!pack_valid_q || pack_adv);
   assign read_adv = read_valid_q && (!check_valid_q || check_adv);
 
   // A new window takes the request stage only when its row is in no stage and
@@ -144,10 +160,11 @@ module cu_uc_fill_write
         (wait_valid_q && window_index(wait_window_q.addr) == load_index) ||
         (read_valid_q && window_index(read_window_q.addr) == load_index) ||
         (check_valid_q && window_index(check_window_q.addr) == load_index) ||
-        (trim_valid_q && window_index(trim_window_q.addr) == load_index) ||
+        (pack_valid_q && window_index(pack_window_q.addr) == load_index) ||
+        (plan_valid_q && window_index(plan_window_q.addr) == load_index) ||
         (write_busy_q && window_index(write_window_q.addr) == load_index);
-    in_flight = 3'(wait_valid_q) + 3'(read_valid_q) + 3'(check_valid_q) + 3'(trim_valid_q) +
-        3'(write_busy_q) + 3'(req_valid_q && !req_dead_q);
+    in_flight = 3'(wait_valid_q) + 3'(read_valid_q) + 3'(check_valid_q) + 3'(pack_valid_q) +
+        3'(plan_valid_q) + 3'(write_busy_q) + 3'(req_valid_q && !req_dead_q);
     req_load = window_valid_i && (!req_valid_q || req_grant) && !hazard && !flush_i &&
         in_flight <= 3'(FillInFlight);
   end
@@ -196,26 +213,46 @@ module cu_uc_fill_write
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Trim: drop clashing chains, cut off what the kept chains hold, pack
-  // ---------------------------------------------------------------------------
-  way_mask_t                     trm_remove;
-  way_mask_t                     trm_keep;
-  way_mask_t  [      UcWays-1:0] trm_conn;
-  logic       [LineCntWidth-1:0] trm_lines;
-  fill_line_t [       Lines-1:0] trm_line;
+  // Micro-ops of the window before each parcel, which the pack step needs for
+  // its line cuts and ring offsets
+  cum_t chk_cum;
 
   always_comb begin
-    logic [     UcEndWidth-1:0]                  lo;
-    logic [     UcEndWidth-1:0]                  hi;
-    logic                                        middle;
-    logic [UcWindowParcels-1:0]                  range;
-    logic [  UcWindowParcels:0][UopCntWidth-1:0] cum;
-    logic [UcWindowParcels-1:0][            1:0] uops;
-    logic [    UopCntWidth-1:0]                  skipped;
-    logic [            Lines:0][ UcEndWidth-1:0] cut;
-    logic [    UopCntWidth-1:0]                  base;
-    logic [    UopCntWidth-1:0]                  running;
+    logic [UopCntWidth-1:0] running;
+    running = '0;
+    for (int p = 0; p <= UcWindowParcels; p++) begin
+      chk_cum[p] = running;
+      if (p < UcWindowParcels && read_window_q.starts[p]) begin
+        running = running + (read_window_q.cracks[p] ? UopCntWidth'(2) : UopCntWidth'(1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trim: drop clashing chains, cut off what the kept chains hold
+  // ---------------------------------------------------------------------------
+  way_mask_t                  trm_remove;
+  way_mask_t                  trm_keep;
+  way_mask_t [    UcWays-1:0] trm_conn;
+  logic      [UcEndWidth-1:0] trm_lo;
+  logic      [UcEndWidth-1:0] trm_hi;
+  logic                       trm_empty;
+
+  // The kept lines are disjoint and their chains hold at most three lines, so
+  // the head and the tail are trimmed to the far end of the one chain that
+  // holds them, found through two adjacency steps rather than a search.
+  always_comb begin
+    logic      [UcEndWidth-1:0]                 lo;
+    logic      [UcEndWidth-1:0]                 hi;
+    logic                                       middle;
+    way_mask_t [    UcWays-1:0]                 next;
+    way_mask_t [    UcWays-1:0]                 prev;
+    logic      [    UcWays-1:0][UcEndWidth-1:0] end_one;
+    logic      [    UcWays-1:0][UcEndWidth-1:0] start_one;
+    logic      [    UcWays-1:0][UcEndWidth-1:0] chain_end;
+    logic      [    UcWays-1:0][UcEndWidth-1:0] chain_start;
+    way_mask_t                                  holds_lo;
+    way_mask_t                                  holds_hi;
 
     for (int w = 0; w < UcWays; w++) begin
       for (int v = 0; v < UcWays; v++) begin
@@ -237,71 +274,96 @@ module cu_uc_fill_write
     end
     trm_keep = check_lines_q & ~trm_remove;
 
+    // chain ends one and two lines on
+    for (int w = 0; w < UcWays; w++) begin
+      for (int v = 0; v < UcWays; v++) begin
+        next[w][v] = trm_keep[v] && check_adj_q[w][v];
+        prev[w][v] = trm_keep[v] && check_adj_q[v][w];
+      end
+    end
+    for (int w = 0; w < UcWays; w++) begin
+      end_one[w]   = (next[w] == '0) ? check_hi_q[w] : '0;
+      start_one[w] = (prev[w] == '0) ? check_lo_q[w] : '0;
+      for (int v = 0; v < UcWays; v++) begin
+        if (next[w][v]) end_one[w] = end_one[w] | check_hi_q[v];
+        if (prev[w][v]) start_one[w] = start_one[w] | check_lo_q[v];
+      end
+    end
+    for (int w = 0; w < UcWays; w++) begin
+      chain_end[w]   = (next[w] == '0) ? check_hi_q[w] : '0;
+      chain_start[w] = (prev[w] == '0) ? check_lo_q[w] : '0;
+      for (int v = 0; v < UcWays; v++) begin
+        if (next[w][v]) chain_end[w] = chain_end[w] | end_one[v];
+        if (prev[w][v]) chain_start[w] = chain_start[w] | start_one[v];
+      end
+    end
+
     // covered head and tail
     lo = {1'b0, check_window_q.first};
     hi = check_window_q.last_end;
-    for (int step = 0; step < Lines; step++) begin
-      for (int w = 0; w < UcWays; w++) begin
-        if (trm_keep[w] && check_lo_q[w] <= lo && lo < check_hi_q[w]) lo = check_hi_q[w];
-      end
+    for (int w = 0; w < UcWays; w++) begin
+      holds_lo[w] = trm_keep[w] && check_lo_q[w] <= lo && lo < check_hi_q[w];
+      holds_hi[w] = trm_keep[w] && check_lo_q[w] < hi && hi <= check_hi_q[w];
     end
-    for (int step = 0; step < Lines; step++) begin
-      for (int w = 0; w < UcWays; w++) begin
-        if (trm_keep[w] && lo < hi && check_lo_q[w] < hi && hi <= check_hi_q[w]) begin
-          hi = check_lo_q[w];
-        end
-      end
+    trm_lo = (holds_lo == '0) ? lo : '0;
+    trm_hi = (holds_hi == '0) ? hi : '0;
+    for (int w = 0; w < UcWays; w++) begin
+      if (holds_lo[w]) trm_lo = trm_lo | chain_end[w];
+      if (holds_hi[w]) trm_hi = trm_hi | chain_start[w];
     end
+
+    // a kept chain strictly inside what is left drops the fill
     middle = 1'b0;
     for (int w = 0; w < UcWays; w++) begin
-      if (trm_keep[w] && check_lo_q[w] < hi && lo < check_hi_q[w]) middle = 1'b1;
+      if (trm_keep[w] && check_lo_q[w] < trm_hi && trm_lo < check_hi_q[w]) middle = 1'b1;
     end
+    trm_empty = !(trm_lo < trm_hi) || middle;
+  end
 
-    // micro-ops per parcel and their running count over the trimmed range
-    range   = parcel_mask(lo, hi);
-    skipped = '0;
-    for (int p = 0; p < UcWindowParcels; p++) begin
-      uops[p] = check_window_q.starts[p] ? (check_window_q.cracks[p] ? 2'd2 : 2'd1) : 2'd0;
-      if (UcEndWidth'(p) < lo) skipped = skipped + UopCntWidth'(uops[p]);
-    end
-    running = '0;
-    for (int p = 0; p <= UcWindowParcels; p++) begin
-      cum[p] = running;
-      if (p < UcWindowParcels && range[p]) running = running + UopCntWidth'(uops[p]);
-    end
+  // ---------------------------------------------------------------------------
+  // Pack: cut what is left into lines of up to eight micro-ops
+  // ---------------------------------------------------------------------------
+  logic       [LineCntWidth-1:0] pck_lines;
+  fill_line_t [       Lines-1:0] pck_line;
 
-    // A line ends before the first instruction that would take it past eight
-    // micro-ops, so a cracked pair never splits.
-    cut[0] = lo;
+  // A line ends before the first instruction that would take it past eight
+  // micro-ops, so a cracked pair never splits.
+  always_comb begin
+    logic [UcWindowParcels-1:0]                 range;
+    logic [            Lines:0][UcEndWidth-1:0] cut;
+    logic [    UopCntWidth-1:0]                 base;
+
+    range  = parcel_mask(pack_lo_q, pack_hi_q);
+    cut[0] = pack_lo_q;
     for (int j = 1; j <= Lines; j++) begin
       logic found;
-      cut[j] = hi;
+      cut[j] = pack_hi_q;
       found  = 1'b0;
-      base   = cum[parcel_cap(cut[j-1])];
+      base   = pack_cum_q[parcel_cap(cut[j-1])];
       for (int p = 0; p < UcWindowParcels; p++) begin
-        if (!found && range[p] && check_window_q.starts[p] && UcEndWidth'(p) >= cut[j-1] &&
-            cum[p] + UopCntWidth'(uops[p]) - base > UopCntWidth'(UcLineUops)) begin
+        if (!found && range[p] && pack_window_q.starts[p] && UcEndWidth'(p) >= cut[j-1] &&
+            pack_cum_q[p+1] - base > UopCntWidth'(UcLineUops)) begin
           cut[j] = UcEndWidth'(p);
           found  = 1'b1;
         end
       end
     end
 
-    trm_lines = '0;
-    if (lo < hi && !middle) begin
-      trm_lines = (cut[1] >= hi) ? 2'd1 : (cut[2] >= hi) ? 2'd2 : 2'd3;
+    pck_lines = '0;
+    if (!pack_empty_q) begin
+      pck_lines = (cut[1] >= pack_hi_q) ? 2'd1 : (cut[2] >= pack_hi_q) ? 2'd2 : 2'd3;
     end
     for (int j = 0; j < Lines; j++) begin
-      trm_line[j].way      = '0;
-      trm_line[j].offset   = skipped + cum[parcel_cap(cut[j])];
-      trm_line[j].first    = cut[j][UcParcelWidth-1:0];
-      trm_line[j].last_end = cut[j+1];
-      trm_line[j].starts   = check_window_q.starts & parcel_mask(cut[j], cut[j+1]);
-      trm_line[j].cracks   = check_window_q.cracks & parcel_mask(cut[j], cut[j+1]);
+      pck_line[j].way      = '0;
+      pck_line[j].offset   = pack_cum_q[parcel_cap(cut[j])];
+      pck_line[j].first    = cut[j][UcParcelWidth-1:0];
+      pck_line[j].last_end = cut[j+1];
+      pck_line[j].starts   = pack_window_q.starts & parcel_mask(cut[j], cut[j+1]);
+      pck_line[j].cracks   = pack_window_q.cracks & parcel_mask(cut[j], cut[j+1]);
     end
   end
 
-  assign trim_skip = trim_lines_q == '0;
+  assign plan_skip = plan_lines_q == '0;
 
   // ---------------------------------------------------------------------------
   // Plan: evict least recently used chains past three lines, pick the ways
@@ -310,7 +372,7 @@ module cu_uc_fill_write
   way_mask_t              pln_inv;
   fill_line_t [Lines-1:0] pln_line;
 
-  assign lru_index_o = window_index(trim_window_q.addr);
+  assign lru_index_o = window_index(plan_window_q.addr);
 
   always_comb begin
     way_mask_t                  kept;
@@ -327,7 +389,7 @@ module cu_uc_fill_write
     oldest = 1'b0;
     avail = '0;
     choice = '0;
-    kept = trim_keep_q;
+    kept = plan_keep_q;
     pln_evict = '0;
     for (int step = 0; step < Lines; step++) begin
       held = '0;
@@ -337,9 +399,9 @@ module cu_uc_fill_write
         chain[w] = '0;
         chain[w][w] = kept[w];
         for (int v = 0; v < UcWays; v++) begin
-          if (kept[w] && kept[v] && trim_conn_q[w][v]) chain[w][v] = 1'b1;
+          if (kept[w] && kept[v] && plan_conn_q[w][v]) chain[w][v] = 1'b1;
           for (int u = 0; u < UcWays; u++) begin
-            if (kept[w] && kept[u] && trim_conn_q[w][v] && trim_conn_q[v][u]) chain[w][u] = 1'b1;
+            if (kept[w] && kept[u] && plan_conn_q[w][v] && plan_conn_q[v][u]) chain[w][u] = 1'b1;
           end
         end
       end
@@ -351,7 +413,7 @@ module cu_uc_fill_write
         end
       end
       victim = '0;
-      if (held + (LineCntWidth + 1)'(trim_lines_q) > (LineCntWidth + 1)'(Lines)) begin
+      if (held + (LineCntWidth + 1)'(plan_lines_q) > (LineCntWidth + 1)'(Lines)) begin
         for (int w = 0; w < UcWays; w++) begin
           oldest = newest[w];
           for (int v = 0; v < UcWays; v++) begin
@@ -365,9 +427,9 @@ module cu_uc_fill_write
     end
 
     // invalid and freed ways first, then the least recently used other way
-    free = ~trim_ways_q | trim_remove_q | pln_evict;
+    free = ~plan_ways_q | plan_remove_q | pln_evict;
     picked = '0;
-    pln_line = trim_line_q;
+    pln_line = plan_line_q;
     for (int j = 0; j < Lines; j++) begin
       avail  = ~kept & ~picked;
       choice = '0;
@@ -383,14 +445,14 @@ module cu_uc_fill_write
           if (oldest && choice == '0) choice[w] = 1'b1;
         end
       end
-      if (j < int'(trim_lines_q)) begin
+      if (j < int'(plan_lines_q)) begin
         picked |= choice;
         for (int w = 0; w < UcWays; w++) begin
           if (choice[w]) pln_line[j].way = UcWayWidth'(w);
         end
       end
     end
-    pln_inv = trim_remove_q | pln_evict | (picked & trim_ways_q);
+    pln_inv = plan_remove_q | pln_evict | (picked & plan_ways_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -429,7 +491,8 @@ module cu_uc_fill_write
   always_comb begin
     hold_valid_o = 1'b1;
     if (write_busy_q) hold_ptr_o = write_window_q.ring_start;
-    else if (trim_valid_q) hold_ptr_o = trim_window_q.ring_start;
+    else if (plan_valid_q) hold_ptr_o = plan_window_q.ring_start;
+    else if (pack_valid_q) hold_ptr_o = pack_window_q.ring_start;
     else if (check_valid_q) hold_ptr_o = check_window_q.ring_start;
     else if (read_valid_q) hold_ptr_o = read_window_q.ring_start;
     else if (wait_valid_q) hold_ptr_o = wait_window_q.ring_start;
@@ -451,7 +514,8 @@ module cu_uc_fill_write
       rsp_expect_q  <= 1'b0;
       read_valid_q  <= 1'b0;
       check_valid_q <= 1'b0;
-      trim_valid_q  <= 1'b0;
+      pack_valid_q  <= 1'b0;
+      plan_valid_q  <= 1'b0;
       write_busy_q  <= 1'b0;
       write_inv_q   <= 1'b0;
       write_idx_q   <= '0;
@@ -480,19 +544,24 @@ module cu_uc_fill_write
         check_valid_q <= 1'b0;
       end
 
-      if (check_adv) trim_valid_q <= !flush_i && !killed(check_window_q);
-      else if (trim_adv || flush_i || (trim_valid_q && killed(trim_window_q))) begin
-        trim_valid_q <= 1'b0;
+      if (check_adv) pack_valid_q <= !flush_i && !killed(check_window_q);
+      else if (pack_adv || flush_i || (pack_valid_q && killed(pack_window_q))) begin
+        pack_valid_q <= 1'b0;
       end
 
-      if (trim_adv && !trim_skip) begin
-        write_busy_q <= !flush_i && !killed(trim_window_q);
+      if (pack_adv) plan_valid_q <= !flush_i && !killed(pack_window_q);
+      else if (plan_adv || flush_i || (plan_valid_q && killed(plan_window_q))) begin
+        plan_valid_q <= 1'b0;
+      end
+
+      if (plan_adv && !plan_skip) begin
+        write_busy_q <= !flush_i && !killed(plan_window_q);
         write_inv_q  <= 1'b1;
         write_idx_q  <= '0;
       end else begin
         write_inv_q <= 1'b0;
         if (write_grant) write_idx_q <= write_idx_q + 1'b1;
-        // a kill, fence.i or redirect withdraws the remaining lines
+        // a kill, fence.i or disable withdraws the remaining lines
         if ((write_grant && write_last) || flush_i || (write_busy_q && killed(
                 write_window_q
             ))) begin
@@ -517,20 +586,32 @@ module cu_uc_fill_write
       check_adj_q    <= chk_adj;
       check_lo_q     <= chk_lo;
       check_hi_q     <= chk_hi;
+      check_cum_q    <= chk_cum;
     end
     if (check_adv) begin
-      trim_window_q <= check_window_q;
-      trim_ways_q   <= check_ways_q;
-      trim_keep_q   <= trm_keep;
-      trim_remove_q <= trm_remove;
-      trim_conn_q   <= trm_conn;
-      trim_lines_q  <= trm_lines;
-      trim_line_q   <= trm_line;
+      pack_window_q <= check_window_q;
+      pack_ways_q   <= check_ways_q;
+      pack_keep_q   <= trm_keep;
+      pack_remove_q <= trm_remove;
+      pack_conn_q   <= trm_conn;
+      pack_lo_q     <= trm_lo;
+      pack_hi_q     <= trm_hi;
+      pack_empty_q  <= trm_empty;
+      pack_cum_q    <= check_cum_q;
     end
-    if (trim_adv && !trim_skip) begin
-      write_window_q    <= trim_window_q;
+    if (pack_adv) begin
+      plan_window_q <= pack_window_q;
+      plan_ways_q   <= pack_ways_q;
+      plan_keep_q   <= pack_keep_q;
+      plan_remove_q <= pack_remove_q;
+      plan_conn_q   <= pack_conn_q;
+      plan_lines_q  <= pck_lines;
+      plan_line_q   <= pck_line;
+    end
+    if (plan_adv && !plan_skip) begin
+      write_window_q    <= plan_window_q;
       write_kill_ways_q <= pln_inv;
-      write_lines_q     <= trim_lines_q;
+      write_lines_q     <= plan_lines_q;
       write_line_q      <= pln_line;
     end
   end

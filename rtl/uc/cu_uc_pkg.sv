@@ -54,17 +54,14 @@ package cu_uc_pkg;
   } uc_tag_t;
 
   // Micro-op as stored. The pc, FTQ index, block offset, prediction bits and
-  // fault fields are rebuilt at read. raw holds the original low parcel, which
-  // differs from insn for a compressed instruction.
+  // fault fields are rebuilt at read, and so are funct3 and funct7, which the
+  // decoders always take from insn.
   typedef struct packed {
     logic [UcParcelWidth-1:0] parcel;
     logic                     rvc;
-    logic [15:0]              raw;
     logic [31:0]              insn;
     uop_class_e               uclass;
     uop_fn_e                  fn;
-    logic [2:0]               funct3;
-    logic [6:0]               funct7;
     logic                     word;
     reg_ref_t                 rd;
     reg_ref_t                 rs1;

@@ -358,7 +358,7 @@ module cu_uc_read
   logic [VaddrWidth-1:LowWidth] start_up_inc;
   assign start_up_inc = f2_block_q.start[VaddrWidth-1:LowWidth] + 1'b1;
 
-  // The stored parcel and raw bits were used up in F1.
+  // The stored parcel was used up in F1.
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int n = 0; n < Lanes; n++) begin
@@ -382,8 +382,8 @@ module cu_uc_read
       uop.insn = src.insn;
       uop.uclass = src.uclass;
       uop.fn = src.fn;
-      uop.funct3 = src.funct3;
-      uop.funct7 = src.funct7;
+      uop.funct3 = src.insn[14:12];
+      uop.funct7 = src.insn[31:25];
       uop.word = src.word;
       uop.rd = src.rd;
       uop.rs1 = src.rs1;
@@ -420,6 +420,9 @@ module cu_uc_read
   `CU_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `CU_ASSERT(FireIntoFree, fire_i |-> ready_o)
+  `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid)
+  `CU_ASSERT(F2OlderThanF1, f1_valid_q && f2_valid_q |-> ftq_younger(f1_block_q.ptr, f2_block_q.ptr
+                            ))
   `CU_ASSERT(CancelOrBounce, !(cancel_valid_o && bounce))
   `CU_ASSERT(MoveOnlyFinal, f1_move |-> !f1_block.provisional)
   `CU_ASSERT(F2Final, f2_valid_q |-> !f2_block_q.provisional)

@@ -51,11 +51,11 @@ module cu_tb_ftq;
   addr_t p1_start_i = '0;
   logic uc_lookup_valid_o;
   addr_t uc_lookup_start_o;
+  logic uc_tags_ready_i = 1'b1;
   logic uc_hit_first_i = 1'b0;
   logic uc_hit_full_i = 1'b0;
   logic cont_valid_i = 1'b0;
   cont_redirect_t cont_i = '0;
-  logic ev_path_switch_o;
 
   cu_ftq dut (.*);
 

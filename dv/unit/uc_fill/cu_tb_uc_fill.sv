@@ -131,8 +131,6 @@ module cu_tb_uc_fill;
     u.insn = h[31:0];
     u.uclass = uop_class_e'(5'((h >> 32) % 17));
     u.fn = FnAdd;
-    u.funct3 = u.insn[14:12];
-    u.funct7 = u.insn[31:25];
     u.word = h[40];
     u.rd = '{idx: g[4:0], valid: g[5], fp: g[6]};
     u.rs1 = '{idx: g[11:7], valid: g[12], fp: g[13]};
@@ -228,7 +226,7 @@ module cu_tb_uc_fill;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Provenance: parcels delivered in cacheable blocks since the last flush
+  // Provenance: parcels delivered in cacheable blocks since the last fence.i or disable
   // ---------------------------------------------------------------------------
   int unsigned epoch = 0;
   int unsigned seen_epoch[longint unsigned];
@@ -317,8 +315,8 @@ module cu_tb_uc_fill;
         full.insn = u.insn;
         full.uclass = u.uclass;
         full.fn = u.fn;
-        full.funct3 = u.funct3;
-        full.funct7 = u.funct7;
+        full.funct3 = u.insn[14:12];
+        full.funct7 = u.insn[31:25];
         full.word = u.word;
         full.rd = u.rd;
         full.rs1 = u.rs1;
@@ -399,7 +397,7 @@ module cu_tb_uc_fill;
       if (!seen_epoch.exists(prov_key(pa)) || seen_epoch[prov_key(pa)] != epoch)
         $fatal(
             1,
-            "window %h parcel %0d written without a cacheable block since the flush (cycle %0d, seen in %0d, now %0d)",
+            "window %h parcel %0d written without a cacheable block since the last flush (cycle %0d, seen in %0d, now %0d)",
             wpa,
             p,
             cycle,
@@ -690,6 +688,7 @@ module cu_tb_uc_fill;
     bit tag_grant;
     bit wr_grant;
     bit flush;
+    bit restart;
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog");
     kill_now = '{0, 0};
@@ -703,8 +702,10 @@ module cu_tb_uc_fill;
     tag_req_ready_i = 0;
     wr_ready_i = 0;
 
-    // redirects and fences
-    flush = do_fence || do_redirect || do_disable;
+    // Redirects and fences. Every one restarts the block stream, but only
+    // fence.i and a disable clear what the fill unit has collected.
+    flush = do_fence || do_disable;
+    restart = flush || do_redirect;
     enable_i = !do_disable;
     fencei_i = do_fence;
     if (do_redirect) begin
@@ -718,7 +719,7 @@ module cu_tb_uc_fill;
       next_ptr   = ftq_inc(squash_keep);
       prev_valid = 0;
     end
-    if (flush) begin
+    if (restart) begin
       if (trace)
         $display(
             "cycle %0d flush fence %b redirect %b disable %b",
@@ -740,8 +741,8 @@ module cu_tb_uc_fill;
 
     // a block read from the cache; its record arrives after S1 and S2
     if (trace && gen_block)
-      $display("cycle %0d gen %h len %0d flush %b", cycle, gen_start, gen_len, flush);
-    if (gen_block && !flush) begin
+      $display("cycle %0d gen %h len %0d flush %b", cycle, gen_start, gen_len, restart);
+    if (gen_block && !restart) begin
       block_t b;
       if (make_block(gen_start, gen_len, gen_entry, gen_fault_ok, b)) begin
         b.delay = directed ? 0 : $urandom() % 3;
@@ -928,9 +929,8 @@ module cu_tb_uc_fill;
       for (int row = 0; row < Rows; row++) for (int w = 0; w < UcWays; w++) rows[row].valid[w] = 0;
     end
     if (wr_grant) check_row(row_of(wr_o.index));
-    // A write granted in the cycle of a redirect was read before it, and one in
-    // the cycle of a fence.i is cleared with the rest, so the new epoch starts
-    // after this cycle.
+    // A write granted in the cycle of a fence.i is cleared with the rest, so the
+    // new epoch starts after this cycle.
     if (flush) epoch++;
     do_fence = 0;
     do_redirect = 0;

@@ -91,7 +91,7 @@ Placement
 
 The writer takes one closed window at a time from the queue. It reads the
 tags and valid bits of the window's bank row, works out the lines to write in
-four registered steps and then writes them. The rules follow.
+five registered steps and then writes them. The rules follow.
 
 Lines of the window
 ~~~~~~~~~~~~~~~~~~~
@@ -195,10 +195,12 @@ Cycle       Work
 ``g + 1``   tags and valid bits of the row return
 ``g + 2``   lines of the window, clashes, chain links and the window's
             running micro-op count
-``g + 3``   removal and trimming
+``g + 3``   removal and trimming, and for every parcel where a line that
+            starts there must end
 ``g + 4``   packing into lines
-``g + 5``   eviction and way choice
-``g + 6``   invalidation and first line write requested
+``g + 5``   eviction of least recently used chains
+``g + 6``   way choice
+``g + 7``   invalidation and first line write requested
 ==========  ================================================================
 
 A request waits for a cycle in which the lookup does not use the arrays, at
@@ -306,10 +308,12 @@ synthesis of the unit have not been run.
 Open points
 -----------
 
-* Timing has not been checked by synthesis. The trim step (removal, both
-  trims and the running micro-op count that sets the line cuts) is the
-  longest, with several dependent searches over eight ways and sixteen
-  parcels in one cycle, and it is the first candidate for a split into a
-  trim stage and a pack stage. The eviction and way choice step is next.
+* The placement used to take three steps, with removal, both trims and the
+  line cuts in one cycle. It now takes five. The trims follow the kept chain
+  through two adjacency steps instead of searching, the running micro-op
+  count is made with the lines of the window, the cut that follows each
+  parcel is found beside the trim, and eviction and way choice are separate
+  steps. Way choice uses the ages read for the eviction a cycle earlier. The
+  unit has not been through ``make synth`` since.
 * A fill that surrounds a kept chain is dropped rather than written in two
   pieces.

@@ -58,6 +58,8 @@ module cu_uc_fill_write
   typedef logic [UcWays-1:0] way_mask_t;
   // micro-ops of the window before each parcel
   typedef logic [UcWindowParcels:0][UopCntWidth-1:0] cum_t;
+  // for a line starting at each parcel, where the next line must start
+  typedef logic [UcWindowParcels:0][UcEndWidth-1:0] cut_t;
 
   // running counts stop at parcel 16, which never starts an instruction
   function automatic logic [UcEndWidth-1:0] parcel_cap(logic [UcEndWidth-1:0] parcel);
@@ -104,6 +106,7 @@ module cu_uc_fill_write
   logic         [  UcEndWidth-1:0]                 pack_hi_q;
   logic                                            pack_empty_q;
   cum_t                                            pack_cum_q;
+  cut_t                                            pack_next_cut_q;
   // packed lines
   logic                                            plan_valid_q;
   fill_window_t                                    plan_window_q;
@@ -113,6 +116,15 @@ module cu_uc_fill_write
   way_mask_t    [      UcWays-1:0]                 plan_conn_q;
   logic         [LineCntWidth-1:0]                 plan_lines_q;
   fill_line_t   [       Lines-1:0]                 plan_line_q;
+  // lines whose ways are still to be picked
+  logic                                            pick_valid_q;
+  fill_window_t                                    pick_window_q;
+  way_mask_t                                       pick_ways_q;
+  way_mask_t                                       pick_kept_q;
+  way_mask_t                                       pick_freed_q;
+  lru_age_t                                        pick_age_q;
+  logic         [LineCntWidth-1:0]                 pick_lines_q;
+  fill_line_t   [       Lines-1:0]                 pick_line_q;
   // line writes
   logic                                            write_busy_q;
   logic                                            write_inv_q;
@@ -131,6 +143,7 @@ module cu_uc_fill_write
   logic                                            write_free;
   logic                                            plan_skip;
   logic                                            plan_adv;
+  logic                                            pick_adv;
   logic                                            pack_adv;
   logic                                            check_adv;
   logic                                            read_adv;
@@ -143,7 +156,8 @@ module cu_uc_fill_write
   assign write_grant = wr_valid_o && wr_ready_i;
   assign write_last = write_idx_q == write_lines_q - 1'b1;
   assign write_free = !write_busy_q || (write_grant && write_last);
-  assign plan_adv = plan_valid_q && (plan_skip || write_free);
+  assign pick_adv = pick_valid_q && write_free;
+  assign plan_adv = plan_valid_q && (plan_skip || !pick_valid_q || pick_adv);
   assign pack_adv = pack_valid_q && (!plan_valid_q || plan_adv);
   assign check_adv = check_valid_q && (!pack_valid_q || pack_adv);
   assign read_adv = read_valid_q && (!check_valid_q || check_adv);
@@ -151,7 +165,7 @@ module cu_uc_fill_write
   // A new window takes the request stage only when its row is in no stage and
   // the stages after the grant have room for its response.
   logic hazard;
-  logic [2:0] in_flight;
+  logic [3:0] in_flight;
   uc_index_t load_index;
 
   always_comb begin
@@ -162,11 +176,12 @@ module cu_uc_fill_write
         (check_valid_q && window_index(check_window_q.addr) == load_index) ||
         (pack_valid_q && window_index(pack_window_q.addr) == load_index) ||
         (plan_valid_q && window_index(plan_window_q.addr) == load_index) ||
+        (pick_valid_q && window_index(pick_window_q.addr) == load_index) ||
         (write_busy_q && window_index(write_window_q.addr) == load_index);
-    in_flight = 3'(wait_valid_q) + 3'(read_valid_q) + 3'(check_valid_q) + 3'(pack_valid_q) +
-        3'(plan_valid_q) + 3'(write_busy_q) + 3'(req_valid_q && !req_dead_q);
+    in_flight = 4'(wait_valid_q) + 4'(read_valid_q) + 4'(check_valid_q) + 4'(pack_valid_q) +
+        4'(plan_valid_q) + 4'(pick_valid_q) + 4'(write_busy_q) + 4'(req_valid_q && !req_dead_q);
     req_load = window_valid_i && (!req_valid_q || req_grant) && !hazard && !flush_i &&
-        in_flight <= 3'(FillInFlight);
+        in_flight <= 4'(FillInFlight);
   end
 
   assign window_pop_o = req_load;
@@ -320,34 +335,46 @@ module cu_uc_fill_write
     trm_empty = !(trm_lo < trm_hi) || middle;
   end
 
+  // A line ends before the first instruction that would take it past eight
+  // micro-ops, so a cracked pair never splits. Where that is depends only on
+  // the window and the line's first parcel, so we find it for every parcel
+  // here, beside the trim, and the pack step only follows the table.
+  cut_t trm_next_cut;
+
+  always_comb begin
+    for (int q = 0; q <= UcWindowParcels; q++) begin
+      logic found;
+      trm_next_cut[q] = '1;
+      found = 1'b0;
+      for (int p = q; p < UcWindowParcels; p++) begin
+        if (!found && check_window_q.starts[p] &&
+            check_cum_q[p+1] - check_cum_q[q] > UopCntWidth'(UcLineUops)) begin
+          trm_next_cut[q] = UcEndWidth'(p);
+          found = 1'b1;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Pack: cut what is left into lines of up to eight micro-ops
   // ---------------------------------------------------------------------------
   logic       [LineCntWidth-1:0] pck_lines;
   fill_line_t [       Lines-1:0] pck_line;
 
-  // A line ends before the first instruction that would take it past eight
-  // micro-ops, so a cracked pair never splits.
-  always_comb begin
-    logic [UcWindowParcels-1:0]                 range;
-    logic [            Lines:0][UcEndWidth-1:0] cut;
-    logic [    UopCntWidth-1:0]                 base;
+  function automatic logic [UcEndWidth-1:0] next_cut(logic [UcEndWidth-1:0] first);
+    logic [UcEndWidth-1:0] next;
+    next = pack_next_cut_q[parcel_cap(first)];
+    return (next < pack_hi_q) ? next : pack_hi_q;
+  endfunction
 
-    range  = parcel_mask(pack_lo_q, pack_hi_q);
+  always_comb begin
+    logic [Lines:0][UcEndWidth-1:0] cut;
+
     cut[0] = pack_lo_q;
-    for (int j = 1; j <= Lines; j++) begin
-      logic found;
-      cut[j] = pack_hi_q;
-      found  = 1'b0;
-      base   = pack_cum_q[parcel_cap(cut[j-1])];
-      for (int p = 0; p < UcWindowParcels; p++) begin
-        if (!found && range[p] && pack_window_q.starts[p] && UcEndWidth'(p) >= cut[j-1] &&
-            pack_cum_q[p+1] - base > UopCntWidth'(UcLineUops)) begin
-          cut[j] = UcEndWidth'(p);
-          found  = 1'b1;
-        end
-      end
-    end
+    cut[1] = next_cut(cut[0]);
+    cut[2] = next_cut(cut[1]);
+    cut[3] = next_cut(cut[2]);
 
     pck_lines = '0;
     if (!pack_empty_q) begin
@@ -366,20 +393,15 @@ module cu_uc_fill_write
   assign plan_skip = plan_lines_q == '0;
 
   // ---------------------------------------------------------------------------
-  // Plan: evict least recently used chains past three lines, pick the ways
+  // Plan: evict least recently used chains past three lines
   // ---------------------------------------------------------------------------
-  way_mask_t              pln_evict;
-  way_mask_t              pln_inv;
-  fill_line_t [Lines-1:0] pln_line;
+  way_mask_t pln_evict;
+  way_mask_t pln_kept;
 
   assign lru_index_o = window_index(plan_window_q.addr);
 
   always_comb begin
     way_mask_t                  kept;
-    way_mask_t                  picked;
-    way_mask_t                  free;
-    way_mask_t                  avail;
-    way_mask_t                  choice;
     way_mask_t [    UcWays-1:0] chain;
     way_mask_t                  newest;
     way_mask_t                  victim;
@@ -387,8 +409,6 @@ module cu_uc_fill_write
     logic                       oldest;
 
     oldest = 1'b0;
-    avail = '0;
-    choice = '0;
     kept = plan_keep_q;
     pln_evict = '0;
     for (int step = 0; step < Lines; step++) begin
@@ -425,13 +445,31 @@ module cu_uc_fill_write
       pln_evict |= victim;
       kept &= ~victim;
     end
+    pln_kept = kept;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick: the way of each new line
+  // ---------------------------------------------------------------------------
+  way_mask_t              pik_inv;
+  fill_line_t [Lines-1:0] pik_line;
+
+  // The ages were read a cycle earlier, for the eviction. A touch in between
+  // only changes which other way is called least recently used.
+  always_comb begin
+    way_mask_t picked;
+    way_mask_t free;
+    way_mask_t avail;
+    way_mask_t choice;
+    logic      oldest;
 
     // invalid and freed ways first, then the least recently used other way
-    free = ~plan_ways_q | plan_remove_q | pln_evict;
+    free = ~pick_ways_q | pick_freed_q;
     picked = '0;
-    pln_line = plan_line_q;
+    oldest = 1'b0;
+    pik_line = pick_line_q;
     for (int j = 0; j < Lines; j++) begin
-      avail  = ~kept & ~picked;
+      avail  = ~pick_kept_q & ~picked;
       choice = '0;
       for (int w = UcWays - 1; w >= 0; w--) begin
         if (avail[w] && free[w]) choice = way_mask_t'(1) << w;
@@ -440,19 +478,19 @@ module cu_uc_fill_write
         for (int w = 0; w < UcWays; w++) begin
           oldest = avail[w];
           for (int v = 0; v < UcWays; v++) begin
-            if (avail[v] && v != w && !lru_older(lru_age_i, w, v)) oldest = 1'b0;
+            if (avail[v] && v != w && !lru_older(pick_age_q, w, v)) oldest = 1'b0;
           end
           if (oldest && choice == '0) choice[w] = 1'b1;
         end
       end
-      if (j < int'(plan_lines_q)) begin
+      if (j < int'(pick_lines_q)) begin
         picked |= choice;
         for (int w = 0; w < UcWays; w++) begin
-          if (choice[w]) pln_line[j].way = UcWayWidth'(w);
+          if (choice[w]) pik_line[j].way = UcWayWidth'(w);
         end
       end
     end
-    pln_inv = plan_remove_q | pln_evict | (picked & plan_ways_q);
+    pik_inv = pick_freed_q | (picked & pick_ways_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -491,6 +529,7 @@ module cu_uc_fill_write
   always_comb begin
     hold_valid_o = 1'b1;
     if (write_busy_q) hold_ptr_o = write_window_q.ring_start;
+    else if (pick_valid_q) hold_ptr_o = pick_window_q.ring_start;
     else if (plan_valid_q) hold_ptr_o = plan_window_q.ring_start;
     else if (pack_valid_q) hold_ptr_o = pack_window_q.ring_start;
     else if (check_valid_q) hold_ptr_o = check_window_q.ring_start;
@@ -516,6 +555,7 @@ module cu_uc_fill_write
       check_valid_q <= 1'b0;
       pack_valid_q  <= 1'b0;
       plan_valid_q  <= 1'b0;
+      pick_valid_q  <= 1'b0;
       write_busy_q  <= 1'b0;
       write_inv_q   <= 1'b0;
       write_idx_q   <= '0;
@@ -554,8 +594,13 @@ module cu_uc_fill_write
         plan_valid_q <= 1'b0;
       end
 
-      if (plan_adv && !plan_skip) begin
-        write_busy_q <= !flush_i && !killed(plan_window_q);
+      if (plan_adv && !plan_skip) pick_valid_q <= !flush_i && !killed(plan_window_q);
+      else if (pick_adv || flush_i || (pick_valid_q && killed(pick_window_q))) begin
+        pick_valid_q <= 1'b0;
+      end
+
+      if (pick_adv) begin
+        write_busy_q <= !flush_i && !killed(pick_window_q);
         write_inv_q  <= 1'b1;
         write_idx_q  <= '0;
       end else begin
@@ -598,6 +643,7 @@ module cu_uc_fill_write
       pack_hi_q     <= trm_hi;
       pack_empty_q  <= trm_empty;
       pack_cum_q    <= check_cum_q;
+      pack_next_cut_q <= trm_next_cut;
     end
     if (pack_adv) begin
       plan_window_q <= pack_window_q;
@@ -609,10 +655,19 @@ module cu_uc_fill_write
       plan_line_q   <= pck_line;
     end
     if (plan_adv && !plan_skip) begin
-      write_window_q    <= plan_window_q;
-      write_kill_ways_q <= pln_inv;
-      write_lines_q     <= plan_lines_q;
-      write_line_q      <= pln_line;
+      pick_window_q <= plan_window_q;
+      pick_ways_q   <= plan_ways_q;
+      pick_kept_q   <= pln_kept;
+      pick_freed_q  <= plan_remove_q | pln_evict;
+      pick_age_q    <= lru_age_i;
+      pick_lines_q  <= plan_lines_q;
+      pick_line_q   <= plan_line_q;
+    end
+    if (pick_adv) begin
+      write_window_q    <= pick_window_q;
+      write_kill_ways_q <= pik_inv;
+      write_lines_q     <= pick_lines_q;
+      write_line_q      <= pik_line;
     end
   end
 

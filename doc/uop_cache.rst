@@ -223,6 +223,10 @@ follow from the decoders. When a fast-path block allocates, predecode's record
 of the previous block's end is updated, so a slow-path block after it finds
 its entry parcel.
 
+``alloc_valid_o`` may stay high in the cycle of a squash that drops the F2
+block. The queue ignores it then, and ``end_valid_o`` and ``ev_block_o`` stay
+low.
+
 Inclusion, fence.i and the enable bit
 -------------------------------------
 
@@ -269,6 +273,12 @@ The two cycles after a squash with ``all`` are the tag read and the line read
 of the redirected block, and its latency has no cycle to spare. In them the
 fill unit gets no tag read and no line write, not even after waiting seven
 cycles, and the lookup reads its rows even when they are held.
+
+While ``enable_i`` is low the lookup never uses the arrays, so a tag read is
+granted in every cycle that is not one of those two and has no write steal.
+No line write is granted then. Each wait counter counts the cycles its
+request has waited whatever the enable and fence.i do, and clears when the
+request is granted or withdrawn.
 
 Events
 ------

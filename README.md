@@ -112,8 +112,8 @@ Each figure comes from one run of `make test` on main, seed as in
 | Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.84 | `make test` (`perf_decode`) |
 | Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 7, mean 6.04 over 186 redirects | `make test` (`perf_redirect`) |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 192 redirects | `make test` (`uc_redirect_branchy`) |
-| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_copy` 6.98 and `uc_k_fp` 6.00 (all from the cache); `uc_k_sum` 7.74, `uc_k_hash` 8.00 and `uc_k_mixed` 7.99 with part of the window from the slow path (known issues) | `make test` (`uc_k_*`) |
-| Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 5.99 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
+| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 7.70, `uc_k_copy` 6.96, `uc_k_hash` 8.00 and `uc_k_mixed` 7.97, all from the cache; `uc_k_fp` 5.94, all from the cache, with predictor training writes inside its window (known issue) | `make test` (`uc_k_*`) |
+| Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 6.00 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
 | Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow, 0 slow to fast, over 407 switches each way | `make test` (`uc_switch`) |
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.3% (2,828 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | within the bounds on `tage_corr`, `tage_loop24` and `tage_hist80` | `make test` (`tage_*`) |
@@ -137,11 +137,10 @@ check. `make mutants` runs the mutant rows marked for CI in
   cancels in the same cycle, is closed by holding the aligner's requests in
   a cancel cycle.
 - The other failing fast-path and forward-progress tests are in
-  `dv/tests/known_issues.txt` with their reasons: three kernels deliver more
-  than 6.0 micro-ops a cycle but not all from the micro-op cache, the
-  uncompressed 12-instruction loop reaches 5.99, the 17-micro-op block is
-  never a hit, the kill cover points are not reached, and the line checker
-  sees a stale fill serve a second block.
+  `dv/tests/known_issues.txt` with their reasons: `uc_k_fp` reaches 5.94
+  because its window now opens before the predictor's training writes have
+  stopped, the kill cover points cannot be reached by the monitor as written,
+  and the line checker sees a stale fill serve a second block.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing is not known for this design. The hierarchical synthesis of the

@@ -190,8 +190,8 @@ pipeline has three steps.
 Step        Work
 ==========  ================================================================
 walk        read the FTQ entry at the pointer (page offset of the start,
-            length, translation) and form the physical addresses of its
-            one or two lines, registered as candidates
+            final length, translation) and form the physical addresses of
+            its one or two lines, registered as candidates
 filter      drop a candidate already in the queue or among the recently
             probed lines, and enqueue the others into the 16-entry queue
 probe       present the head line at the probe port every cycle
@@ -203,15 +203,25 @@ the length in parcels plus two bytes passes 64, which covers a last
 instruction that straddles the block end. When the start line is the last of
 the page, the second line is the first line of the second physical page, and
 only when the translation says the block crosses. A line in a faulting page,
-and a line whose ``pmp_deny`` bit is set, is never a candidate. The length is
-the one in the entry, which is the micro-BTB's guess until the final record
-arrives, so a few more lines than needed may be read.
+and a line whose ``pmp_deny`` bit is set, is never a candidate.
+
+The length is the final one from P3. The entry holds the micro-BTB's guess
+until P3's record arrives, and that guess can be shorter than the block, so
+the walk stops at an entry until its record has been written or arrives in
+the same cycle, in which case the record's length is used. We keep one bit per
+FTQ entry, set by the record and cleared in the cycle after the entry is
+enqueued. Only the youngest entry can be without its record, because P2
+enqueues nothing while P3 is held, so the walk loses at most the cycle in
+which it catches up with the predictor.
 
 A block is enqueued only when the queue has room for two lines (14 or fewer
 held), so a block is never split. While the queue has no room, the candidate
 waits and the pointer stops. The recently probed lines are the last eight
 lines that left the queue through the probe. They are kept so that a loop
-does not probe its lines again on every pass.
+does not probe its lines again on every pass. Because a recently probed line
+is assumed present or in flight, fence.i clears all of them and an
+invalidation handshake clears the one it names, so that such a line is
+prefetched again when a block needs it.
 
 In the probe cycle the cache reads the probe copy of the tags for the head
 line and looks it up in the MSHRs, stale ones included. A line that is
@@ -241,51 +251,55 @@ Event         Meaning
 For example, take a loop of blocks A, B and C, where B ends in line L and C
 starts in L. The walk of B enqueues L, and the walk of C finds L in the queue
 and drops it. On the next pass the three blocks are walked again, and L is
-among the recently probed lines unless eight other lines were probed since,
-so it is dropped again without a probe.
+among the recently probed lines unless eight other lines were probed since
+or L was invalidated, so it is dropped again without a probe.
 
 Invalidation and fence.i
 ------------------------
 
 At the invalidation handshake we read the probe tags of the line's set and
 clear the valid bit of the matching way. Every MSHR holding the line is
-marked stale in the same cycle. A stale line is not installed.
-``inval_ready_o`` is low only in reset and the first cycle after it. An
+marked stale in the same cycle. A stale line is not installed. An
 invalidation takes the probe port from the prefetcher, which waits a cycle.
 
 ``fencei_i`` is high for one cycle. It clears every valid bit and marks
 every MSHR stale and fenced. Fills already selected in that cycle see both
 flags at once and are not installed.
 
-A fetch that read the line before the handshake still delivers the old
-bytes, including a demand whose other half is still waiting for a fill.
-
-Forward progress on invalidated fills
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-If a stale fill always sent its waiting demand back to the L2, a line that is
-invalidated while each of its fills is pending would never be fetched, and
-the slow path would hang. We therefore keep a ``bound`` bit in each demand
+The order of fetches and invalidations is specified in the interface
+specification (Line invalidation). A fetch accepted in the handshake cycle
+still hits on the line, and a demand half that was already waiting still
+takes the stale fill. For the latter we keep a ``bound`` bit in each demand
 half. It is set in every cycle after the handshake in which the half waits on
-a live MSHR of its line or allocates one. The rule is:
+a live MSHR of its line or allocates one, so a half accepted in the
+invalidation cycle or later is never bound to the stale MSHR. It waits for
+that MSHR to drain and then allocates a new one. A fill made stale by fence.i
+serves nobody, bound or not. For example, a demand for line L allocates
+MSHR 3 in t+1. An invalidation of L in t+5 makes MSHR 3 stale. Its fill in
+t+25 is not installed, but the demand takes the bytes and is answered in
+t+26. A fetch of L accepted in t+5 or later finds MSHR 3 stale and reads L
+again.
 
-* A fill made stale by an invalidation still serves every half that is
-  bound and waits on its line, once, and is not installed. The fetch was
-  accepted before the invalidation, so it may see the old bytes, just as a
-  hit in that cycle would.
-* A fill made stale by fence.i serves no demand. The half waits for the MSHR
-  to drain and then requests the line again, so it gets the new bytes.
-* A half that first meets the line's MSHR after it went stale (accepted in
-  the invalidation cycle or later) is not bound to it. It waits for the
-  stale MSHR to drain and allocates a new one, which it is bound to.
+Kills and old bytes
+~~~~~~~~~~~~~~~~~~~
 
-A demand is therefore answered by the first MSHR it is bound to, whatever
-invalidations arrive, and only fence.i can make it read the line again. For
-example, a demand for
-line L allocates MSHR 3 in t+1. An invalidation of L in t+5 makes MSHR 3
-stale. Its fill in t+25 is not installed, but the demand takes the bytes and
-is answered in t+26. A fetch of L accepted in t+5 or later finds MSHR 3 stale
-and reads L again.
+The micro-op cache is kept inclusive through two kill outputs, each naming a
+set and a way. Port 0 reports a valid line evicted by a fill and port 1 a
+line removed by the invalidation port, both in the cycle of the change. The
+slow path keeps the way of each half it was given and drops a block from the
+fill unit when a kill names one of its ways in the response cycle or later.
+
+Bytes that a demand half holds can therefore outlive their line: a hit whose
+line is invalidated in the handshake cycle, a half that is done while the
+other half waits and whose line is evicted or invalidated meanwhile, and a
+half served by a stale fill, whose line was never installed. Each of these
+sets the half's ``stale`` bit. In the response cycle of a demand with a stale
+half, the cache repeats the kill for it (port 0 for the low half, port 1 for
+the high half) with the half's set and the way it reports, which for a stale
+fill is the victim way that was not written. No fill is installed and
+``inval_ready_o`` is low in that cycle, so neither port has another user.
+The repeated kill may also remove the micro-op cache windows of an unrelated
+line in that way, which costs only a refill.
 
 Conflict rules
 --------------
@@ -306,7 +320,10 @@ fence.i and any fill                         the fill is stale and fenced,
                                              nothing is installed and no
                                              demand takes it
 invalidation and a stale fill for a bound    the half takes the bytes, nothing
-demand half                                  is installed
+demand half                                  is installed, and the response
+                                             repeats the kill
+response with a stale half and a waiting     the fill waits a cycle
+fill
 invalidation and a prefetch probe            the invalidation uses the probe
                                              port, the probe waits
 demand and prefetch allocation in one cycle  demand allocates, the prefetch
@@ -372,4 +389,5 @@ never takes one of the last four free MSHRs, that no read goes out for a
 line that the cache holds or that an MSHR holds, that a probe never meets an
 invalidation, that a fenced fill serves no demand, and that the prefetch
 queue never holds more than 16 lines, never writes a full slot and keeps its
-head stable while the probe waits.
+head stable while the probe waits. A response that repeats a kill installs no
+fill and takes no invalidation in its cycle.

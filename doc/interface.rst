@@ -214,25 +214,48 @@ Line invalidation
 -----------------
 
 ``inval_addr_i`` names a physical line (bits 5:0 ignored). At the handshake
-the line is removed from the instruction cache and any outstanding request
-for it is marked stale: its data is not installed, and a demand waiting on it
-requests the line again. Fetches that read the line before the handshake may
-still deliver the old bytes. ``inval_ready_o`` may be low for a few cycles
-while a fill is being written.
+the line is removed from the instruction cache, the micro-op cache windows of
+the line are killed, and an outstanding request for the line is marked
+stale. A stale request still completes on the AXI side, but its data is never
+installed. When an invalidation and a fill of the same line meet in one
+cycle, the invalidation wins and the line is not valid afterwards.
+``inval_ready_o`` depends on registers only. Apart from reset it is low in
+single cycles, those in which the cache hands the slow path bytes of a line
+that has been removed since they were read.
 
-When an invalidation and a fill of the same line meet in one cycle, the
-invalidation wins and the line is not valid afterwards.
+The handshake cycle orders every fetch of the line. The slow path reads the
+cache for one block at a time, in FTQ order, and each read is accepted by the
+cache in one cycle. What a block may deliver depends on when its read was
+accepted, or for a micro-op cache hit, when the block was steered:
 
-A fetch that was already waiting for the line when the invalidation was
-accepted is ordered before it. The outstanding request still completes, and
-its data is delivered to that fetch once but is not installed, so the fetch
-may deliver the old bytes. A fetch that misses on the line in the
-invalidation cycle or later waits for the outstanding request and then
-requests the line again. A request outstanding at fence.i is delivered to no
-fetch, and the waiting fetch requests the line again. So a fetch waits for at
-most one response of its own whatever the invalidations, and a line that is
-invalidated during every one of its fills is still fetched. A prefetch whose
-line is invalidated while it is outstanding installs nothing.
+==============================================  ================================
+Block                                           Bytes of the line it delivers
+==============================================  ================================
+read accepted before the handshake cycle or     the old bytes may be delivered
+in it, hitting the line
+read accepted before the handshake cycle,       the old bytes may be delivered,
+waiting for a request of the line               taken once from the stale
+                                                request
+micro-op cache hit steered before the           the old micro-ops may be
+handshake cycle                                 delivered
+read accepted in the handshake cycle or later,  the new bytes: the read waits
+missing the line                                until the stale request has
+                                                completed and requests the line
+                                                again
+read accepted after the handshake cycle         the new bytes
+micro-op cache hit steered after the            the new micro-ops, because the
+handshake cycle                                 windows are gone
+==============================================  ================================
+
+Old bytes never enter the micro-op cache, so a block that is steered after the
+handshake never delivers them, whichever path it takes. A stale request
+serves at most one block, the one whose read was waiting for it at the
+handshake, because the slow path has one read open at a time. That block needs
+no further response, so a line that is invalidated during every one of its
+fills is still fetched, one block per fill. A request outstanding at fence.i
+serves no block: the waiting read requests the line again and gets the new
+bytes. A prefetch whose line is invalidated while it is outstanding installs
+nothing.
 
 Page walker
 -----------
@@ -359,11 +382,9 @@ redirect and delivery in one cycle          the lanes of that cycle are taken an
 delivery in the cycle after a redirect      no lane is valid
 two redirects                               impossible at the port (one record a cycle)
 invalidation and fill of one line           the invalidation wins
-invalidation and a fetch reading the line   the fetch may deliver the old bytes
+invalidation and a fetch of the line        see Line invalidation
 fence.i and a fill in progress              the fill is not installed and no
                                             fetch takes it
-invalidation and a fetch waiting on         the fetch takes the response once,
-the line                                    the line is not installed
 prefetch and demand miss on one line        one request, the fetch waits for it
 sfence.vma and a walk in flight             the walk's result is not installed
 satp write and blocks already translated    those blocks keep the old translation;

@@ -84,9 +84,12 @@ and the version of every line goes up at fence.i, as if the code had been
 rewritten. A half in a response must carry a version no older than the one at
 the request handshake and no newer than the current one, and its other bytes
 must match that version. A fill that was installed although an invalidation or
-fence.i should have stopped it is therefore caught by a later fetch. Two pool
-lines answer with an AXI error, and their halves must come back with the error
-flag.
+fence.i should have stopped it is therefore caught by a later fetch. A half
+whose version is older than the line's version before the response cycle,
+with no fence.i since the request, must come with a kill of its set and
+reported way in the response cycle, and ``inval_ready_o`` may only be low in
+a response cycle. Two pool lines answer with an AXI error, and their halves
+must come back with the error flag.
 
 Lines come from a pool of eight tags in each of the 64 sets, so nothing is
 evicted while the pool is in use. A request whose lines the bench saw
@@ -94,11 +97,14 @@ delivered, with no invalidation or fence.i since, must be answered in the next
 cycle. The last phase uses more tags than ways and drops this check.
 
 The prefetcher is connected to the probe port and reads blocks from a model
-of the FTQ that the bench fills, steers and squashes. The bench checks every
+of the FTQ that the bench fills one block a cycle, steers and squashes. P3's
+final length follows each block after a random delay and may differ from the
+length first written. The bench checks every
 probe and prefetch read against its own view: no read for a line it knows to
 be resident or outstanding, no probe of a line that a faulting page or a PMP
 bit excludes, no probe in an invalidation cycle, and no line probed twice
-within eight probes unless a squash with ``all`` or a disable came between.
+within eight probes unless a squash with ``all``, a disable, fence.i or an
+invalidation of that line came between.
 Directed cases count the reads: none for present, in-flight or recently
 probed lines, two for a block over two lines, twelve and no more while
 responses are held, after which four demand misses still go out. An
@@ -107,7 +113,10 @@ and the next demand must read the new version. A chased line is invalidated
 once during every one of its fills, and the demand must still be answered
 after exactly one read, or after two when a flushed request left a stale
 MSHR. When fence.i lands while a demand waits, the line must be read again
-and the answer must carry the version after the fence.
+and the answer must carry the version after the fence. A block that P3 makes
+longer reads both of its lines and one that P3 makes shorter reads one.
+After fence.i alone, without a squash, the recently probed lines are read
+again, and after an invalidation exactly the invalidated one is.
 
 ITLB
 ----

@@ -36,10 +36,12 @@ module cu_icache
     output logic                     pf_ready_o,
     input  logic [LineAddrWidth-1:0] pf_line_i,
     output logic                     pf_issue_o,
-    // valid lines lost to a fill's eviction [0] or to the invalidation port [1]
-    output logic [1:0]                     kill_valid_o,
-    output logic [1:0][IcacheSetWidth-1:0] kill_set_o,
-    output logic [1:0][IcacheWayWidth-1:0] kill_way_o,
+
+    // Lines lost to a fill's eviction [0] or to the invalidation port [1], and
+    // the halves of a response whose line has gone since they were read
+    output logic [KillPorts-1:0]                     kill_valid_o,
+    output logic [KillPorts-1:0][IcacheSetWidth-1:0] kill_set_o,
+    output logic [KillPorts-1:0][IcacheWayWidth-1:0] kill_way_o,
 
     output logic    m_axi_arvalid_o,
     input  logic    m_axi_arready_i,
@@ -94,6 +96,7 @@ module cu_icache
 
   // Fetch handshake
   logic                           fetch_accept;
+  logic                           stale_resp;
 
   assign fetch_req_ready_o = live_q && !fill_steal_q && (!demand_valid_q || demand_done);
   assign fetch_accept      = fetch_req_valid_i && fetch_req_ready_o;
@@ -267,7 +270,7 @@ module cu_icache
   way_mask_t                   probe_hit_way;
   way_mask_t                   inval_match;
 
-  assign inval_ready_o = live_q;
+  assign inval_ready_o = live_q && !stale_resp;
   assign inval_fire    = inval_valid_i && inval_ready_o;
   assign inval_line    = inval_addr_i[PaddrWidth-1:LineOffsetWidth];
   assign inval_set     = inval_line.set;
@@ -346,7 +349,7 @@ module cu_icache
   way_mask_t fill_set_valid;
 
   assign fill_install = fill_valid && !fill_stale && !fill_err;
-  assign fill_go = fill_valid && (!fill_install || !fetch_accept);
+  assign fill_go = fill_valid && (!fill_install || (!fetch_accept && !stale_resp));
   assign fill_write = fill_install && fill_go;
   assign fill_set = fill_line.set;
   assign fill_set_valid = valid_q[fill_set];
@@ -371,12 +374,36 @@ module cu_icache
   way_mask_t [IcacheSets-1:0] valid_clear;
 
   // Kills for the micro-op cache's inclusion
-  assign kill_valid_o[0] = fill_write && fill_set_valid[fill_way];
-  assign kill_set_o[0]   = fill_set;
-  assign kill_way_o[0]   = fill_way;
-  assign kill_valid_o[1] = |inval_match;
-  assign kill_set_o[1]   = inval_set;
-  assign kill_way_o[1]   = way_encode(inval_match);
+  logic [KillPorts-1:0] kill_valid;
+  set_t [KillPorts-1:0] kill_set;
+  way_t [KillPorts-1:0] kill_way;
+
+  assign kill_valid[0] = fill_write && fill_set_valid[fill_way];
+  assign kill_set[0] = fill_set;
+  assign kill_way[0] = fill_way;
+  assign kill_valid[1] = |inval_match;
+  assign kill_set[1] = inval_set;
+  assign kill_way[1] = way_encode(inval_match);
+
+  // A response whose bytes were read from a line that has been removed since
+  // repeats the kill of that line, because the slow path only watches the
+  // kills from the response cycle on. No fill installs and no invalidation is
+  // taken in that cycle, so both ports are free.
+  assign stale_resp = demand_valid_q && demand_done &&
+      (demand_q[HalfLo].stale || demand_q[HalfHi].stale);
+
+  always_comb begin
+    kill_valid_o = kill_valid;
+    kill_set_o   = kill_set;
+    kill_way_o   = kill_way;
+    if (stale_resp) begin
+      for (int h = 0; h < NumHalves; h++) begin
+        kill_valid_o[h] = demand_q[h].stale;
+        kill_set_o[h]   = demand_q[h].line.set;
+        kill_way_o[h]   = way_encode(demand_q[h].hit_way);
+      end
+    end
+  end
 
   always_comb begin
     valid_set   = '0;
@@ -417,6 +444,8 @@ module cu_icache
   // stale by fence.i serves nobody, and the half sends its line again.
   logic [NumHalves-1:0] fill_forward;
   logic [NumHalves-1:0] bind_half;
+  logic [NumHalves-1:0] accept_killed;
+  logic [NumHalves-1:0] held_killed;
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_forward
     assign fill_forward[h] = fill_go && demand_valid_q && !demand_q[h].done &&
@@ -424,6 +453,21 @@ module cu_icache
         (!fill_stale || (demand_q[h].bound && !fill_fenced));
     assign bind_half[h] = demand_valid_q && !demand_q[h].done && !fetch_flush_i &&
         (lookup_live[h] || alloc_half[h]);
+
+    // the line a half read is removed in the handshake cycle or while the half waits
+    assign accept_killed[h] = kill_valid[1] && (kill_set[1] == req_set[h]) &&
+        (|(inval_match & req_hit_way[h]));
+    always_comb begin
+      way_t held_way;
+      held_way = way_encode(demand_q[h].hit_way);
+      held_killed[h] = 1'b0;
+      for (int k = 0; k < KillPorts; k++) begin
+        if (kill_valid[k] && demand_q[h].done && (|demand_q[h].hit_way) &&
+            (kill_set[k] == demand_q[h].line.set) && (kill_way[k] == held_way)) begin
+          held_killed[h] = 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -445,6 +489,7 @@ module cu_icache
           demand_q[h].done    <= !req_need[h] || (|req_hit_way[h]);
           demand_q[h].err     <= 1'b0;
           demand_q[h].bound   <= 1'b0;
+          demand_q[h].stale   <= accept_killed[h];
         end
       end else begin
         for (int h = 0; h < NumHalves; h++) begin
@@ -452,8 +497,10 @@ module cu_icache
             demand_q[h].done    <= 1'b1;
             demand_q[h].err     <= fill_err;
             demand_q[h].hit_way <= way_mask_t'(1) << fill_way;
+            demand_q[h].stale   <= fill_stale;
           end
           if (bind_half[h]) demand_q[h].bound <= 1'b1;
+          if (demand_valid_q && held_killed[h]) demand_q[h].stale <= 1'b1;
         end
       end
     end
@@ -533,9 +580,13 @@ module cu_icache
   `CU_ASSERT(PrefetchNotPresent, pf_issue_o |-> !(|probe_hit_way) && !pf_inflight)
   `CU_ASSERT(PrefetchYieldsToInval, pf_ready_o |-> !inval_valid_i)
   `CU_ASSERT(FencedFillNotForwarded, (fill_go && fill_fenced) |-> !(|fill_forward))
+  `CU_ASSERT(StaleRespAlone, stale_resp |-> (!fill_write && !inval_fire))
+  `CU_ASSERT(StaleRespKills, stale_resp |-> (|kill_valid_o))
   `CU_COVER(FillStealsCycle, fill_steal_q && fill_write)
   `CU_COVER(InvalMeetsFill, inval_fire && fill_valid && (fill_line.set == inval_set))
   `CU_COVER(StaleFillServesDemand, fill_go && fill_stale && (|fill_forward))
+  `CU_COVER(KillDuringHandshake, fetch_accept && (|accept_killed))
+  `CU_COVER(KillWhileWaiting, demand_valid_q && !demand_done && (|held_killed))
   `CU_COVER(PrefetchMeetsInval, pf_valid_i && inval_valid_i)
 
 endmodule

@@ -22,6 +22,9 @@ package cu_icache_pkg;
   localparam int unsigned DemandReserve = 4;
   localparam int unsigned MshrCountWidth = $clog2(NumMshrs + 1);
 
+  // kill outputs to the micro-op cache
+  localparam int unsigned KillPorts = 2;
+
   // missed lines of one request
   localparam int unsigned MissCountWidth = 2;
 
@@ -61,6 +64,7 @@ package cu_icache_pkg;
     logic       done;
     logic       err;
     logic       bound;
+    logic       stale;
   } demand_half_t;
 
   // Tree pseudo-LRU. Node n has children 2n+1 and 2n+2, and a set bit points

@@ -1,10 +1,11 @@
 `include "cu_assert.svh"
 
 // Fetch-directed prefetcher. A pointer walks the FTQ from the steer pointer
-// towards the tail, one block a cycle, and turns each block into the one or
-// two physical lines it touches. Lines that are not already queued or recently
-// probed enter a 16-entry queue, whose head is probed through the cache's
-// probe port every cycle and either dropped or sent as a prefetch read.
+// towards the tail, one block a cycle once the block's final range is known,
+// and turns each block into the one or two physical lines it touches. Lines
+// that are not already queued or recently probed enter a 16-entry queue, whose
+// head is probed through the cache's probe port every cycle and either dropped
+// or sent as a prefetch read.
 module cu_prefetch
   import cu_pkg::*;
 #(
@@ -29,6 +30,16 @@ module cu_prefetch
     input  ftq_ptr_t                       tail_ptr_i,
     input  squash_t                        squash_i,
 
+    // P3 final records
+    input logic                         final_valid_i,
+    input ftq_ptr_t                     final_ptr_i,
+    input logic     [BlockLenWidth-1:0] final_len_i,
+
+    // invalidation handshake and fence.i of the cache
+    input logic                     inval_fire_i,
+    input logic [LineAddrWidth-1:0] inval_line_i,
+    input logic                     fencei_i,
+
     // probe port of the cache
     output logic                     probe_valid_o,
     input  logic                     probe_ready_i,
@@ -52,19 +63,50 @@ module cu_prefetch
   // ---------------------------------------------------------------------------
   // Walk
   // ---------------------------------------------------------------------------
-  ftq_ptr_t ptr_q;
-  ftq_ptr_t ptr_d;
-  logic     resync_q;
-  ftq_ptr_t read_ptr;
-  logic     walk_valid;
-  logic     walk_fire;
-  logic     cand_advance;
+  ftq_ptr_t                     ptr_q;
+  ftq_ptr_t                     ptr_d;
+  logic                         resync_q;
+  ftq_ptr_t                     read_ptr;
+  logic                         walk_valid;
+  logic                         walk_fire;
+  logic                         cand_advance;
+
+  // Final records seen, per FTQ entry
+  logic     [     FtqDepth-1:0] final_seen_q;
+  ftq_ptr_t                     ftq_tail_q;
+  logic                         tail_moved;
+  logic                         final_now;
+  logic                         final_known;
+  logic     [BlockLenWidth-1:0] block_len;
 
   // The pointer never trails steer, and after a squash it restarts there.
-  assign read_ptr   = (resync_q || ftq_younger(steer_ptr_i, ptr_q)) ? steer_ptr_i : ptr_q;
-  assign ftq_idx_o  = read_ptr.idx;
-  assign walk_valid = enable_i && !squash_i.valid && (read_ptr != tail_ptr_i);
-  assign walk_fire  = walk_valid && cand_advance;
+  assign read_ptr = (resync_q || ftq_younger(steer_ptr_i, ptr_q)) ? steer_ptr_i : ptr_q;
+  assign ftq_idx_o = read_ptr.idx;
+
+  // The walk waits for the block's P3 record, since the micro-BTB's guess of
+  // the end can be short and would leave out the second line.
+  // The entry that the tail has just passed was enqueued in the last cycle,
+  // so its bit still belongs to the entry's previous use. The tail only steps
+  // by one on an enqueue, since a squash always moves it to an older entry.
+  assign tail_moved = tail_ptr_i == ftq_inc(ftq_tail_q);
+  assign final_now = final_valid_i && (final_ptr_i == read_ptr);
+  assign final_known = final_now ||
+      (final_seen_q[read_ptr.idx] && !(tail_moved && (read_ptr == ftq_tail_q)));
+  assign block_len = final_now ? final_len_i : ftq_len_i;
+
+  assign walk_valid = enable_i && !squash_i.valid && (read_ptr != tail_ptr_i) && final_known;
+  assign walk_fire = walk_valid && cand_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_seen_q <= '0;
+      ftq_tail_q   <= '0;
+    end else begin
+      ftq_tail_q <= tail_ptr_i;
+      if (tail_moved) final_seen_q[ftq_tail_q.idx] <= 1'b0;
+      if (final_valid_i) final_seen_q[final_ptr_i.idx] <= 1'b1;
+    end
+  end
 
   always_comb begin
     ptr_d = read_ptr;
@@ -88,7 +130,7 @@ module cu_prefetch
   logic                      next_in_page;
 
   always_comb begin
-    reach = ReachWidth'(ftq_offset_i[LineOffsetWidth-1:0]) + ReachWidth'({ftq_len_i, 1'b0}) +
+    reach = ReachWidth'(ftq_offset_i[LineOffsetWidth-1:0]) + ReachWidth'({block_len, 1'b0}) +
         ReachWidth'(ParcelBytes);
     next_in_page = ~&ftq_offset_i[PageOffsetWidth-1:LineOffsetWidth];
 
@@ -215,17 +257,27 @@ module cu_prefetch
   // Recent-line filter
   // ---------------------------------------------------------------------------
   // Every probed line is remembered for a while, so the lines of a loop are
-  // not probed again on every pass.
+  // not probed again on every pass. A line that fence.i or an invalidation
+  // removes from the cache is forgotten at once, so that it is fetched again.
+  logic [RecentLines-1:0] recent_inval;
+
+  always_comb begin
+    for (int r = 0; r < RecentLines; r++) begin
+      recent_inval[r] = inval_fire_i && (recent_line_q[r] == inval_line_i);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
       recent_next_q  <= '0;
-    end else if ((squash_i.valid && squash_i.all) || !enable_i) begin
+    end else if ((squash_i.valid && squash_i.all) || !enable_i || fencei_i) begin
       recent_valid_q <= '0;
       recent_next_q  <= '0;
-    end else if (probe_fire) begin
-      recent_valid_q[recent_next_q] <= 1'b1;
-      recent_next_q                 <= recent_next_q + 1'b1;
+    end else begin
+      recent_valid_q <= (recent_valid_q | (RecentLines'(probe_fire) << recent_next_q)) &
+          ~recent_inval;
+      if (probe_fire) recent_next_q <= recent_next_q + 1'b1;
     end
   end
 

@@ -26,7 +26,7 @@ module cu_tb_icache;
   logic inval_ready_o;
   logic [PaddrWidth-1:0] inval_addr_i;
   logic fencei_i;
-  // kills for the micro-op cache, not checked here
+  // kills for the micro-op cache, checked only when a response repeats one
   logic [1:0] kill_valid_o;
   logic [1:0][IcacheSetWidth-1:0] kill_set_o;
   logic [1:0][IcacheWayWidth-1:0] kill_way_o;
@@ -56,6 +56,9 @@ module cu_tb_icache;
   ftq_ptr_t ftq_tail;
   int unsigned ftq_count;
   squash_t pf_squash;
+  logic pf_final_valid;
+  ftq_ptr_t pf_final_ptr;
+  logic [BlockLenWidth-1:0] pf_final_len;
   logic pf_ev_request;
   logic [1:0] pf_ev_drop;
 
@@ -70,6 +73,12 @@ module cu_tb_icache;
       .steer_ptr_i  (ftq_steer),
       .tail_ptr_i   (ftq_tail),
       .squash_i     (pf_squash),
+      .final_valid_i(pf_final_valid),
+      .final_ptr_i  (pf_final_ptr),
+      .final_len_i  (pf_final_len),
+      .inval_fire_i (inval_valid_i && inval_ready_o),
+      .inval_line_i (inval_addr_i[PaddrWidth-1:LineOffsetWidth]),
+      .fencei_i     (fencei_i),
       .probe_valid_o(pf_valid_i),
       .probe_ready_i(pf_ready_o),
       .probe_line_o (pf_line_i),
@@ -199,13 +208,14 @@ module cu_tb_icache;
   ic_req_t cur;
   int unsigned cur_ver_lo, cur_ver_hi;
   bit cur_must_hit;
+  bit cur_fenced;
   int unsigned cur_accept_cycle;
   bit resident[line_t];
   bit track_resident = 1;
   line_t pool_tag[PoolTags];
   int unsigned flush_pct = 0, inval_pct = 0, fence_permille = 0;
   int unsigned done_requests = 0, hits_checked = 0, errors_seen = 0, flushes = 0;
-  int unsigned invals = 0, fences = 0;
+  int unsigned invals = 0, fences = 0, kills_checked = 0;
 
   function automatic line_t line_of(logic [PaddrWidth-1:0] a);
     return a[PaddrWidth-1:LineOffsetWidth];
@@ -238,7 +248,7 @@ module cu_tb_icache;
   endfunction
 
   task automatic check_half(string name, bit need, logic [PaddrWidth-1:0] a, half_t d, bit err,
-                            int unsigned ver_at_accept);
+                            logic [IcacheWayWidth-1:0] way, int unsigned ver_at_accept);
     line_t line = line_of(a);
     if (!need) begin
       if (d != '0 || err) $fatal(1, "%s half not needed but data %h err %b", name, d, err);
@@ -250,6 +260,24 @@ module cu_tb_icache;
       return;
     end
     if (err) $fatal(1, "%s half of line %h with err (cycle %0d)", name, line, cycle);
+    // bytes of a line rewritten before this cycle come with a kill of the way they name
+    if (d[31:0] < version(line) && !cur_fenced) begin
+      bit seen = 0;
+      for (int k = 0; k < 2; k++) begin
+        if (kill_valid_o[k] && kill_set_o[k] == line[IcacheSetWidth-1:0] && kill_way_o[k] == way)
+          seen = 1;
+      end
+      if (!seen)
+        $fatal(
+            1,
+            "%s half of line %h is older than the line but its way %0d is not killed (cycle %0d)",
+            name,
+            line,
+            way,
+            cycle
+        );
+      kills_checked++;
+    end
     if (d[31:0] < ver_at_accept || d[31:0] > version(line) || d != content(line, d[31:0], a[5]))
       $fatal(
           1,
@@ -279,37 +307,60 @@ module cu_tb_icache;
   int unsigned last_latency = 0;
 
   // Prefetch side: FTQ model, the bench's view of probes, and its checks
+  typedef struct {
+    logic [PageOffsetWidth-1:0] offset;
+    int unsigned len;
+    int unsigned final_len;
+    trans_t trans;
+  } pf_block_t;
+
+  typedef struct {
+    ftq_ptr_t ptr;
+    int unsigned len;
+    int unsigned due;
+  } pf_final_t;
+
   line_t probe_history[$];
   bit pf_forbidden[line_t];
+  pf_block_t pf_enq_wait[$];
+  pf_final_t pf_finals[$];
+  bit pf_enq_now, pf_final_now;
+  ftq_ptr_t pf_keep_next;
   int unsigned pf_probes = 0, pf_issued = 0, pf_squashes = 0;
-  int unsigned pf_steer_pct = 0, pf_squash_permille = 0, pf_push_pct = 0;
+  int unsigned pf_steer_pct = 0, pf_squash_permille = 0, pf_push_pct = 0, pf_final_wait = 0;
 
   function automatic void pf_reset();
     ftq_steer = '0;
-    ftq_tail  = '0;
+    ftq_tail = '0;
     ftq_count = 0;
     pf_squash = '0;
+    pf_final_valid = 1'b0;
+    pf_final_ptr = '0;
+    pf_final_len = '0;
+    pf_enq_wait.delete();
+    pf_finals.delete();
     probe_history.delete();
   endfunction
 
-  // a block of len parcels at a physical address, with its translation
+  // A block of len parcels at a physical address, with its translation. The
+  // FTQ takes one block a cycle, and P3 sends the final length from the next
+  // cycle on.
   function automatic bit push_block(logic [PaddrWidth-1:0] pa, int unsigned len, bit deny0 = 0,
-                                    bit deny1 = 0, bit fault = 0);
+                                    bit deny1 = 0, bit fault = 0, int final_len = -1);
+    pf_block_t b;
     trans_t t;
-    // the oldest block is steered away when the queue is full
-    if (ftq_count >= FtqDepth) steer_one();
     t = '0;
     t.ppn0 = pa[PaddrWidth-1:PageOffsetWidth];
     t.fault0 = fault ? FaultPage : FaultNone;
-    t.crosses = 32'(pa[11:0]) + 2 * len > 4096;
+    t.crosses = 32'(pa[11:0]) + 2 * BlockParcels + ParcelBytes > 4096;
     if (t.crosses) t.ppn1 = t.ppn0 + 1'b1;
     t.pmp_deny0 = deny0;
     t.pmp_deny1 = deny1;
-    ftq_offset[ftq_tail.idx] = pa[PageOffsetWidth-1:0];
-    ftq_len[ftq_tail.idx] = BlockLenWidth'(len);
-    ftq_trans[ftq_tail.idx] = t;
-    ftq_tail = ftq_inc(ftq_tail);
-    ftq_count++;
+    b.offset = pa[PageOffsetWidth-1:0];
+    b.len = len;
+    b.final_len = final_len < 0 ? len : final_len;
+    b.trans = t;
+    pf_enq_wait.push_back(b);
     // lines that the translation forbids are never probed
     if (fault || deny0) pf_forbidden[line_of(pa)] = 1;
     if (fault || deny1) pf_forbidden[line_of(pa)+1] = 1;
@@ -325,8 +376,14 @@ module cu_tb_icache;
   // random blocks over the pool, steer moving on, and squashes
   function automatic void pf_drive();
     pf_squash = '0;
-    if (($urandom() % 100) < pf_push_pct) void'(push_block(pool_addr(), 1 + $urandom() % 16));
+    if (($urandom() % 100) < pf_push_pct) begin
+      int unsigned len = 1 + $urandom() % 16;
+      void'(push_block(
+          pool_addr(), len, 0, 0, 0, ($urandom() % 4 == 0) ? 1 + $urandom() % 16 : len
+      ));
+    end
     if (($urandom() % 100) < pf_steer_pct) steer_one();
+    pf_enq_now = pf_enq_wait.size() > 0;
     if (($urandom() % 1000) < pf_squash_permille && ftq_count > 0) begin
       int unsigned keep = $urandom() % ftq_count;
       ftq_ptr_t keep_ptr = ftq_steer;
@@ -334,9 +391,46 @@ module cu_tb_icache;
       pf_squash.all   = $urandom() % 2;
       repeat (keep) keep_ptr = ftq_inc(keep_ptr);
       pf_squash.keep_ptr = keep_ptr;
-      ftq_tail = ftq_inc(keep_ptr);
-      ftq_count = keep + 1;
+      pf_keep_next = ftq_inc(keep_ptr);
       pf_squashes++;
+    end
+    pf_final_now   = pf_finals.size() > 0 && pf_finals[0].due <= cycle;
+    pf_final_valid = pf_final_now;
+    pf_final_ptr   = pf_final_now ? pf_finals[0].ptr : '0;
+    pf_final_len   = pf_final_now ? BlockLenWidth'(pf_finals[0].len) : '0;
+  endfunction
+
+  // FTQ updates at the end of a cycle: a squash moves the tail back and beats an
+  // enqueue, and a final record for a squashed block is dropped.
+  function automatic void pf_update();
+    if (pf_final_now) begin
+      if (ftq_younger(
+              ftq_tail, pf_final_ptr
+          ) && !(pf_squash.valid && ftq_younger(
+              pf_final_ptr, pf_squash.keep_ptr
+          )))
+        ftq_len[pf_final_ptr.idx] = pf_final_len;
+      void'(pf_finals.pop_front());
+    end
+    if (pf_squash.valid) begin
+      ftq_tail  = pf_keep_next;
+      ftq_count = 0;
+      for (ftq_ptr_t p = ftq_steer; p != ftq_tail; p = ftq_inc(p)) ftq_count++;
+      while (pf_finals.size() > 0 && !ftq_younger(
+          ftq_tail, pf_finals[$].ptr
+      ))
+      void'(pf_finals.pop_back());
+    end else if (pf_enq_now) begin
+      pf_block_t b = pf_enq_wait.pop_front();
+      // the oldest block is steered away when the queue is full
+      if (ftq_count >= FtqDepth) steer_one();
+      ftq_offset[ftq_tail.idx] = b.offset;
+      ftq_len[ftq_tail.idx] = BlockLenWidth'(b.len);
+      ftq_trans[ftq_tail.idx] = b.trans;
+      pf_finals.push_back('{ptr: ftq_tail, len: b.final_len,
+                          due: cycle + 2 + $urandom() % (pf_final_wait + 1)});
+      ftq_tail = ftq_inc(ftq_tail);
+      ftq_count++;
     end
   endfunction
 
@@ -364,7 +458,12 @@ module cu_tb_icache;
       $fatal(1, "issue without a probe (cycle %0d)", cycle);
     if (pf_valid_i && inval_valid_i && pf_ready_o)
       $fatal(1, "probe taken in an invalidation cycle (cycle %0d)", cycle);
-    if ((pf_squash.valid && pf_squash.all) || !pf_enable) probe_history.delete();
+    if ((pf_squash.valid && pf_squash.all) || !pf_enable || fencei_i) probe_history.delete();
+    if (inval_valid_i && inval_ready_o) begin
+      for (int i = probe_history.size() - 1; i >= 0; i--) begin
+        if (probe_history[i] == line_of(inval_addr_i)) probe_history.delete(i);
+      end
+    end
   endfunction
 
   // Cycle: drive at the falling edge, check after the inputs settle, update at the rising edge
@@ -389,12 +488,14 @@ module cu_tb_icache;
       if ($urandom() % 2) foreach (os_valid[i]) if (os_valid[i]) ia = {os_line[i], 6'h11};
     end
     // a chased line is invalidated once during every one of its fills
-    if (chase_on && line_outstanding(chase_line) && chase_raced < line_ar_count[chase_line]) begin
+    if (chase_on && inval_ready_o && line_outstanding(
+            chase_line
+        ) && chase_raced < line_ar_count[chase_line]) begin
       do_inval = 1;
       ia = {chase_line, 6'h2C};
       chase_raced++;
     end
-    if (force_inval) begin
+    if (force_inval && inval_ready_o) begin
       do_inval = 1;
       ia = {force_line, 6'h04};
       force_inval = 0;
@@ -413,14 +514,14 @@ module cu_tb_icache;
 
     pf_check();
 
-    if (rst_ni && cycle > released_at + 1 && !inval_ready_o)
-      $fatal(1, "inval_ready low (cycle %0d)", cycle);
+    if (rst_ni && cycle > released_at + 1 && !inval_ready_o && !fetch_resp_valid_o)
+      $fatal(1, "inval_ready low outside a response (cycle %0d)", cycle);
     if (fetch_resp_valid_o) begin
       if (req_state != ReqWait) $fatal(1, "response without an open request (cycle %0d)", cycle);
       check_half("low", cur.need_lo, cur.paddr_lo, fetch_resp_o.data_lo, fetch_resp_o.err_lo,
-                 cur_ver_lo);
+                 fetch_resp_o.way_lo, cur_ver_lo);
       check_half("high", cur.need_hi, cur.paddr_hi, fetch_resp_o.data_hi, fetch_resp_o.err_hi,
-                 cur_ver_hi);
+                 fetch_resp_o.way_hi, cur_ver_hi);
       req_state = ReqIdle;
       done_requests++;
       last_latency = cycle - cur_accept_cycle;
@@ -452,6 +553,7 @@ module cu_tb_icache;
       cur_ver_lo   = version(line_of(cur.paddr_lo));
       cur_ver_hi   = version(line_of(cur.paddr_hi));
       cur_must_hit = track_resident && resident_now(cur) && !do_fence;
+      cur_fenced   = do_fence;
       hits_checked += cur_must_hit;
       cur_accept_cycle = cycle;
     end
@@ -467,6 +569,7 @@ module cu_tb_icache;
     end
     if (do_fence) begin
       epoch++;
+      if (req_state == ReqWait) cur_fenced = 1;
       resident.delete();
       fences++;
       // the waiting demand must not take its fill and has to send the line again
@@ -476,6 +579,8 @@ module cu_tb_icache;
       end
     end
     @(negedge clk_i);
+    // the FTQ model changes away from the clock edge, like every other input
+    pf_update();
   endtask
 
   task automatic idle();
@@ -766,6 +871,58 @@ module cu_tb_icache;
     end
   endtask
 
+  // The walk takes a block's lines from its final length, whether P3 makes the
+  // block longer or shorter than the guess in the entry
+  task automatic case_prefetch_final();
+    int unsigned ar_before;
+    drain();
+    clear_lines(56, 63, 6);
+    pf_final_wait = 6;
+    ar_before = ar_count;
+    void'(push_block(line_addr(56, 6) + 48'h30, 4, 0, 0, 0, 16));
+    idle_cycles(40);
+    if (ar_count != ar_before + 2)
+      $fatal(1, "a block made longer by P3 read %0d lines, expected 2", ar_count - ar_before);
+    ar_before = ar_count;
+    void'(push_block(line_addr(60, 6) + 48'h30, 16, 0, 0, 0, 4));
+    idle_cycles(40);
+    if (ar_count != ar_before + 1)
+      $fatal(1, "a block made shorter by P3 read %0d lines, expected 1", ar_count - ar_before);
+    pf_final_wait = 0;
+    drain();
+  endtask
+
+  // fence.i forgets every recently probed line, and an invalidation the line it names
+  task automatic case_prefetch_forget();
+    int unsigned ar_before, probes_before;
+    drain();
+    for (int s = 0; s < 4; s++) request_hit_or_fill(line_addr(s, 7));
+    for (int s = 0; s < 4; s++) void'(push_block(line_addr(s, 7), 8));
+    idle_cycles(30);
+    probes_before = pf_probes;
+    for (int s = 0; s < 4; s++) void'(push_block(line_addr(s, 7) + 48'h8, 8));
+    idle_cycles(30);
+    if (pf_probes != probes_before) $fatal(1, "recently probed lines were probed again");
+    fence_permille = 1000;
+    idle_cycles(1);
+    fence_permille = 0;
+    ar_before = ar_count;
+    for (int s = 0; s < 4; s++) void'(push_block(line_addr(s, 7) + 48'h10, 8));
+    idle_cycles(40);
+    if (ar_count != ar_before + 4)
+      $fatal(1, "%0d lines read again after fence.i, expected 4", ar_count - ar_before);
+    drain();
+    force_inval = 1;
+    force_line  = line_of(line_addr(1, 7));
+    idle_cycles(2);
+    ar_before = ar_count;
+    for (int s = 0; s < 4; s++) void'(push_block(line_addr(s, 7) + 48'h18, 8));
+    idle_cycles(40);
+    if (ar_count != ar_before + 1)
+      $fatal(1, "%0d lines read after one invalidation, expected 1", ar_count - ar_before);
+    drain();
+  endtask
+
   // A line invalidated during each of its fills still reaches the waiting
   // demand, which takes the stale fill once; after fence.i it sends again
   task automatic case_inval_every_fill();
@@ -822,6 +979,7 @@ module cu_tb_icache;
         pf_push_pct = $urandom() % 80;
         pf_steer_pct = 20 + $urandom() % 60;
         pf_squash_permille = $urandom() % 30;
+        pf_final_wait = $urandom() % 5;
         pf_enable = ($urandom() % 6) != 0;
       end
       request(make_req(pool_addr()));
@@ -831,6 +989,7 @@ module cu_tb_icache;
     fence_permille = 0;
     pf_push_pct = 0;
     pf_squash_permille = 0;
+    pf_final_wait = 0;
     pf_enable = 1'b1;
   endtask
 
@@ -865,6 +1024,10 @@ module cu_tb_icache;
     case_prefetch_inval_race();
     $display("%0t case_inval_every_fill", $time);
     case_inval_every_fill();
+    $display("%0t case_prefetch_final", $time);
+    case_prefetch_final();
+    $display("%0t case_prefetch_forget", $time);
+    case_prefetch_forget();
     random_phase(RandomRequests / 2);
     // reset in the middle of traffic, then a request at once
     fork
@@ -889,6 +1052,8 @@ module cu_tb_icache;
     request(make_req({12'($urandom() % 64), pool_addr(i % 3) [35:0]}));
     $display("requests %0d, hits checked %0d, errors %0d, flushes %0d, invals %0d, fences %0d",
              done_requests, hits_checked, errors_seen, flushes, invals, fences);
+    $display("responses with a repeated kill %0d", kills_checked);
+    if (kills_checked == 0) $fatal(1, "no response repeated a kill");
     $display("most outstanding %0d", max_outstanding);
     $display("prefetch: %0d probes, %0d reads, %0d squashes", pf_probes, pf_issued, pf_squashes);
     $display("TEST PASSED");

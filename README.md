@@ -140,8 +140,7 @@ check. `make mutants` runs the mutant rows marked for CI in
   `dv/tests/known_issues.txt` with their reasons: three kernels deliver more
   than 6.0 micro-ops a cycle but not all from the micro-op cache, the
   uncompressed 12-instruction loop reaches 5.99, the 17-micro-op block is
-  never a hit, the kill cover points are not reached, and the line checker
-  sees a stale fill serve a second block.
+  never a hit, and the kill cover points are not reached.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing is not known for this design. The hierarchical synthesis of the

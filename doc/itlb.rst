@@ -158,10 +158,15 @@ Bit            Line checked
 
 A bit is 0 when its line lies in a faulting page, because the page fault is
 raised first. ``pmp_deny1`` is also 0 when the next line is on page 1 and the
-request does not cross. Note that ``pmp_deny1`` is set for a denied next line
-even when the block ends before it, since the ITLB does not know the length.
-The slow path turns a denied line into an access fault at the first
-instruction with a byte in it.
+request does not cross, and when the block starts in the lower half of its
+line (start bit 5 clear). The ITLB does not know the block's final length,
+but no block reaches the next line from there: 32 bytes and the second parcel
+of a straddling instruction end at byte 64 at the latest. For example, a
+block starting at offset 0x1E of a line can never touch the next line, while
+one starting at 0x20 can, so only the second gets the next line's result. A
+block from the upper half that ends before a denied next line still carries
+``pmp_deny1``. The slow path turns a denied line into an access fault at the
+first instruction with a byte in it.
 
 The grain is 64 bytes (G = 4 in the privileged architecture's terms), so
 every region is a whole number of lines and a line is either wholly allowed

@@ -136,7 +136,9 @@ PMP is checked through a real ``cu_csr``: the bench writes and reads the PMP
 registers through its port and keeps its own shadows with the lock rules. Its
 line check is written from the privileged architecture as byte ranges
 rounded to 64 bytes, apart from the RTL's masks and comparators, and every
-answer's ``pmp_deny0`` and ``pmp_deny1`` are compared with it. Directed cases
+answer's ``pmp_deny0`` and ``pmp_deny1`` are compared with it. The next line
+is checked only when a 32-byte block and a straddling parcel from the start
+reach it, and the line probes start at offsets 0, 30, 32 and 62. Directed cases
 cover each address mode in S, U and M mode, TOR from entry 0 and with an
 unaligned top, NA4 and small NAPOT regions, two overlapping entries in both
 orders, a block into the next page, locked entries and the address below a

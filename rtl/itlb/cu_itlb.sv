@@ -5,8 +5,9 @@
 // when the block crosses, the next page. A miss holds the request, walks one
 // page at a time through the walker port, installs the leaf and searches again.
 // The first complete answer is latched and held until the predictor replaces or
-// flushes the request. The PMP check of the start line and the line after it
-// runs on the searched physical pages in the same cycle.
+// flushes the request. The PMP check of the start line and of the next line,
+// when a block from that start can reach it, runs on the searched physical
+// pages in the same cycle.
 module cu_itlb
   import cu_pkg::*;
 (
@@ -125,6 +126,7 @@ module cu_itlb
   logic                                      req_valid_d;
   logic                                      req_crosses_q;
   logic   [LineIdxWidth-1:0]                 req_line_idx_q;
+  logic                                      req_upper_half_q;
   logic   [    NumPages-1:0][  VpnWidth-1:0] page_vpn_q;
   logic   [    NumPages-1:0][  VpnWidth-1:0] page_vpn_d;
   logic   [    NumPages-1:0]                 page_noncanon_q;
@@ -258,7 +260,9 @@ module cu_itlb
   assign pmp_line0 = {page_ppn[0], req_line_idx_q};
   assign pmp_line1 = next_line_in_page ? {page_ppn[0], req_line_idx_q + LineIdxWidth'(1)} :
                                          {page_ppn[1], LineIdxWidth'(0)};
-  assign next_line_checked = (page_fault[0] == FaultNone) &&
+  // A block of 32 bytes and a straddling last parcel reaches the next line
+  // only from the upper half of its start line.
+  assign next_line_checked = (page_fault[0] == FaultNone) && req_upper_half_q &&
       (next_line_in_page || (second_needed && (page_fault[1] == FaultNone)));
 
   cu_pmp u_pmp_line0 (
@@ -521,11 +525,12 @@ module cu_itlb
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      req_crosses_q   <= req_i.crosses;
-      req_line_idx_q  <= req_i.start[PageOffsetWidth-1:LineOffsetWidth];
-      page_vpn_q      <= page_vpn_d;
-      page_noncanon_q <= page_noncanon_d;
-      page_sv39_bad_q <= page_sv39_bad_d;
+      req_crosses_q    <= req_i.crosses;
+      req_line_idx_q   <= req_i.start[PageOffsetWidth-1:LineOffsetWidth];
+      req_upper_half_q <= req_i.start[LineOffsetWidth-1];
+      page_vpn_q       <= page_vpn_d;
+      page_noncanon_q  <= page_noncanon_d;
+      page_sv39_bad_q  <= page_sv39_bad_d;
     end
     if (answer) begin
       held_q <= answer_trans;
@@ -564,6 +569,7 @@ module cu_itlb
   `CU_COVER(CoverOverlapDrop, install && (|overlap))
   `CU_COVER(CoverFullReplace, install && (&entry_valid_q))
   `CU_COVER(CoverPmpDenyFirst, answer && answer_trans.pmp_deny0)
+  `CU_ASSERT(PmpNextLineFromUpperHalf, (resp_valid_o && resp_o.pmp_deny1) |-> req_upper_half_q)
   `CU_COVER(CoverPmpDenySecondPage,
             answer && !next_line_in_page && answer_trans.pmp_deny1 && !answer_trans.pmp_deny0)
 

@@ -298,10 +298,12 @@ module cu_tb_itlb;
         t.fault1 = p1.fault;
       end
     end
-    // PMP of the start line and the next one, unless a page fault comes first
+    // PMP of the start line, and of the next one when the longest block from
+    // this start reaches it, unless a page fault comes first
     if (p0.fault == FaultNone) begin
       t.pmp_deny0 = ref_line_denied({p0.ppn, r.start[11:6]}, priv_i);
-      if (r.start[11:6] != 6'h3F)
+      if (32'(r.start[5:0]) + BlockBytes + ParcelBytes <= LineBytes) t.pmp_deny1 = 1'b0;
+      else if (r.start[11:6] != 6'h3F)
         t.pmp_deny1 = ref_line_denied({p0.ppn, r.start[11:6] + 6'd1}, priv_i);
       else if (r.crosses && p1.fault == FaultNone)
         t.pmp_deny1 = ref_line_denied({p1.ppn, 6'd0}, priv_i);
@@ -819,6 +821,8 @@ module cu_tb_itlb;
       set_mode(SatpBare, 16'h0, privs[p]);
       for (int l = -2; l < lines + 2; l++) begin
         request(make_req(base + 48'(l * 64)));
+        request(make_req(base + 48'(l * 64 + 30)));
+        request(make_req(base + 48'(l * 64 + 32)));
         request(make_req(base + 48'(l * 64 + 62)));
       end
     end

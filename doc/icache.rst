@@ -297,7 +297,10 @@ sets the half's ``stale`` bit. In the response cycle of a demand with a stale
 half, the cache repeats the kill for it (port 0 for the low half, port 1 for
 the high half) with the half's set and the way it reports, which for a stale
 fill is the victim way that was not written. No fill is installed and
-``inval_ready_o`` is low in that cycle, so neither port has another user.
+``inval_ready_o`` is low in that cycle, so neither port has another user. A
+fill that has taken a cycle from fetch after four refusals may not wait any
+longer, so a response with a stale half that falls into that cycle is held
+back by one cycle instead.
 The repeated kill may also remove the micro-op cache windows of an unrelated
 line in that way, which costs only a refill.
 
@@ -322,8 +325,9 @@ fence.i and any fill                         the fill is stale and fenced,
 invalidation and a stale fill for a bound    the half takes the bytes, nothing
 demand half                                  is installed, and the response
                                              repeats the kill
-response with a stale half and a waiting     the fill waits a cycle
-fill
+response with a stale half and a waiting     the fill waits a cycle, unless it
+fill                                         has taken the cycle from fetch,
+                                             and then the response waits
 invalidation and a prefetch probe            the invalidation uses the probe
                                              port, the probe waits
 demand and prefetch allocation in one cycle  demand allocates, the prefetch

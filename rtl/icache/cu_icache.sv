@@ -219,8 +219,13 @@ module cu_icache
 
   // Response
   // The requester raises fetch_flush_i only in cycles without a response, and
-  // looks at fetch_resp_valid_o to decide, so the flush must not gate it.
-  assign fetch_resp_valid_o = demand_valid_q && demand_done;
+  // looks at fetch_resp_valid_o to decide, so the flush must not gate it. A
+  // response that repeats a kill waits out a cycle that a fill has stolen,
+  // because both need kill port 0 and the fill may wait no longer.
+  logic resp_hold;
+
+  assign resp_hold = fill_steal_q && (demand_q[HalfLo].stale || demand_q[HalfHi].stale);
+  assign fetch_resp_valid_o = demand_valid_q && demand_done && !resp_hold;
 
   always_comb begin
     fetch_resp_o.data_lo = demand_first_q ? hit_data[HalfLo] : demand_data_q[HalfLo];
@@ -389,8 +394,7 @@ module cu_icache
   // repeats the kill of that line, because the slow path only watches the
   // kills from the response cycle on. No fill installs and no invalidation is
   // taken in that cycle, so both ports are free.
-  assign stale_resp = demand_valid_q && demand_done &&
-      (demand_q[HalfLo].stale || demand_q[HalfHi].stale);
+  assign stale_resp = fetch_resp_valid_o && (demand_q[HalfLo].stale || demand_q[HalfHi].stale);
 
   always_comb begin
     kill_valid_o = kill_valid;
@@ -477,7 +481,7 @@ module cu_icache
       demand_same_line_q <= 1'b0;
       demand_q           <= '0;
     end else begin
-      demand_valid_q <= fetch_accept || (demand_valid_q && !demand_done && !fetch_flush_i);
+      demand_valid_q <= fetch_accept || (demand_valid_q && !fetch_resp_valid_o && !fetch_flush_i);
       demand_first_q <= fetch_accept;
       if (fetch_accept) begin
         demand_same_line_q <= req_line[HalfLo] == req_line[HalfHi];
@@ -582,6 +586,9 @@ module cu_icache
   `CU_ASSERT(FencedFillNotForwarded, (fill_go && fill_fenced) |-> !(|fill_forward))
   `CU_ASSERT(StaleRespAlone, stale_resp |-> (!fill_write && !inval_fire))
   `CU_ASSERT(StaleRespKills, stale_resp |-> (|kill_valid_o))
+  `CU_ASSERT(HeldRespFollows,
+             (demand_valid_q && demand_done && resp_hold && !fetch_flush_i) |=> fetch_resp_valid_o)
+  `CU_COVER(StaleRespHeld, demand_valid_q && demand_done && resp_hold)
   `CU_COVER(FillStealsCycle, fill_steal_q && fill_write)
   `CU_COVER(InvalMeetsFill, inval_fire && fill_valid && (fill_line.set == inval_set))
   `CU_COVER(StaleFillServesDemand, fill_go && fill_stale && (|fill_forward))

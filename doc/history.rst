@@ -31,7 +31,9 @@ The tag and counters of an entry sit in one ``cu_ram_1p`` per table, which the
 synthesis flow builds from six ``fakeram_512x8`` macros. The valid bit and the
 useful counter are flops (3,072 bits per table), so reset empties the tables,
 aging reaches every entry in one cycle and the P1 read of the allocation state
-needs no RAM port. The RAMs are not reset.
+needs no RAM port. The RAMs are not reset, and their write ports are not
+gated by reset, because the update buffer that drives them is reset and
+writes nothing while reset is held.
 
 ==========  ====  =====  =========================================================
 Field       Bits  Where  Meaning
@@ -76,7 +78,10 @@ Prediction
 The RAMs are read in the cycle P1 fires and return at P2, where the output is
 used at once and also captured, because P2 may wait over a training write that
 leaves the RAM output unknown. The valid bits and useful counters are read from
-the flops at P1 and registered. The tags for P2 are computed at P1 and
+the flops at P1 and registered. These registers (a table's ``p2_valid_o`` and
+``p2_useful_o``) are control state and reset to zero, so a table shows an
+invalid entry with a useful counter of 0 from reset until its first read, and
+a read keeps them until the next one. The tags for P2 are computed at P1 and
 registered. At P2:
 
 #. A table hits when its entry is valid and its tag equals the block's tag.

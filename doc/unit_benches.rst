@@ -1,10 +1,12 @@
 Unit testbenches
 ================
 
-Eight units are verified on their own, because their corner cases are hard
+Eleven units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
-target queue, the instruction cache, the ITLB, the direction predictor base,
-the predecode stages of the slow path and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+target queue, the instruction cache, the ITLB, the direction predictor, one
+of its tagged tables, the indirect target table, the predecode stages of the
+slow path, the micro-op cache's fill unit and the predictor's training path.
+Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed
@@ -208,6 +210,143 @@ fires. The bench ends with a failure unless it saw at least 1,000 P3 blocks
 with a tagged provider, allocations, failed allocations, an aging, a slot
 taken from the alternate and a move of the use-alternate counter.
 
+The reset case uses the fact that the history right after reset is all
+zeros. Training writes with the read port idle allocate entries for four
+starts on that history in all six tables, and each start must then find its
+provider in T5. The bench then resets in the middle of a cycle in which P2
+holds one of these hits, P1 waits and an allocation has the write port.
+While reset is held it drives lookups, history updates and the same
+allocations again, which must all be ignored. A lookup in the first cycle
+after reset must miss in every table and report every table free, although
+the RAMs still hold the matching tags, and P3 must keep that result through
+20 idle cycles. After a second reset and 30 cycles with the read port idle,
+two of the starts are allocated again in three tables, and only those two
+may hit. The RAM words written during reset are the ones already stored, so
+the model stays exact whether the RAM took them or not. P3 outputs are not
+checked between a reset and the first P2 fire after it, because the
+specification defines them only from a P2 fire on.
+
+Tagged table
+------------
+
+The bench drives one ``cu_tage_table`` as P1 and the training write of
+``cu_tage`` would. A read fires with its request, and some cycles request a
+read without firing, as P1 does while it waits. RAM writes come in cycles
+without a read request. State writes (``StateWrite``, ``StateDec``) and
+aging come in any cycle, also in the cycle of a read of the same entry.
+Three quarters of the indices come from twelve hot entries, so reads, holds
+and writes meet on one entry often.
+
+The model holds the valid bit and useful counter of every entry, the RAM
+word of every entry once it has been written, and the registered read state.
+The valid bits and counters are cleared by reset and the words are kept. A
+read takes the flops as they are in its cycle. Aging halves every counter, a
+state write in the same cycle replaces the halved value, and a decrement in
+that cycle starts from the value before halving (both as "Aging" in
+:doc:`history` states). ``p2_valid_o`` and ``p2_useful_o`` are compared in
+every cycle, in reset as well, and again 0.5 ns after reset falls in the
+middle of a cycle. ``p2_entry_o`` is compared in every cycle from a read of
+an entry whose word is known, so a word that is not captured at P2 shows up
+as soon as a RAM write or another read request changes the RAM output.
+
+Directed cases cover 30 cycles after reset with allocations, an aging, a
+decrement and read requests that do not fire, in which the read state must
+stay invalid with a useful counter of 0. Then a written entry is read and
+held over idle cycles, reads of another entry, RAM and state writes of
+itself and a RAM write in the cycle right after the fire. A write followed by
+a read of the entry in the next cycle, back-to-back reads and a read of an
+entry never written follow. The useful counter is written, decremented to 0
+and once more, and a decrement of an invalid entry leaves it invalid. Aging
+meets a write and a decrement of one entry, a read of that entry, and a
+second aging in the next cycle, and a sweep of all 1,024 entries checks every
+counter after it. In the reset case, P2 holds a valid entry when reset falls
+in a cycle with an allocation and an aging. While reset is held, the entry
+is rewritten, decremented, read and aged, and a read in the first cycle after
+reset must find it invalid with useful 0 and its old RAM word.
+
+Random traffic runs in three phases of 12,000 cycles on the seeds 101, 102
+and 103 (``+seed=1`` times 100 plus the phase number). Each phase resets four
+times at a random point of a busy cycle, before or after its rising edge,
+drives random reads, writes and agings for one to four cycles while reset is
+held, and reads an entry that was valid before the reset in the first cycle
+after it. A final reset is followed by 30 cycles without a read and 1,000
+random cycles. The bench fails unless it saw at least 100 valid reads with
+each useful value, 20 reads of unwritten entries, 100 held cycles over a RAM
+write of the held entry and 100 over other read requests, 50 state writes
+meeting a read of their entry, 100 decrements at 0, 100 agings (20 with a
+write and 5 with a decrement of a counter above 1), 12 resets in traffic and
+12 first reads of an entry that was valid before its reset.
+
+The RAM is not reset and its port is not gated by reset, and the
+predictor drives no RAM write while reset is held, so the random phases
+drive none either. The last case writes a RAM word before a reset and
+another word in the first cycle after it, and the reads after reset must
+show each word with the entry invalid. Where the specification is silent, the bench assumes that
+a read request without a fire changes no output, that ``p2_entry_o`` is
+undefined from reset until a read of a written entry, and that a state write
+or aging in the cycle of a read leaves the read with the values before it.
+
+Indirect target table
+---------------------
+
+The bench stands in for P1, P2 and the training stage of ``cu_pred`` around
+``cu_ind``. Set and tag come from a block start and a path history as the
+next-fetch predictor document gives them, written bit by bit. The bench
+first compares ``ind_set`` and ``ind_tag`` of the package with them on
+20,000 random values, and checks that for one start all 65,536 paths give
+different pairs of set and tag. Contexts (a start and a path) are drawn
+from six sets that hold seven contexts each, so that ways are replaced all
+the time, and from 24 contexts anywhere.
+
+The model holds the valid bit, confidence counter and RAM word of every way.
+A lookup is decided from the model in the cycle P1 fires, because no write
+can come in that cycle, and ``hit_o``, ``hit_way_o``, ``hit_fall_o`` and
+``hit_target_o`` must show that result in every cycle from the next one until
+P2 leaves. While P2 waits, P1 keeps reading its own or other sets without
+firing, and training writes land, sometimes on the entry that P2 holds.
+
+A training check is compared in every cycle with ``chk_i.valid`` set:
+``chk_write_o`` always, and ``chk_way_o`` when a write is due. Counter
+changes reach the model in cycles with ``chk_apply_i``. A write that a
+check asks for is queued as the update buffer would queue it, its way is
+claimed for later checks of the same set, and it lands in a cycle in which
+P1 would not move, or steals a cycle when more than six wait and now and
+then before that. One check in
+eight also claims a random way, as a record the bench does not model would.
+Checks come from recent lookups with the hit and way they saw, from contexts
+that were not looked up, and now and then with ``valid`` low, which must
+change nothing.
+
+Directed cases cover a lookup in the first cycle after reset, all four ways
+of a set written and read back with tags that miss and a ``fall`` entry, a
+hit held for eight cycles while P1 reads other sets and the held entry is
+rewritten, a write followed by a lookup of the same entry in the next cycle,
+a write in the compare cycle of a lookup of the same entry (P2 must show the
+entry as read, whether it hit or missed), and the replacement rules: claimed ways skipped, the lowest
+way at confidence 0, saturation at 3, a way at 3 that survives three
+conflicting misses and goes on the fourth, wrong hits counted down and then
+rewritten, and a decrement that stops at 0. Two ways with one tag must give
+the lower way, and once that way is replaced the tag must miss, which shows
+that the lookup cleared the higher copy.
+
+Random traffic runs in three phases on the seeds 101, 202 and 303, first
+with P2 stalling 30% of the cycles and then 70%. Between the two halves of
+each phase the bench resets in the middle of a cycle in which P2 holds a
+hit, and for one to three cycles in reset drives writes to way 0 of that
+set, counter changes and lookups. ``hit_o`` must stay low in reset. After
+it, a lookup in the first cycle must miss, and a miss in that set must
+choose way 0, which it would not if the write in reset had been taken. A
+plain reset with a lookup in its first cycle follows the last phase. The bench fails unless it saw at least
+1,000 hits and 1,000 held hit cycles, new ways, ways replaced at confidence
+0 and after a wrong hit, decrements of a whole set, misses with claimed ways
+and a cleared duplicate.
+
+Where the specification is silent, the bench assumes that ``hit_o`` is low
+from reset until the first compare after it, that a duplicate is cleared by
+the end of the cycle after the compare (checks of that set are not compared
+until then), that a decrement of a whole set includes claimed ways, and it
+never sends a counter change and a write of the same set in one cycle.
+
 Slow-path predecode
 -------------------
 
@@ -366,11 +505,30 @@ and phases of up to 13 records make the buffer steal cycles.
        starts, flushes and P2 stalls over writes; allocation, failed
        allocation with decrements, aging; blocks trained with their own
        outcome settle; ``chk_change_o`` for every training rule and for
-       saturated counters
-       update in one cycle; the wrap from ``ptr`` 510; a reset in the middle
-       of traffic; ``p3_ctr_o`` and ``p3_taken_o`` for words written by
-       training, with aliasing starts, flushes and P2 stalls over writes;
-       ``chk_change_o`` for every training rule and for saturated counters
+       saturated counters; a reset while P2 holds a tagged hit and a write
+       has the port, with lookups, updates and writes ignored in reset, then
+       a lookup in the first cycle after it that misses every table, and
+       lookups after a stretch with the read port idle that hit only the
+       entries written since
+   * - ``unit_tage_table``
+     - ``p2_valid_o`` and ``p2_useful_o`` in every cycle, in reset and
+       from reset until the first read; ``p2_entry_o`` from every read of a
+       written entry, held over idle cycles, read requests that do not fire
+       and RAM writes; state writes, decrements down to 0 and not below,
+       RAM writes, aging of every entry with a write or decrement of one
+       entry in the same cycle; resets in mid-traffic with traffic ignored
+       in reset; a read of a formerly valid entry in the first cycle after
+       reset; RAM writes before and right after a reset
+   * - ``unit_ind``
+     - ``ind_set`` and ``ind_tag`` against the specification; hit, way,
+       ``fall`` and target in every P2 cycle; a hit held while P2 waits, P1
+       reads other sets and the entry is rewritten; a write and a lookup of
+       one entry in consecutive cycles in both orders; victim order, claimed
+       ways, confidence up and down with saturation, set decrements, a wrong
+       hit rewritten; a duplicate tag cleared by a lookup; ``chk_write_o``
+       and ``chk_way_o`` on every valid check; ``hit_o`` low in reset;
+       resets in mid-traffic with writes, counter changes and lookups
+       ignored in reset; a lookup in the first cycle after reset
    * - ``unit_pred_train``
      - a block that missed trained twice while both records wait (the
        second adds a slot before the first's and both stay, in one way); a

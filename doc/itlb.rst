@@ -60,10 +60,8 @@ The predictor presents ``req_valid_i`` and ``req_i`` in the cycle the block
 moves into P2. We register the request together with the next page number
 (start VPN plus one) and the canonical checks of both pages, and search the
 registered request at P2. Searching at P2 needs no invalidation of a result
-registered before an install, sfence.vma or ``satp`` write. A Yosys
-mapping to generic two-input gates gives a longest path of 61 gates, from the
-entry valid bits through the search and the answer to the used bits. No
-timing run with the ASAP7 libraries has been made yet.
+registered before an install, sfence.vma or ``satp`` write. The timing of a
+unit run on ASAP7 is given in :doc:`synthesis` (Unit runs).
 
 On a hit of every needed page, ``resp_valid_o`` is high in the cycle after
 the request, as in this example.
@@ -200,8 +198,9 @@ and to every later one. ``ev_pmp_deny_o`` pulses in the cycle of the first
 complete answer to a request whose start line is denied.
 
 The check adds two 50-bit comparisons per entry and a 16-way priority select
-behind the PPN mux of the search, in the cycle that already holds the search.
-It has not been timed on its own.
+behind the PPN mux of the search, in the cycle that already holds the search,
+which makes the PMP bits the latest outputs of the ITLB (see :doc:`synthesis`,
+Unit runs).
 
 sfence.vma
 ----------

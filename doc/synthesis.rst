@@ -159,6 +159,34 @@ the predecode outputs were given their arrival times in the full design
 new arrays (micro-op cache tags and data, TAGE tables, indirect table) go
 through ``cu_ram_1p``, and their macro tiling was not checked in a run.
 
+Unit runs
+---------
+
+A unit run synthesizes one module with ORFS on ASAP7, using the settings of
+``syn/config.mk`` and a constraint file like ``syn/constraint.sdc`` with the
+input and output delays of the row, and reports timing with OpenROAD at the
+WC corner (ideal clock, no wires). Its configuration lives in the build
+folder, not in the repository.
+
+==================  =========================  ============================  ===========================
+Module              Delays                     Result                        Size
+==================  =========================  ============================  ===========================
+``cu_pmp``          inputs at 0 ps, output     line to ``deny_o`` 755 ps     4,820 cells, 520 um²
+                    due at the clock edge
+``cu_itlb`` with    inputs at 250 ps, outputs  ``ppn0`` at 1,171 ps,         48,013 cells, 6,517 um²
+both ``cu_pmp``     due at the clock edge      ``pmp_deny0`` at 1,650 ps,
+                                               ``pmp_deny1`` at 1,662 ps,
+                                               worst slack +1,065 ps
+==================  =========================  ============================  ===========================
+
+The longest ITLB path starts at the ASID of ``satp_i``, goes through the
+entry compare, the PPN mux and the PMP check of the next line and ends at
+``resp_o`` or at the held answer. The PMP check adds about 500 ps to the PPN.
+Note that at a provisional dispatch the answer runs on in the same cycle
+through the P2 mux of the predictor, the FTQ's steer bypass and the aligner's
+request into the cache's bank enables and tag compare, which leaves
+1,066 ps for those units and the cache together.
+
 Not run
 -------
 

@@ -60,10 +60,8 @@ The predictor presents ``req_valid_i`` and ``req_i`` in the cycle the block
 moves into P2. We register the request together with the next page number
 (start VPN plus one) and the canonical checks of both pages, and search the
 registered request at P2. Searching at P2 needs no invalidation of a result
-registered before an install, sfence.vma or ``satp`` write. A Yosys
-mapping to generic two-input gates gives a longest path of 61 gates, from the
-entry valid bits through the search and the answer to the used bits. No
-timing run with the ASAP7 libraries has been made yet.
+registered before an install, sfence.vma or ``satp`` write. The timing of a
+unit run on ASAP7 is given in :doc:`synthesis` (Unit runs).
 
 On a hit of every needed page, ``resp_valid_o`` is high in the cycle after
 the request, as in this example.
@@ -158,10 +156,15 @@ Bit            Line checked
 
 A bit is 0 when its line lies in a faulting page, because the page fault is
 raised first. ``pmp_deny1`` is also 0 when the next line is on page 1 and the
-request does not cross. Note that ``pmp_deny1`` is set for a denied next line
-even when the block ends before it, since the ITLB does not know the length.
-The slow path turns a denied line into an access fault at the first
-instruction with a byte in it.
+request does not cross, and when the block starts in the lower half of its
+line (start bit 5 clear). The ITLB does not know the block's final length,
+but no block reaches the next line from there: 32 bytes and the second parcel
+of a straddling instruction end at byte 64 at the latest. For example, a
+block starting at offset 0x1E of a line can never touch the next line, while
+one starting at 0x20 can, so only the second gets the next line's result. A
+block from the upper half that ends before a denied next line still carries
+``pmp_deny1``. The slow path turns a denied line into an access fault at the
+first instruction with a byte in it.
 
 The grain is 64 bytes (G = 4 in the privileged architecture's terms), so
 every region is a whole number of lines and a line is either wholly allowed
@@ -195,8 +198,9 @@ and to every later one. ``ev_pmp_deny_o`` pulses in the cycle of the first
 complete answer to a request whose start line is denied.
 
 The check adds two 50-bit comparisons per entry and a 16-way priority select
-behind the PPN mux of the search, in the cycle that already holds the search.
-It has not been timed on its own.
+behind the PPN mux of the search, in the cycle that already holds the search,
+which makes the PMP bits the latest outputs of the ITLB (see :doc:`synthesis`,
+Unit runs).
 
 sfence.vma
 ----------

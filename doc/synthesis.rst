@@ -173,8 +173,10 @@ loads each, about 50 ps per buffer, so a select that drives a few hundred
 loads costs about 1 ns before placement. The decoders' ring read was slow for
 that reason.
 
-==================  ==============================  ==========  ==========  ===============================
-Unit                Port delays (ps)                Before      After       Worst path after
+==================  ==============================  ==========  ==========  ========================
+The ITLB with its two PMP checks was run the same way, with its inputs at
+250 ps and its outputs due at the clock edge.
+
 ==================  ==============================  ==========  ==========  ===============================
 ``cu_decode``       all at 250 and 833              +119        +643        ring count to the write ports
 ``cu_decode``       ``squash_i`` 1,100,             -163        -178        squash through the count of
@@ -214,6 +216,31 @@ budget of its FTQ read loop, by 18 ps, and was not changed.
 ``cu_uopq`` (for the time its write ports need) and ``cu_pdcheck`` (for the
 real arrival of its lanes) were started, and stopped unfinished when the
 machine ran out of memory. They were not timed.
+=======
+A unit run synthesizes one module with ORFS on ASAP7, using the settings of
+``syn/config.mk`` and a constraint file like ``syn/constraint.sdc`` with the
+input and output delays of the row, and reports timing with OpenROAD at the
+WC corner (ideal clock, no wires). Its configuration lives in the build
+folder, not in the repository.
+
+==================  =========================  ============================  ===========================
+Module              Delays                     Result                        Size
+==================  =========================  ============================  ===========================
+``cu_pmp``          inputs at 0 ps, output     line to ``deny_o`` 755 ps     4,820 cells, 520 um²
+                    due at the clock edge
+``cu_itlb`` with    inputs at 250 ps, outputs  ``ppn0`` at 1,171 ps,         48,013 cells, 6,517 um²
+both ``cu_pmp``     due at the clock edge      ``pmp_deny0`` at 1,650 ps,
+                                               ``pmp_deny1`` at 1,662 ps,
+                                               worst slack +1,065 ps
+==================  =========================  ============================  ===========================
+
+The longest ITLB path starts at the ASID of ``satp_i``, goes through the
+entry compare, the PPN mux and the PMP check of the next line and ends at
+``resp_o`` or at the held answer. The PMP check adds about 500 ps to the PPN.
+Note that at a provisional dispatch the answer runs on in the same cycle
+through the P2 mux of the predictor, the FTQ's steer bypass and the aligner's
+request into the cache's bank enables and tag compare, which leaves
+1,066 ps for those units and the cache together.
 
 Not run
 -------

@@ -19,6 +19,7 @@ module cu_ftq_formal
 
     input logic                            p1_valid_i,
     input logic           [VaddrWidth-1:0] p1_start_i,
+    input logic                            uc_tags_ready_i,
     input logic                            uc_hit_first_i,
     input logic                            uc_hit_full_i,
     input logic                            cont_valid_i,
@@ -48,7 +49,6 @@ module cu_ftq_formal
   logic                               steer_fire_o;
   logic                               uc_lookup_valid_o;
   logic         [     VaddrWidth-1:0] uc_lookup_start_o;
-  logic                               ev_path_switch_o;
   logic         [PageOffsetWidth-1:0] pf_offset_o;
   logic         [  BlockLenWidth-1:0] pf_len_o;
   trans_t                             pf_trans_o;
@@ -80,11 +80,11 @@ module cu_ftq_formal
       .p1_start_i        (p1_start_i),
       .uc_lookup_valid_o (uc_lookup_valid_o),
       .uc_lookup_start_o (uc_lookup_start_o),
+      .uc_tags_ready_i   (uc_tags_ready_i),
       .uc_hit_first_i    (uc_hit_first_i),
       .uc_hit_full_i     (uc_hit_full_i),
       .cont_valid_i      (cont_valid_i),
       .cont_i            (cont_i),
-      .ev_path_switch_o  (ev_path_switch_o),
       .pf_idx_i          (pf_idx_i),
       .pf_offset_o       (pf_offset_o),
       .pf_len_o          (pf_len_o),

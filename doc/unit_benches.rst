@@ -1,10 +1,11 @@
 Unit testbenches
 ================
 
-Eight units are verified on their own, because their corner cases are hard
+Nine units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
 target queue, the instruction cache, the ITLB, the direction predictor base,
-the predecode stages of the slow path and the predictor's training path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
+the predecode stages of the slow path, the predictor's training path and the
+micro-op cache. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
 ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed
@@ -282,6 +283,64 @@ the model, including that a start sits in at most one way. Between those
 ends ``p1_idle_i`` is low all the time, some of the time or almost never,
 and phases of up to 13 records make the buffer steal cycles.
 
+Micro-op cache
+--------------
+
+The bench plays every neighbour of ``cu_uc``: the steer stage and P3, the
+fill unit, the instruction cache's kills, recovery and the micro-op queue.
+Its memory gives every physical parcel the instruction that would start
+there (size, cracking and micro-ops, with real encodings of ``c.addi``,
+``c.slli``, ``addi``, ``add`` and AMOs, so the fast path's prediction check
+sees plain code), derived from the address and a version of its 64-byte
+line. A line that leaves the I-cache model gets a new version. Virtual pages
+map to scattered physical pages, among them page 0 and pages whose tags are
+all ones, and half of them have bit 47 set. Directed cases may fix the
+layout of a window (all compressed, all 32-bit, or 15 compressed
+instructions and an AMO at parcel 15).
+
+The bench's fill unit reads the row through the fill port, places the window
+by the rules of :doc:`uop_fill` (chains, clashes, trimming, packing, least
+recently used chains and ways, with ages taken from ``touch_o``) and writes
+the lines, with the invalidation in the cycle of the first write. The model
+keeps every line of both banks with its owner flops, applies invalidations,
+then writes, then kills, fence.i and the enable bit, so a clear wins over a
+write of the same cycle. It checks:
+
+* ``hit_first_o`` and ``hit_full_o`` of every offered block against the
+  coverage rule, with the entry parcel guessed after a block that fell
+  through and cleared by a squash,
+* for every fast-path block, the allocation record, every lane of
+  ``alloc_uops_o``, ``end_pc_o``, ``end_straddle_o``, ``ev_block_o``, the
+  order of allocations and that each block allocates within 12 cycles of
+  ready,
+* the cancel of a provisional block whose final range is covered, in the
+  cycle of its P3 record or the next, and no cancel or allocation after a
+  bounce,
+* every tag read answer (valid bits and tags), that grants exclude each
+  other, that a grant over a lookup that needs the arrays comes only after
+  seven cycles of waiting, that a request is granted within seven cycles
+  and at once in a free cycle, and that ``touch_o`` names the ways a block
+  read,
+* that every valid and ready output is low during reset.
+
+The arrays hold the rows of the last read, so a lookup of the same rows
+needs no read and a fill may be granted in that cycle. The bench tracks the
+rows each bank holds and accepts either answer for a bank that a fill used
+since. Random traffic runs 24,000 cycles on seed 1: provisional blocks with
+late or overriding P3 records, lookups of other rows, faults, kills aimed at
+owner and straddle lines, fence.i and squashes with and without ``all``,
+enable drops, clears in the cycle of a write grant, back-pressure phases and
+two resets in the middle of traffic. After each reset, the first cycle looks
+up physical window 0 and a window whose tag bits are all ones and requests
+a tag read while lookups keep the arrays busy. Directed cases cover blocks
+at every parcel offset of a window with and without a second window, the
+17-micro-op window, an appended line, a covered fill, a clash, two chains
+and the gap between them, the least recently used chain evicted for a
+fourth line, owner and straddle kills, each kind of clear meeting a write,
+a fill under continuous lookups, and the entry parcel after a squash. The
+bench counts mismatches, stops after ten, and fails unless it reached each
+of its cover points.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 86
@@ -387,3 +446,13 @@ and phases of up to 13 records make the buffer steal cycles.
        redirects held until recovery takes them; ``ic_flush_o`` for dropped
        requests; back-pressure from the queue and the decoders; squashes
        with and without ``all``
+   * - ``unit_uc``
+     - hit outputs of every offered block, at every parcel offset, across
+       two windows and page ends, with the entry parcel; allocation, all 17
+       lanes, end record and event of every fast-path block; cancel and
+       bounce of provisional blocks; chains, appends, clashes and least
+       recently used chains as the fill unit places them; owner and straddle
+       kills, fence.i and the enable bit, each against a write of the same
+       cycle; tag read answers, grant exclusion, the seven-cycle limit and
+       lookups lost to a grant; ``touch_o``; reset under traffic with
+       lookups of window 0 and of an all-ones tag in the first cycle after it

@@ -327,20 +327,20 @@ module cu_tb_uc;
     mline_t          l     [2][UcWays];
     bit [UcWays-1:0] ways  [2];
     longint unsigned wpa   [2];
-    bit [32:0]       held;
+    bit [32:0]       span;
     bit [31:0]       starts;
     bit              straddles;
     bit              zero;
 
     function void build();
-      held = '0;
+      span = '0;
       starts = '0;
       straddles = 0;
       zero = 0;
       for (int k = 0; k < 2; k++) begin
         for (int w = 0; w < UcWays; w++) begin
           if (!ways[k][w]) continue;
-          for (int p = l[k][w].tag.first; p < l[k][w].tag.last_end; p++) held[16*k+p] = 1;
+          for (int p = l[k][w].tag.first; p < l[k][w].tag.last_end; p++) span[16*k+p] = 1;
           for (int p = 0; p < 16; p++) if (l[k][w].tag.starts[p]) starts[16*k+p] = 1;
           if (k == 0 && l[k][w].tag.last_end == 17) straddles = 1;
           if (k == 1 && l[k][w].tag.starts[0]) zero = 1;
@@ -352,13 +352,13 @@ module cu_tb_uc;
       int unsigned first = s + e;
       int unsigned stop = s + len;
       if (first >= stop || !starts[first]) return 0;
-      for (int unsigned p = first; p < stop; p++) if (!held[p]) return 0;
+      for (int unsigned p = first; p < stop; p++) if (!span[p]) return 0;
       if (stop > 16 && straddles && zero) return 0;
       return 1;
     endfunction
   endclass
 
-  // Tag read state of each bank. The rows of a lookup are held by the arrays
+  // Tag read state of each bank. The rows of a lookup are span by the arrays
   // until the next access, and a fill access leaves a bank's answer open.
   typedef enum int {
     BankNone,
@@ -497,8 +497,8 @@ module cu_tb_uc;
           x.insn = u.insn;
           x.uclass = u.uclass;
           x.fn = u.fn;
-          x.funct3 = u.funct3;
-          x.funct7 = u.funct7;
+          x.funct3 = u.insn[14:12];
+          x.funct7 = u.insn[31:25];
           x.word = u.word;
           x.rd = u.rd;
           x.rs1 = u.rs1;
@@ -1148,7 +1148,7 @@ module cu_tb_uc;
     end
     drive_kills();
 
-    // fill port: a tag read is held until granted, a write until granted or dropped
+    // fill port: a tag read is span until granted, a write until granted or dropped
     if (tag_cur == null && enable_i && !fencei_i) begin
       foreach (jobs[i]) begin
         if (tag_cur == null && jobs[i].state == JobTag && !row_busy(jobs[i].index)) begin
@@ -2014,8 +2014,8 @@ module cu_tb_uc;
   end
 
   task automatic check_cover(string name, int unsigned count);
-    if (count == 0) fail($sformatf("held point %s not reached", name));
-    $display("held %-26s %0d", name, count);
+    if (count == 0) fail($sformatf("cover point %s not reached", name));
+    $display("cover %-32s %0d", name, count);
   endtask
 
   initial begin

@@ -358,7 +358,7 @@ module cu_tb_uc;
     endfunction
   endclass
 
-  // Tag read state of each bank. The rows of a lookup are span by the arrays
+  // Tag read state of each bank. The rows of a lookup are held by the arrays
   // until the next access, and a fill access leaves a bank's answer open.
   typedef enum int {
     BankNone,
@@ -1148,7 +1148,7 @@ module cu_tb_uc;
     end
     drive_kills();
 
-    // fill port: a tag read is span until granted, a write until granted or dropped
+    // fill port: a tag read is held until granted, a write until granted or dropped
     if (tag_cur == null && enable_i && !fencei_i) begin
       foreach (jobs[i]) begin
         if (tag_cur == null && jobs[i].state == JobTag && !row_busy(jobs[i].index)) begin

@@ -937,6 +937,8 @@ module cu_tb_uc;
   int unsigned     tag_since;
   bit              tag_pending;
   int unsigned     wr_since;
+  // last cycle with fence.i or the cache disabled, which may hold fill grants back
+  int unsigned     last_clear;
   bit              wr_pending;
   bit              wr_fast_busy;
   uc_fill_wr_t     wr_last;
@@ -1409,7 +1411,8 @@ module cu_tb_uc;
         fail($sformatf("tag read granted over a lookup after %0d cycles", waited));
       end else if (tag_grant && busy) begin
         cov_wait_grant++;
-      end else if (!tag_grant && waited >= FillWaitLimit + fill_wr_valid_i && enable_i && !fencei_i) begin
+      end else if (!tag_grant && waited >= FillWaitLimit + fill_wr_valid_i &&
+                   cycle > last_clear + FillWaitLimit + 1 && enable_i && !fencei_i) begin
         fail($sformatf("tag read still waiting after %0d cycles", waited));
       end else if (!tag_grant && !need && !wr_grant && enable_i && !fencei_i) begin
         fail("tag read refused in a cycle without a lookup");
@@ -1422,7 +1425,7 @@ module cu_tb_uc;
       end else if (wr_grant && busy) begin
         cov_wait_grant++;
       end else if (!wr_grant && !wr_fast_busy && waited >= FillWaitLimit + fill_tag_req_valid_i &&
-                   enable_i && !fencei_i) begin
+                   cycle > last_clear + FillWaitLimit + 1 && enable_i && !fencei_i) begin
         fail($sformatf("line write still waiting after %0d cycles", waited));
       end else if (!wr_grant && !wr_fast_busy && !need && !fast_hs && !tag_grant && enable_i &&
                    !fencei_i) begin
@@ -1433,11 +1436,7 @@ module cu_tb_uc;
       end
     end
 
-    // the cache takes no fill request while it is disabled
-    if (!enable_i || fencei_i) begin
-      tag_since = cycle + 1;
-      wr_since  = cycle + 1;
-    end
+    if (!enable_i || fencei_i) last_clear = cycle;
 
     check_alloc();
     check_misc();
@@ -1567,6 +1566,8 @@ module cu_tb_uc;
 
   function automatic void check_alloc();
     bit hs = alloc_valid_o && alloc_ready_i;
+    // a block dropped by the squash of its allocation cycle need not report its end
+    bit dropped = squash_i.valid && (squash_i.all || ftq_younger(alloc_o.ptr, squash_i.keep_ptr));
     if (alloc_held && (alloc_valid_o !== 1'b1 || alloc_o != alloc_last)) begin
       fail("allocation withdrawn or changed while it waited");
     end
@@ -1606,7 +1607,7 @@ module cu_tb_uc;
             end
           end
         end
-        if (end_valid_o !== 1'b1 || end_pc_o != f.end_pc || end_straddle_o != f.straddle) begin
+        if (!dropped && (end_valid_o !== 1'b1 || end_pc_o != f.end_pc || end_straddle_o != f.straddle)) begin
           fail($sformatf("block %h: end valid %b pc %h straddle %b, expected 1 %h %b", f.blk.ptr,
                          end_valid_o, end_pc_o, end_straddle_o, f.end_pc, f.straddle));
         end
@@ -1626,7 +1627,9 @@ module cu_tb_uc;
         if ($countones(f.used[0]) > 1 || $countones(f.used[1]) > 1) cov_chains_hit++;
       end
     end
-    if (ev_block_o !== hs) fail($sformatf("ev_block_o %b with allocation %b", ev_block_o, hs));
+    if (ev_block_o !== hs && !(hs && dropped)) begin
+      fail($sformatf("ev_block_o %b with allocation %b", ev_block_o, hs));
+    end
     if (end_valid_o === 1'b1 && !hs) fail("end_valid_o without an allocation");
     alloc_held = alloc_valid_o && !alloc_ready_i && !squash_i.valid;
     alloc_last = alloc_o;

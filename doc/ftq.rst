@@ -84,6 +84,12 @@ carries its final range.
 block waits, its pointer and start are held. A final block is held whole,
 while a provisional one may change its range to the final one.
 
+Nothing is offered in a squash cycle (``sp_valid_o`` and ``fast_valid_o``
+are low). The block at the steer pointer then is nearly always one that the
+squash drops, and a path that took it would keep it past the squash and wait
+for an allocation that never comes. A block that the squash keeps is offered
+again in the next cycle.
+
 Path choice
 ~~~~~~~~~~~
 
@@ -110,8 +116,11 @@ A provisional block that goes fast is handed to both paths in one cycle:
 or cancels the slow path's copy once the P3 record shows whether its final
 range is covered (see :doc:`uop_cache`).
 
-``ev_path_switch_o`` pulses for every steered block whose path differs from
-the previous steered block's. The first block after reset does not count.
+A block that is not forced to the slow path waits while ``uc_tags_ready_i``
+is low, which means the micro-op cache lost the tag read of its rows to a fill
+access. It is then offered to neither path, and the lookup reads its rows
+again for the next cycle. Without the wait the block would take the slow path
+and start a fill of lines that are already there.
 
 Squash
 ------

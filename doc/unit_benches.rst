@@ -306,9 +306,9 @@ keeps every line of both banks with its owner flops, applies invalidations,
 then writes, then kills, fence.i and the enable bit, so a clear wins over a
 write of the same cycle. It checks:
 
-* ``hit_first_o`` and ``hit_full_o`` of every offered block against the
-  coverage rule, with the entry parcel guessed after a block that fell
-  through and cleared by a squash,
+* ``tags_ready_o`` of every offered block, and ``hit_first_o`` and
+  ``hit_full_o`` against the coverage rule when it is high, with the entry
+  parcel guessed after a block that fell through and cleared by a squash,
 * for every fast-path block, the allocation record, every lane of
   ``alloc_uops_o``, ``end_pc_o``, ``end_straddle_o``, ``ev_block_o``, the
   order of allocations and that each block allocates within 12 cycles of
@@ -319,14 +319,17 @@ write of the same cycle. It checks:
 * every tag read answer (valid bits and tags), that grants exclude each
   other, that a grant over a lookup that needs the arrays comes only after
   seven cycles of waiting, that a request is granted within seven cycles
-  and at once in a free cycle, and that ``touch_o`` names the ways a block
+  and at once in a free cycle, that no request is granted in the two cycles
+  after a squash with ``all``, and that ``touch_o`` names the ways a block
   read,
 * that every valid and ready output is low during reset.
 
 The arrays hold the rows of the last read, so a lookup of the same rows
 needs no read and a fill may be granted in that cycle. The bench tracks the
-rows each bank holds and accepts either answer for a bank that a fill used
-since. Random traffic runs 24,000 cycles on seed 1: provisional blocks with
+rows each bank holds and expects ``tags_ready_o`` low for a block whose rows
+are not both held. Such a block waits in the steer stage and is looked up
+again. Where the specification leaves the read open (lookups while the cache
+is disabled) the bench accepts either answer. Random traffic runs 24,000 cycles on seed 1: provisional blocks with
 late or overriding P3 records, lookups of other rows, faults, kills aimed at
 owner and straddle lines, fence.i and squashes with and without ``all``,
 enable drops, clears in the cycle of a write grant, back-pressure phases and

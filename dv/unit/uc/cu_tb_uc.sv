@@ -28,6 +28,7 @@ module cu_tb_uc;
   logic                                           steer_valid_i;
   fetch_block_t                                   steer_block_i;
   logic                                           steer_fire_i;
+  logic                                           tags_ready_o;
   logic                                           hit_first_o;
   logic                                           hit_full_o;
   logic                                           fast_valid_i;
@@ -72,6 +73,7 @@ module cu_tb_uc;
       .steer_valid_i       (steer_valid_i),
       .steer_block_i       (steer_block_i),
       .steer_fire_i        (steer_fire_i),
+      .tags_ready_o        (tags_ready_o),
       .hit_first_o         (hit_first_o),
       .hit_full_o          (hit_full_o),
       .fast_valid_i        (fast_valid_i),
@@ -112,6 +114,7 @@ module cu_tb_uc;
   int unsigned errors = 0;
   int unsigned max_errors = 10;
   bit          trace;
+  int unsigned trace_from;
 
   // cover points
   int unsigned cov_append, cov_new_chain, cov_replace, cov_lru_chain, cov_victim, cov_covered;
@@ -119,7 +122,7 @@ module cu_tb_uc;
   int unsigned cov_kill_meets_write, cov_fence_meets_write, cov_off_meets_write, cov_wait_grant;
   int unsigned cov_lost_lookup, cov_straddle_kill, cov_owner_kill, cov_bounce, cov_cancel;
   int unsigned cov_multi_line_hit, cov_first_cycle, cov_allocs, cov_resets, cov_tag_reads;
-  int unsigned cov_chains_hit, cov_inv_same_way;
+  int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
 
   function automatic void fail(string msg);
     $display("%0t ERROR cycle %0d: %s", $time, cycle, msg);
@@ -182,7 +185,6 @@ module cu_tb_uc;
     bit              crack;
     longint unsigned h;
     longint unsigned g;
-    logic     [15:0] raw;
     logic     [31:0] insn;
     logic     [ 4:0] rd;
     logic     [ 5:0] imm6;
@@ -194,13 +196,9 @@ module cu_tb_uc;
     rd = h[4:0];
     imm6 = h[10:5];
     if (size == 1) begin
-      if (h[11]) begin
-        raw  = {3'b000, imm6[5], rd, imm6[4:0], 2'b01};
-        insn = {{6{imm6[5]}}, imm6, rd, 3'b000, rd, 7'b0010011};
-      end else begin
-        raw  = {3'b000, imm6[5], rd, imm6[4:0], 2'b10};
-        insn = {6'b000000, imm6, rd, 3'b001, rd, 7'b0010011};
-      end
+      // expansions of c.addi and c.slli
+      if (h[11]) insn = {{6{imm6[5]}}, imm6, rd, 3'b000, rd, 7'b0010011};
+      else insn = {6'b000000, imm6, rd, 3'b001, rd, 7'b0010011};
     end else if (crack) begin
       case (h[14:12])
         3'd0: funct5 = 5'b00000;
@@ -213,21 +211,16 @@ module cu_tb_uc;
         default: funct5 = 5'b11100;
       endcase
       insn = {funct5, h[16:15], h[21:17], h[26:22], 2'b01, h[27], rd, 7'b0101111};
-      raw  = insn[15:0];
     end else begin
       if (h[11]) insn = {h[31:20], h[36:32], 3'b000, rd, 7'b0010011};
       else insn = {7'b0000000, h[31:27], h[36:32], 3'b000, rd, 7'b0110011};
-      raw = insn[15:0];
     end
     u = '0;
     u.parcel = 4'((pa >> 1) & 15);
     u.rvc = size == 1;
-    u.raw = raw;
     u.insn = insn;
     u.uclass = crack ? UcAmo : UcAlu;
     u.fn = FnAdd;
-    u.funct3 = insn[14:12];
-    u.funct7 = insn[31:25];
     u.word = g[40];
     u.rd = '{idx: g[4:0], valid: g[5], fp: 1'b0};
     u.rs1 = '{idx: g[11:7], valid: g[12], fp: 1'b0};
@@ -398,7 +391,7 @@ module cu_tb_uc;
     case (bank_state[b])
       BankOk: return bank_row[b] == r;
       BankMaybe: return 2;
-      BankHeld: return bank_row[b] == r ? 2 : 0;
+      BankHeld: return bank_row[b] == r;
       default: return 0;
     endcase
   endfunction
@@ -937,8 +930,10 @@ module cu_tb_uc;
   int unsigned     tag_since;
   bit              tag_pending;
   int unsigned     wr_since;
-  // last cycle with fence.i or the cache disabled, which may hold fill grants back
+  // last cycle with fence.i or the cache disabled, which may hold fill grants back,
+  // and the last squash with all, after which the fill port waits two cycles
   int unsigned     last_clear;
+  int unsigned     last_all;
   bit              wr_pending;
   bit              wr_fast_busy;
   uc_fill_wr_t     wr_last;
@@ -1075,10 +1070,13 @@ module cu_tb_uc;
     bit              wr_grant;
     bit              need;
     bit              need_open;
+    bit              redirect_gap;
     bit              busy;
     int unsigned     lookup_row      [2];
     bit              exp_first;
     bit              exp_full;
+    bit              exp_ready;
+    bit              hold;
     bit              next_valid;
     int unsigned     meet_now;
     fetch_block_t    next;
@@ -1090,6 +1088,7 @@ module cu_tb_uc;
 
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog");
+    if (trace_from != 0 && cycle == trace_from) trace = 1;
     kill_now = '{0, 0};
     squash_i = '0;
     fencei_i = 0;
@@ -1108,6 +1107,7 @@ module cu_tb_uc;
     steer_valid_i = 0;
     steer_block_i = '0;
     go_fast = 0;
+    hold = 0;
     view = null;
     entry = 0;
 
@@ -1213,6 +1213,21 @@ module cu_tb_uc;
       int unsigned read[2];
       bit matched = 0;
       for (int k = 0; k < 2; k++) read[k] = window_read(block_window(offer, k));
+      if (!enable_i || block_faulty(offer)) exp_ready = 1;
+      else if (read[0] == 0 || read[1] == 0) exp_ready = 0;
+      else if (read[0] == 1 && read[1] == 1) exp_ready = 1;
+      else exp_ready = tags_ready_o;
+      if (tags_ready_o !== exp_ready) begin
+        fail($sformatf("block %h start %h: tags_ready_o %b, expected %b", offer.ptr, offer.start,
+                       tags_ready_o, exp_ready));
+        dump_view(lookup_view(offer, 2'b11));
+      end
+      // rows not read: the block waits and its lookup is repeated
+      hold = tags_ready_o !== 1'b1;
+      if (hold) begin
+        read = '{0, 0};
+        cov_tags_wait++;
+      end
       // every reading of the open banks, the most windows first
       for (int m = 3; m >= 0 && !matched; m--) begin
         view_c v;
@@ -1239,7 +1254,7 @@ module cu_tb_uc;
         $display("%0d: offer %h start %h len %0d prov %b entry %0d", cycle, offer.ptr, offer.start,
                  offer.len, offer.provisional, entry);
       end
-      if (!matched) begin
+      if (!matched && !hold) begin
         fail($sformatf(
              "block %h start %h len %0d entry %0d: hit_first %b hit_full %b, expected %b %b",
              offer.ptr, offer.start, offer.len, entry, hit_first_o, hit_full_o, exp_first,
@@ -1248,14 +1263,14 @@ module cu_tb_uc;
       end
       last_hit_first = exp_first;
       last_hit_full = exp_full;
-      go_fast = matched && (offer.provisional ? exp_first : exp_full);
+      go_fast = matched && !hold && (offer.provisional ? exp_first : exp_full);
       if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
       fast_valid_i = go_fast && (!offer.provisional || sp_ready);
     end
 
     #1;
     fast_hs = fast_valid_i && fast_ready_o;
-    slow_take = steer_valid_i && !go_fast && sp_ready;
+    slow_take = steer_valid_i && !go_fast && !hold && sp_ready;
     steer_fire_i = fast_hs || slow_take;
     if (steer_valid_i) last_fast = fast_hs;
 
@@ -1405,6 +1420,8 @@ module cu_tb_uc;
     need_open = need && (bank_state[0] == BankMaybe || bank_state[1] == BankMaybe);
     busy = need && !need_open;
     if (tag_grant && wr_grant) fail("tag read and line write granted in one cycle");
+    redirect_gap = last_all != 0 && cycle <= last_all + 2;
+    if (redirect_gap && (tag_grant || wr_grant)) fail("fill grant in the two cycles after a squash with all");
     if (fill_tag_req_valid_i) begin
       int unsigned waited = cycle - tag_since;
       if (tag_grant && busy && waited < FillWaitLimit) begin
@@ -1412,9 +1429,10 @@ module cu_tb_uc;
       end else if (tag_grant && busy) begin
         cov_wait_grant++;
       end else if (!tag_grant && waited >= FillWaitLimit + fill_wr_valid_i &&
-                   cycle > last_clear + FillWaitLimit + 1 && enable_i && !fencei_i) begin
+                   cycle > last_clear + FillWaitLimit + 1 && cycle > last_all + FillWaitLimit + 3 &&
+                   enable_i && !fencei_i) begin
         fail($sformatf("tag read still waiting after %0d cycles", waited));
-      end else if (!tag_grant && !need && !wr_grant && enable_i && !fencei_i) begin
+      end else if (!tag_grant && !need && !wr_grant && !redirect_gap && enable_i && !fencei_i) begin
         fail("tag read refused in a cycle without a lookup");
       end
     end
@@ -1425,9 +1443,10 @@ module cu_tb_uc;
       end else if (wr_grant && busy) begin
         cov_wait_grant++;
       end else if (!wr_grant && !wr_fast_busy && waited >= FillWaitLimit + fill_tag_req_valid_i &&
-                   cycle > last_clear + FillWaitLimit + 1 && enable_i && !fencei_i) begin
+                   cycle > last_clear + FillWaitLimit + 1 && cycle > last_all + FillWaitLimit + 3 &&
+                   enable_i && !fencei_i) begin
         fail($sformatf("line write still waiting after %0d cycles", waited));
-      end else if (!wr_grant && !wr_fast_busy && !need && !fast_hs && !tag_grant && enable_i &&
+      end else if (!wr_grant && !wr_fast_busy && !need && !fast_hs && !tag_grant && !redirect_gap && enable_i &&
                    !fencei_i) begin
         fail("line write refused in a free cycle");
       end
@@ -1437,6 +1456,7 @@ module cu_tb_uc;
     end
 
     if (!enable_i || fencei_i) last_clear = cycle;
+    if (squash_i.valid && squash_i.all) last_all = cycle;
 
     check_alloc();
     check_misc();
@@ -1532,7 +1552,9 @@ module cu_tb_uc;
       if (fill_bank && busy) begin
         bank_state[b] = BankNone;
         cov_lost_lookup++;
-      end else if (fill_bank || (need && (tag_grant || wr_grant)) || (lookup_valid_i && !enable_i)) begin
+      end else if (fill_bank) begin
+        bank_state[b] = BankNone;
+      end else if ((need && (tag_grant || wr_grant)) || (lookup_valid_i && !enable_i)) begin
         bank_state[b] = BankMaybe;
       end else if (lookup_valid_i && (need || bank_state[b] == BankOk)) begin
         bank_state[b] = BankOk;
@@ -2025,6 +2047,7 @@ module cu_tb_uc;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("max_errors=%d", max_errors));
     void'($urandom(seed));
     // two runs of four contiguous virtual pages, the second with bit 47 set,
@@ -2082,6 +2105,7 @@ module cu_tb_uc;
     check_cover("write into a way freed then", cov_inv_same_way);
     check_cover("grant after seven cycles", cov_wait_grant);
     check_cover("lookup lost to a grant", cov_lost_lookup);
+    check_cover("block waits for its tags", cov_tags_wait);
     check_cover("owner kill", cov_owner_kill);
     check_cover("straddle kill", cov_straddle_kill);
     check_cover("cancel", cov_cancel);

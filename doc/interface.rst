@@ -20,6 +20,12 @@ register at its reset value and the counters at zero. After reset the unit
 fetches from ``reset_pc_i``, which must be stable while ``rst_ni`` is low and
 in the first cycle after.
 
+Every unit inside the block is reset by the same ``rst_ni``, so the rule on
+ready outputs applies to the block's ports and not between its units. Inside,
+every valid output is low in reset, so nothing is transferred, but a unit may
+show a ready output high, and a one-port RAM behind a wrapper is neither reset
+nor gated by it.
+
 ==================  =======  ===============================================
 Parameter           Default  Effect
 ==================  =======  ===============================================

@@ -4,12 +4,12 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect
 export BUILD
 
-.PHONY: all ci lint elab test mutants synth clean
+.PHONY: all ci lint elab test coverage mutants synth clean
 
 all: lint elab test
 
 # what CI runs on every landing
-ci: lint elab test mutants
+ci: lint elab test mutants coverage
 
 lint:
 	scripts/lint.sh $(BUILDS)
@@ -17,9 +17,13 @@ lint:
 elab:
 	scripts/elab.sh $(BUILDS)
 
+# the test models are instrumented, so coverage reads the data of this run
 test:
 	dv/scripts/check_macros.sh
-	dv/run_tests.sh
+	COVERAGE=1 dv/run_tests.sh
+
+coverage: test
+	dv/scripts/coverage.py
 
 mutants:
 	python3 scripts/mutants.py run

@@ -9,6 +9,10 @@ test_list=${TEST_LIST:-dv/tests/testlist.txt}
 known_list=dv/tests/known_issues.txt
 jobs=$(nproc)
 only="${TESTS:-}"
+# COVERAGE=1 instruments the models and keeps one data file per test
+coverage="${COVERAGE:-0}"
+coverage_flags=""
+[ "$coverage" = 1 ] && coverage_flags="--coverage-line --coverage-user dv/coverage/testbench_off.vlt"
 
 mkdir -p "$build_root"
 for tool in verilator riscv64-unknown-elf-gcc riscv64-unknown-elf-objcopy qemu-riscv64; do
@@ -50,7 +54,7 @@ verilate() {
     --timescale 1ns/100ps -x-assign unique -x-initial unique \
     -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Irtl/include -Idv/tb -Idv/model --top-module "$top" -Mdir "$dir" -o sim \
-    -j 2 $(rtl_sources) "$@" >"$log" 2>&1
+    $coverage_flags -j 2 $(rtl_sources) "$@" >"$log" 2>&1
 }
 
 # the model compiles mostly in one thread, so the builds run side by side
@@ -92,9 +96,9 @@ for build in "${!build_pid[@]}"; do
   fi
 done
 
-mkdir -p "$build_root/tests"
+mkdir -p "$build_root/tests" "$build_root/coverage"
 for line in "${lines[@]}"; do
-  rm -f "$build_root/tests/${line%% *}.log"
+  rm -f "$build_root/tests/${line%% *}.log" "$build_root/coverage/${line%% *}.dat"
 done
 run_one() {
   local line=$1
@@ -116,11 +120,12 @@ run_one() {
   fi
   # shellcheck disable=SC2086
   grep -q "+verilator+seed+" <<<"$args" || extra="$extra +verilator+seed+7"
+  [ "$coverage" = 1 ] && extra="$extra +verilator+coverage+file+$build_root/coverage/$name.dat"
   timeout 600 "$binary" $args $extra +verilator+rand+reset+2 >"$log" 2>&1
   echo "exit $?" >>"$log"
 }
 export -f run_one
-export build_root
+export build_root coverage
 
 printf '%s\n' "${lines[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 

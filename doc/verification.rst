@@ -587,7 +587,8 @@ Cover points
 A test that names a cover point with ``+expect_<name>=N`` fails when it is
 hit fewer than N times.
 
-==========================  =========================================Cover point                 Hit when
+==========================  ================================================
+Cover point                 Hit when
 ==========================  ================================================
 ``switch_redirect``         a back-end redirect is presented in a cycle in
                             which, or one cycle after, consecutive delivered
@@ -736,7 +737,7 @@ Test                      With TAGE and    Base alone    Bound
 The figures are mispredictions per 1,000 instructions. ``tage_corr`` runs 13
 instructions an iteration on average, and its first branch is random, so no
 predictor can go below about 38.5 there.
-=======
+
 The prefetch figure comes from ``make test`` (pseudo-test
 ``prefetch_benefit``). Its last run, of the prefetch and invalidation tests
 alone rather than the full list, measured 2,829 demand-miss stall cycles

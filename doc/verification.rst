@@ -450,23 +450,112 @@ A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
 Coverage
 --------
 
-Besides the ``cover property`` statements of ``cu_tb_props``
-(``DeliverEightLanes``, ``DeliverStalledFull``, ``RedirectWhileDelivering``,
-``ArBackpressure``, ``RStalled``), ``cu_coverage`` samples covergroups and
-every test prints their figures on its ``coverage:`` line.
+``make test`` builds every model with ``--coverage-line --coverage-user``, and
+each test writes its counts to ``build/tb/coverage/<test>.dat``
+(``COVERAGE=1 dv/run_tests.sh`` does the same for a subset). ``make coverage``
+runs the tests and then ``dv/scripts/coverage.py``. The script merges the
+data of the passing tests with ``verilator_coverage --write``, writes
+annotated sources to ``build/coverage/annotated`` and the uncovered lines and
+branches to ``build/coverage/files.txt``, and sums the merged records of the
+files under ``rtl/``. The testbench gets no line coverage
+(``dv/coverage/testbench_off.vlt``), but its cover properties and covergroups
+are kept.
+
+We count as follows.
+
+* A line is a source line inside the span of a line or branch record. It is
+  covered when any record over it counted at least once.
+* A branch is a branch record: each arm of an ``if`` (also the missing
+  ``else``) and each result of a ``?:``. Verilator records ``case`` items as
+  line blocks, so an unreached item shows up in line coverage.
+* The instances and builds of one source record are merged. The tests of all
+  four builds and the unit benches count together, and a failed test counts
+  nothing.
+* A cover point is a ``CU_COVER`` of the RTL or of ``cu_tb_props``, or a bin
+  of a covergroup of ``cu_coverage``, and it is hit when it counted at least
+  once. A ``CU_COVER`` of the sources that is missing from the data is not
+  hit.
+
+The target is 90 % of the lines and of the branches of ``rtl/`` in all, and
+every cover point hit. The script prints each miss. A miss listed in
+``dv/tests/known_issues.txt`` (as ``coverage_lines``, ``coverage_branches`` or
+``cover_<module>.<name>``) is printed as a known issue, and any other miss
+fails the target. It also fails when it cannot run: a missing log, or missing
+data of a passing test, an error of ``verilator_coverage``, a record it cannot
+read, or an exclusion that excludes nothing.
+
+Each line of ``dv/coverage/exclusions.txt`` names a file, a line, a range or
+a covergroup bin, and the reason. Only code or bins that cannot be reached by
+design are excluded. Today these are the bins that Verilator makes although
+the covergroup rules them out (``binsof`` is ignored and automatic bins span
+all values of the 3-bit type). No RTL line is excluded.
+
+Figures
+~~~~~~~
+
+The figures below were measured by ``dv/scripts/coverage.py`` (the script of
+``make coverage``) on the data of one instrumented run of the whole list. The
+machine was shared and heavily loaded, so 13 tests passed the 600 s limit and
+counted nothing. Of the remaining 81, the 67 that passed are counted, so the
+figures are from 67 of the 94 tests and are lower bounds.
+
+===========  ===================  ===================  ============
+Unit         Lines                Branches             Cover points
+===========  ===================  ===================  ============
+``decode``   94.7 % (444/469)     96.0 % (48/50)       3 of 4
+``ftq``      100 % (248/248)      100 % (56/56)        16 of 19
+``hist``     99.2 % (397/400)     99.3 % (135/136)     15 of 15
+``icache``   100 % (332/332)      100 % (116/116)      9 of 9
+``itlb``     98.0 % (294/300)     92.5 % (98/106)      12 of 16
+``mem``      100 % (8/8)          100 % (4/4)          none
+``pred``     96.4 % (532/552)     94.9 % (167/176)     11 of 14
+``slow``     99.6 % (486/488)     98.6 % (146/148)     16 of 16
+``uc``       99.7 % (876/879)     98.1 % (253/258)     11 of 12
+``cu_ifu``   100 % (21/21)        100 % (12/12)        none
+testbench                                              80 of 84
+all          98.4 % (3638/3697)   97.5 % (1035/1062)   173 of 189
+===========  ===================  ===================  ============
+
+Line and branch coverage meet the target. The cover points missed in that run
+are listed in ``dv/tests/known_issues.txt``. The largest uncovered areas are
+the decoder's rarely used encodings (``cu_decoder``, ``cu_rvc_expand``), the
+indirect table's replacement and ageing (``cu_ind``), the register unit's
+writes to locked PMP entries, and a target carry down into the next 1 MiB
+region in ``cu_pred``. No test was added for them yet.
+
+Instrumentation does not change the simulated cycles. Every figure of
+"Measurements" and "Fast path and prediction" was the same with and without
+it. On seven top-level tests the simulation CPU time grew by about 10 % and
+the C++ build of the default model by about 34 % (246 s against 184 s of CPU
+time). Without ``testbench_off.vlt`` the simulations grew by about 36 %. So
+``make test`` collects the data itself, and ``make coverage`` adds only the
+merge, which takes a few seconds.
+
+Cover points
+~~~~~~~~~~~~
+
+The plan's cover points are the ``CU_COVER`` points of each module and the
+bins below. ``make coverage`` prints each with its count.
 
 ==================  ==========================================================
 Covergroup          Bins
 ==================  ==========================================================
-``uop_cg``          class of every correct-path micro-op, ``rvc``, cracked half
-``deliver_cg``      lanes delivered (0, 1 to 7, 8) crossed with back-end ready
-``redirect_cg``     cause, control-transfer type crossed with ``taken``
+``uop_cg``          class of every correct-path micro-op (16 bins), ``rvc``,
+                    cracked half
+``deliver_cg``      lanes delivered (0, 1 to 7 each, 8) crossed with back-end
+                    ready
+``redirect_cg``     cause (6 bins), control-transfer type (7 bins) crossed
+                    with ``taken``
 ``fault_cg``        page or access fault, ``fault_second``
 ``ras_cg``          traced return-stack depth: 0, 1 to 31, 32
 ==================  ==========================================================
 
-The figures are per test. A single test covers only part of the bins, and the
-list as a whole is meant to cover them all.
+The ``cover property`` points of ``cu_tb_props`` are ``DeliverEightLanes``,
+``DeliverStalledFull``, ``RedirectWhileDelivering``, ``ArBackpressure`` and
+``RStalled``. The ``coverage:`` line of each test calls
+``get_inst_coverage()``, which reads 0 in Verilator, so only the merged data
+counts. The ``+expect_<name>`` points of "Fast path and prediction" are not in
+the data. Each is checked by the test that names it.
 
 Measurements
 ------------
@@ -781,8 +870,6 @@ Not covered yet
 * A unit bench of the micro-op cache is not written.
 * ``cuoverrides``, ``cuitlbmiss`` and ``cuearly`` are only bounded, and
   ``cublocks`` and ``cuicmiss`` only from below.
-* The cover points are reported per test. They are not merged across the
-  list, so no figure for the whole suite is claimed.
 * The prefetch figure is measured on straight code only, where the
   predictor's fallthrough guess is always right. Code whose branches the
   BTB has not learned is not measured.

@@ -129,7 +129,8 @@ def unit_of(path):
 
 def cover_name(point):
     if point["t"] == "user":
-        module = point.get("page", "").split("/")[-1]
+        # a specialized module (cu_csr__Pz1) counts as its source module
+        module = re.sub(r"__\w+$", "", point.get("page", "").split("/")[-1])
         return f"{module}.{point.get('o', '')}"
     return point.get("h", "").replace("__vlAnonCG_", "")
 

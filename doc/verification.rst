@@ -495,9 +495,11 @@ Figures
 
 The figures below were measured by ``dv/scripts/coverage.py`` (the script of
 ``make coverage``) on the data of one instrumented run of the whole list. The
-machine was shared and heavily loaded, so 13 tests passed the 600 s limit and
-counted nothing. Of the remaining 81, the 67 that passed are counted, so the
-figures are from 67 of the 94 tests and are lower bounds.
+machine was shared and heavily loaded, so 13 tests ran past the 600 s limit.
+They were run again with the same models and arguments under a 1,700 s
+limit, and two of them (``inval_prefetch_race``, ``perf_prefetch_off``) ran
+out again and count nothing. With the 16 failing known issues, 76 of the 94
+tests are counted, so the figures are lower bounds.
 
 ===========  ===================  ===================  ============
 Unit         Lines                Branches             Cover points
@@ -506,14 +508,14 @@ Unit         Lines                Branches             Cover points
 ``ftq``      100 % (248/248)      100 % (56/56)        16 of 19
 ``hist``     99.2 % (397/400)     99.3 % (135/136)     15 of 15
 ``icache``   100 % (332/332)      100 % (116/116)      9 of 9
-``itlb``     98.0 % (294/300)     92.5 % (98/106)      12 of 16
+``itlb``     100 % (300/300)      100 % (106/106)      15 of 16
 ``mem``      100 % (8/8)          100 % (4/4)          none
-``pred``     96.4 % (532/552)     94.9 % (167/176)     11 of 14
+``pred``     97.1 % (536/552)     96.0 % (169/176)     11 of 14
 ``slow``     99.6 % (486/488)     98.6 % (146/148)     16 of 16
 ``uc``       99.7 % (876/879)     98.1 % (253/258)     11 of 12
 ``cu_ifu``   100 % (21/21)        100 % (12/12)        none
 testbench                                              80 of 84
-all          98.4 % (3638/3697)   97.5 % (1035/1062)   173 of 189
+all          98.7 % (3648/3697)   98.4 % (1045/1062)   176 of 189
 ===========  ===================  ===================  ============
 
 Line and branch coverage meet the target. The cover points missed in that run

@@ -159,8 +159,8 @@ check. `make mutants` runs the mutant rows marked for CI in
   so their planted-violation check is reported as not run.
 - Mutant M15 is waived with its reason in `doc/mutants.rst`. M17 was proved
   equivalent with eqy outside CI.
-- `make coverage` measured 98.4% of the RTL's lines and 97.5% of its
-  branches against the 90% target, and 173 of 189 cover points, on 67 of the
+- `make coverage` measured 98.7% of the RTL's lines and 98.4% of its
+  branches against the 90% target, and 176 of 189 cover points, on 76 of the
   94 tests (doc/verification.rst, "Coverage"). The missed cover points are in
   `dv/tests/known_issues.txt`. The SymbiYosys proofs of ordering and squash
   are not run yet.

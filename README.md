@@ -155,12 +155,15 @@ check. `make mutants` runs the mutant rows marked for CI in
   so their planted-violation check is reported as not run.
 - Mutant M15 is waived with its reason in `doc/mutants.rst`. M17 was proved
   equivalent with eqy outside CI.
-- Coverage (line, branch and cover points against 90%) is not run yet.
 - `make formal` finds two counterexamples in the FTQ's steer stage
   (`formal_ftq.SlowHold`, `formal_ftq.SlowStaysSlow`): a block offered to the
   slow path alone and not taken can be withdrawn or handed to both paths in
-  the next cycle. The micro-op queue's properties are checked to a depth of
-  10 cycles only (`doc/verification.rst`, "Formal").
+  the next cycle. The micro-op queue's properties are checked to a bounded
+  depth only (`doc/verification.rst`, "Formal").
+- `make coverage` measured 98.7% of the RTL's lines and 98.4% of its
+  branches against the 90% target, and 176 of 189 cover points, on 76 of the
+  94 tests (doc/verification.rst, "Coverage"). The missed cover points are in
+  `dv/tests/known_issues.txt`.
 
 ## Layout
 

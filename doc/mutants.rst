@@ -81,22 +81,40 @@ draw`` (a unit may now be a file prefix inside a folder): the micro-op cache
 table, the prefetcher and PMP, half from control lines where the unit has
 enough of them. All 22 were run once against their tests
 (``scripts/mutants.py run --all M31 ... M52``): 16 were killed and joined CI.
-Six survived and stay out of CI until a test catches them or they are proved
-equivalent; none is waived:
+Six survived at first. Each then got a unit bench written from the
+specification, or an argument that it cannot be seen:
 
-===  ========  ==========================================================  ===============
-Row  Unit      Line                                                        Ran against
-===  ========  ==========================================================  ===============
-M31  uc        reset value of the line valid bits (all ones)               ``uc_k_copy``
-M33  uc        reset value of the fill tag-read wait counter               ``uc_k_copy``
-M36  uc        lane position of a cached instruction                       ``uc_k_copy``
-M41  hist      reset value of a TAGE table's P2 valid flag                 ``unit_tage``
-M47  pred      indirect table hold registers with the reset test inverted  ``ind_path``
-M50  prefetch  recent-line filter pointer after a full squash (all ones)   ``unit_icache``
-===  ========  ==========================================================  ===============
+===  ========  =======================================================  ======================
+Row  Unit      Line                                                     Now
+===  ========  =======================================================  ======================
+M31  uc        reset value of the line valid bits (all ones)            killed by ``unit_uc``
+M33  uc        clear of the fill tag-read wait counter                  killed by ``unit_uc``
+M36  uc        width of the start parcel in the lane position           equivalent, see below
+M41  hist      reset value of a TAGE table's registered valid flag      killed by
+                                                                        ``unit_tage_table``
+M47  pred      indirect table hold registers with the reset test        killed by ``unit_ind``
+               inverted
+M50  prefetch  recent-line filter pointer after a full squash           waived, see below
+===  ========  =======================================================  ======================
 
-``uc_k_copy`` is a single resident loop that starts from reset only once, so
-M31 and M33 need a passing fast-path test with mid-traffic resets, and M36 one
-whose blocks start at other parcels. M41, M47 and M50 need their unit benches
-to reset in mid-traffic and check the first result after it.
+M36 casts the four start bits of the block to four bits instead of six before
+an addition whose result is six bits wide. SystemVerilog widens both operands
+of the addition to the six bits of the result with zeros, so the two lines
+compute the same value. ``unit_uc`` starts blocks at every parcel of a window
+and sees no difference, cycle for cycle.
 
+M50 is waived, the second of the two waivers allowed. The recent-line filter
+is a ring of eight slots that is cleared in the same branch that sets its
+insert pointer, and it is only ever searched as a set. A ring that starts
+one slot further on holds the same lines, so no port can tell the two apart.
+``scripts/mutants.py prove M50`` proved 128 of the 129 partitions equivalent
+and could not decide the pointer itself, because eqy does not find the
+rotation as an invariant, so the row stays waived and is not counted as
+proved.
+
+Later, the decoders were restructured for timing and the fill unit's writer
+was split into more stages. The lines of M29 (a decode buffer write enable)
+and M40 (a fill writer range test) were gone, so both rows left the table,
+and the other rows were moved with ``scripts/mutants.py relocate`` or, where
+the old text now occurs twice, by hand to the line in the same statement as
+before.

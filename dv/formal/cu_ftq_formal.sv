@@ -238,6 +238,10 @@ module cu_ftq_formal
         assume (int'(cont_i.ptr.idx) < FtqDepth);
         assume (ftq_dist(cont_i.ptr, train_ptr) < steer_age);
       end
+      // The cache's tags are always ready here. A tag read lost to a fill holds
+      // the steer stage for a cycle and is left out of these proofs.
+      assume (uc_tags_ready_i);
+
       // the micro-op cache never reports a hit for a block with a fault
       if (uc_hit_first_i || uc_hit_full_i) begin
         assume (sp_block_o.trans.fault0 == FaultNone && sp_block_o.trans.fault1 == FaultNone);

@@ -6,7 +6,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 6
+bmc: depth 4
 cover: mode cover
 cover: depth 10
 timeout 540

@@ -178,7 +178,11 @@ module cu_ftq_props
         forced_valid_q <= 1'b0;
       end
 
-      held_valid_q         <= sp_valid_o && !fast_valid_o && !sp_ready_i && !squash_i.valid;
+      // A provisional block with its first instruction cached is offered to both
+      // paths, and its slow offer may fall with fast_ready_i (doc/ftq.rst, Path
+      // choice), so only a block offered to the slow path alone must hold.
+      held_valid_q         <= sp_valid_o && !fast_valid_o && !sp_ready_i && !squash_i.valid &&
+          !(sp_block_o.provisional && uc_hit_first_i && fast_ready_i);
       offered_ptr_q        <= sp_block_o.ptr;
       offered_tag_q        <= sp_block_o.start[TagWidth-1:0];
 

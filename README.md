@@ -89,10 +89,11 @@ The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible,
 packages and runs the test command:
 
 ```
-make ci          # lint, elab, test, formal and mutants, as CI runs them
+make ci          # lint, elab, test, coverage, formal and mutants, as CI runs them
 make lint        # Verilator -Wall and slang on each build
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make test        # unit and top-level tests, and the measured figures
+make coverage    # line, branch and cover-point figures of the test run
 make formal      # SymbiYosys: queue order, squash and hand-off at small sizes
 make mutants     # the one-line mutants of dv/mutants/table.tsv
 make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)

@@ -102,8 +102,12 @@ is in the known issues (``dv/tests/known_issues.txt``).
    * - Fill unit after fence.i. ``L: I; sw over I; fence.i; j L`` leaves the
        old I pending in the fill unit, which writes it after fence.i.
      - high
-     - Fence.i and every back-end redirect drop the fill unit's pending
-       windows. A clear wins over a write in the same cycle.
+     - Fence.i drops the fill unit's pending windows, and a clear wins over
+       a write in the same cycle. The plan also dropped them on every
+       back-end redirect. That was removed, because a loop whose back edge
+       mispredicts on every pass then never filled its last window, and a
+       pending window holds correct decodes of bytes that kills still
+       guard.
      - ``uc_fencei`` (fence.i with micro-op cache hits in flight, checked
        through inclusion, because the testbench does not model code that
        rewrites itself) and ``unit_uc_fill`` (fence.i against pending

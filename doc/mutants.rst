@@ -89,7 +89,7 @@ Row  Unit      Line                                                     Now
 ===  ========  =======================================================  ======================
 M31  uc        reset value of the line valid bits (all ones)            killed by ``unit_uc``
 M33  uc        clear of the fill tag-read wait counter                  killed by ``unit_uc``
-M36  uc        width of the start parcel in the lane position           equivalent, see below
+M36  uc        width of the start parcel in the lane position           not settled, see below
 M41  hist      reset value of a TAGE table's registered valid flag      killed by
                                                                         ``unit_tage_table``
 M47  pred      indirect table hold registers with the reset test        killed by ``unit_ind``
@@ -101,7 +101,10 @@ M36 casts the four start bits of the block to four bits instead of six before
 an addition whose result is six bits wide. SystemVerilog widens both operands
 of the addition to the six bits of the result with zeros, so the two lines
 compute the same value. ``unit_uc`` starts blocks at every parcel of a window
-and sees no difference, cycle for cycle.
+and sees no difference, cycle for cycle. ``scripts/mutants.py prove M36`` ran
+for 25 minutes on ``cu_uc_read`` and was stopped with 3,178 partitions proved
+equivalent and none failed, so the row is not proved and stays out of CI, a
+survivor without a waiver.
 
 M50 is waived, the second of the two waivers allowed. The recent-line filter
 is a ring of eight slots that is cleared in the same branch that sets its

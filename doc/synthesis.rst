@@ -152,6 +152,18 @@ and PMP) were started:
   ``make elab`` does the same.
 * The third passed elaboration and the memory check and was stopped in
   coarse synthesis before the end of the working session.
+* The fourth ran for 73 minutes, into the per-module mapping, and was
+  killed by the kernel when the machine ran out of memory under other
+  builds.
+* A fifth run, on the design before the decode restructure, the fill
+  writer's split and the stale-fill kill, had mapped 18 modules after two
+  and a half hours on three cores of a loaded machine and had not finished.
+
+The fill unit's writer (``cu_uc_fill_write``) was also timed alone with
+Yosys and OpenSTA at the slow corner, without wires. Its placement logic
+missed 2,778 ps by 11,461 ps in one cycle, by 334 ps after a first split
+into stages and met it with +903 ps after a second. The whole fill unit was
+not synthesized.
 
 Recovery and predecode alone did not finish. The new arrays (micro-op cache tags and data, TAGE tables, indirect table) go
 through ``cu_ram_1p``, and their macro tiling was not checked in a run.

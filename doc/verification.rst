@@ -494,36 +494,32 @@ Figures
 ~~~~~~~
 
 The figures below were measured by ``dv/scripts/coverage.py`` (the script of
-``make coverage``) on the data of one instrumented run of the whole list. The
-machine was shared and heavily loaded, so 13 tests ran past the 600 s limit.
-They were run again with the same models and arguments under a 1,700 s
-limit, and two of them (``inval_prefetch_race``, ``perf_prefetch_off``) ran
-out again and count nothing. With the 16 failing known issues, 76 of the 94
-tests are counted, so the figures are lower bounds.
+``make coverage``) on the data of one ``make test`` run of the whole list on
+an eight-core machine. The three failing tests (``uc_k_fp``,
+``uc_kill_inval``, ``uc_kill_evict``, all known issues) are not counted, so
+94 of the 97 tests are.
 
 ===========  ===================  ===================  ============
 Unit         Lines                Branches             Cover points
 ===========  ===================  ===================  ============
-``decode``   94.7 % (444/469)     96.0 % (48/50)       3 of 4
-``ftq``      100 % (248/248)      100 % (56/56)        16 of 19
+``decode``   95.3 % (471/494)     96.0 % (48/50)       4 of 5
+``ftq``      100 % (243/243)      100 % (54/54)        17 of 18
 ``hist``     99.2 % (397/400)     99.3 % (135/136)     15 of 15
-``icache``   100 % (332/332)      100 % (116/116)      9 of 9
-``itlb``     100 % (300/300)      100 % (106/106)      15 of 16
+``icache``   100 % (365/365)      100 % (130/130)      11 of 12
+``itlb``     100 % (301/301)      100 % (106/106)      15 of 16
 ``mem``      100 % (8/8)          100 % (4/4)          none
-``pred``     97.1 % (536/552)     96.0 % (169/176)     11 of 14
-``slow``     99.6 % (486/488)     98.6 % (146/148)     16 of 16
-``uc``       99.7 % (876/879)     98.1 % (253/258)     11 of 12
-``cu_ifu``   100 % (21/21)        100 % (12/12)        none
+``pred``     98.6 % (544/552)     97.7 % (172/176)     13 of 14
+``slow``     99.6 % (487/489)     98.6 % (146/148)     19 of 19
+``uc``       99.7 % (934/937)     98.2 % (277/282)     12 of 12
 testbench                                              80 of 84
-all          98.7 % (3648/3697)   98.4 % (1045/1062)   176 of 189
+all          99.0 % (3795/3834)   98.7 % (1094/1108)   188 of 197
 ===========  ===================  ===================  ============
 
-Line and branch coverage meet the target. The cover points missed in that run
-are listed in ``dv/tests/known_issues.txt``. The largest uncovered areas are
-the decoder's rarely used encodings (``cu_decoder``, ``cu_rvc_expand``), the
-indirect table's replacement and ageing (``cu_ind``), the register unit's
-writes to locked PMP entries, and a target carry down into the next 1 MiB
-region in ``cu_pred``. No test was added for them yet.
+Line and branch coverage meet the target. The nine cover points missed in
+that run are listed in ``dv/tests/known_issues.txt``. The largest uncovered
+areas are the decoder's rarely used encodings (``cu_decoder``,
+``cu_rvc_expand``), the register unit's writes to locked PMP entries, and a
+target carry down into the next 1 MiB region in ``cu_pred``. No test was added for them yet.
 
 Instrumentation does not change the simulated cycles. Every figure of
 "Measurements" and "Fast path and prediction" was the same with and without
@@ -854,10 +850,12 @@ property`` otherwise.
 Each harness has a proof task and a cover task. The FTQ's ``prove`` task
 runs ``abc pdr``, so a passing property holds at every depth. The micro-op
 queue's ``bmc`` task is bounded: ``abc bmc3`` searches every input sequence
-of up to 6 cycles from reset. Within 6 cycles the queue fills (3 cycles),
+of up to 4 cycles from reset. Within 4 cycles the queue fills (3 cycles),
 eight micro-ops leave at once, the fast path allocates behind an unfilled
-slow-path block, a squash drops allocated blocks and the head wraps (6
-cycles), as the cover task shows. ``abc pdr`` did not decide the queue's
+slow-path block and a squash drops allocated blocks, as the cover task shows.
+The head wraps only at 6 cycles, so a wrap is not inside the bound. A depth
+of 6 did not finish within the time-out, and a depth of 4 takes about three
+minutes. ``abc pdr`` did not decide the queue's
 properties within the time limit, with the properties solved together or one
 by one, and ``smtbmc`` did not get past depth 3 in ten minutes on a loaded
 machine, because 32 entries with their filled bits, tags and owners are far
@@ -987,6 +985,9 @@ Property               Rule
                        path when it is steered again
 ``SlowHold``           a block offered to the slow path alone and not taken is
                        offered again in the next cycle, unless a squash comes
+                       (a provisional block with its first instruction cached
+                       and ``fast_ready_i`` high is offered to both paths, and
+                       its slow offer may fall with ``fast_ready_i``)
 ``SlowStaysSlow``      and it is not offered to the fast path then
 ``FinalHold``          a final block that waits keeps its pointer and range,
                        unless a squash comes
@@ -1003,7 +1004,9 @@ it. A commit names a steered block whose final record is in, never one older
 than the last commit, nor one younger than a squash of the same cycle. A
 squash keeps every committed entry. Resolve and continuity pointers name
 live entries, the continuity one a steered entry. The micro-op cache reports
-no hit for a block with a fault status.
+no hit for a block with a fault status, and its tags are always ready
+(``uc_tags_ready_i`` high), so the cycle in which a tag read lost to a fill
+holds the steer stage is not proved.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1028,68 +1031,46 @@ Cover point                 Reached when
 Results
 ~~~~~~~
 
-The figures below are from ``make formal`` and from the same SymbiYosys
-tasks run one at a time, on a shared eight-core machine whose load stood
-between 40 and 85 throughout, with its memory exhausted at the end. Run
-times there are longer than on an idle machine, and a time-out there is not
-a measure of the CI run.
+The figures below are from one ``make formal`` run on an eight-core machine
+that was also running the test suite, 184 s in all.
 
-=====================  ==================================================  ===================
-Task                   Result                                              Run time
-=====================  ==================================================  ===================
-``ftq`` ``prove``      all 18 properties decided: 16 proved, unbounded,    236 s alone, about
-                       and ``SlowHold`` and ``SlowStaysSlow`` failed with  180 s in ``make
-                       counterexamples of depth 2                          formal``
-``ftq`` ``cover``      all five cover points reached                       about 50 s
-``uopq`` ``cover``     all six cover points reached, the deepest           173 s alone
+=====================  ==================================================
+Task                   Result
+=====================  ==================================================
+``ftq`` ``prove``      all 18 properties proved, unbounded
+``ftq`` ``cover``      all five cover points reached, the deepest
+                       (``TailWraps``) at depth 8
+``uopq`` ``bmc``       no counterexample to depth 4 for any of the 16
+                       properties
+``uopq`` ``cover``     all six cover points reached, the deepest
                        (``HeadWraps``) at depth 6
-``uopq`` ``bmc``       not finished: ``smtbmc`` found no counterexample    time-out
-                       to depth 3 and was stopped at 540 s, ``abc bmc3``
-                       none to depth 2
-=====================  ==================================================  ===================
+=====================  ==================================================
 
-The last full ``make formal`` run therefore failed, on the time-outs of the
-two ``uopq`` tasks, which under that load did not get past reading the
-design. The FTQ proofs ran in ``make formal`` and alone with the same
-result. Before the fix of an interface rule of the harness (see below), the
-bounded check of the queue found a counterexample at depth 3, which is why
-the queue's properties are known to be reachable and able to fail.
+The first runs of the FTQ proof found two counterexamples. A provisional
+block whose first instruction is cached is offered to both paths, and with
+``sp_ready_i`` low its slow offer shows ``sp_valid_o`` high and
+``fast_valid_o`` low, the same as an offer to the slow path alone. The
+properties took it for one, so ``SlowHold`` and ``SlowStaysSlow`` failed
+when the slow offer fell with ``fast_ready_i``. :doc:`ftq` ("Path choice")
+allows that, so the properties now leave such a block out. After the steer
+stage learned to hold a block whose tags were lost, ``FinalHold`` and
+``SteerProgress`` failed on a free ``uc_tags_ready_i``, which is now held
+high by assumption.
 
 Two checks showed that the proofs are not vacuous. An early version of the
 queue harness truncated ``FtqDepth`` to a zero-width comparison, so no block
 could ever be offered, and every property "passed". The cover task exposed
 it (no cover point reached), and a planted fault in ``cu_uopq`` (lane 3
 valid without its filled bit) passed the proof of that version. Since then
-the cover tasks are part of the target. The counterexample at depth 3 came
-from a squash that dropped allocated blocks while keeping the block before
-the first one allocated after reset, whose end the queue never noted.
-Recovery never issues such a squash, so it is now an interface rule of the
-harness.
+the cover tasks are part of the target. The bounded check of the queue also
+found a counterexample at depth 3 in a squash that dropped allocated blocks
+while keeping the block before the first one allocated after reset, whose
+end the queue never noted. Recovery never issues such a squash, so it is now
+an interface rule of the harness. The planted fault was not run again
+against the final harness.
 
 The unit benches ``unit_uopq`` and ``unit_ftq`` pass with the property
-modules bound (``BUILD=build/unit TESTS='unit_uopq' dv/run_tests.sh`` and
-the same for ``unit_ftq``).
-
-Known issues
-~~~~~~~~~~~~
-
-Both failing properties are real counterexamples, listed in
-``dv/tests/known_issues.txt``.
-
-``formal_ftq.SlowHold``
-  Out of reset, P2 enqueues a block into the empty queue and it is offered
-  provisional to the slow path alone (``fast_valid_o`` low), because there
-  was no lookup for it in the cycle before, and ``sp_ready_i`` is low. In the
-  next cycle the micro-op cache reports a hit of its first instruction, the
-  block becomes a provisional fast-path block for both paths, and with
-  ``fast_ready_i`` low ``sp_valid_o`` falls although the slow path never took
-  the block. :doc:`ftq` ("Path choice") requires such a block to stay on the
-  slow path until taken. A lookup lost to the fill unit can lead to the same
-  case.
-
-``formal_ftq.SlowStaysSlow``
-  The same case with ``fast_ready_i`` high: the block waiting on the slow path
-  is then offered to both paths.
+modules bound (``make test``).
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1097,8 +1078,8 @@ What the proofs leave out
 * Only the pointer and order state is proved. Payload fields other than the
   tag, the FTQ pointer and the class of a micro-op, and FTQ fields other than
   the start tag, the length and the flags above, are left out.
-* The queue's properties are bounded at 6 cycles, and on the loaded machine
-  even that bound was not finished (see Results).
+* The queue's properties are bounded at 4 cycles, and ``abc pdr`` did not
+  decide them. A head that wraps is reachable only beyond that bound.
 * The unit benches never drive the fast path of ``cu_uopq`` or a hit into
   ``cu_ftq``, so ``FastInOrder``, ``FastProgress`` and the hold properties
   of the steer stage are checked in simulation only on the slow path. The

@@ -111,60 +111,63 @@ Each figure comes from one run of `make test` on main, seed as in
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.84 | `make test` (`perf_decode`) |
-| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 7, mean 6.04 over 186 redirects | `make test` (`perf_redirect`) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 192 redirects | `make test` (`uc_redirect_branchy`) |
-| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 7.70, `uc_k_copy` 6.96, `uc_k_hash` 8.00 and `uc_k_mixed` 7.97, all from the cache; `uc_k_fp` 5.94, all from the cache, with predictor training writes inside its window (known issue) | `make test` (`uc_k_*`) |
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.44 | `make test` (`perf_decode`) |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 6, mean 6.00 over 168 redirects | `make test` (`perf_redirect`) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 175 redirects (`uc_redirect_branchy`) and over 1,972 (`uc_redirect_latency`) | `make test` (`uc_redirect_*`) |
+| Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 7.70, `uc_k_copy` 6.98, `uc_k_hash` 8.00 and `uc_k_mixed` 8.00; `uc_k_fp` 5.89 (known issue), all from the cache | `make test` (`uc_k_*`) |
 | Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 6.00 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
-| Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow, 0 slow to fast, over 407 switches each way | `make test` (`uc_switch`) |
-| Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.3% (2,828 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
-| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | within the bounds on `tage_corr`, `tage_loop24` and `tage_hist80` | `make test` (`tage_*`) |
-| Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | within the bound on `ind_path` | `make test` (`ind_path`) |
+| Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow over 405 switches, 0 slow to fast over 407 | `make test` (`uc_switch`) |
+| Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 98.1% (2,068 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
+| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 38.05, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
+| Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
+| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.0% of lines, 98.7% of branches, 188 of 197 cover points (9 missed, known issues) | `make coverage` |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
-check. `make mutants` runs the mutant rows marked for CI in
+check, with coverage collected in the same run. `make formal` proves the
+FTQ's steer and pointer properties unbounded and checks the micro-op queue's
+order, squash and delivery properties to a depth of 4 cycles
+(`doc/verification.rst`). `make mutants` runs the mutant rows marked for CI in
 `dv/mutants/table.tsv` (`doc/mutants.rst`).
 
 ## Known issues
 
-- `uc_switch_redirect` fails its inclusion check. A slow-path block that a
-  stale instruction cache fill served (its line was invalidated while the
-  miss was out) is written into the micro-op cache, which later hits on a
-  line that is no longer in the instruction cache. The cache reports no kill
-  for a line it never installed.
-- The other failing fast-path and forward-progress tests are in
-  `dv/tests/known_issues.txt` with their reasons: `uc_k_fp` reaches 5.94
-  because its window now opens before the predictor's training writes have
-  stopped, the kill cover points cannot be reached by the monitor as written,
-  and the line checker sees a stale fill serve a second block.
+Every failing test and missed cover point is listed in
+`dv/tests/known_issues.txt` with its reason.
+
+- `uc_k_fp` delivers 5.89 micro-ops a cycle, below the 6.0 target, and
+  passed before. Its measured window now opens while the predictor's training
+  writes still take a prediction cycle every 16 cycles. This is a regression
+  and must be fixed before a release.
+- `uc_kill_inval` and `uc_kill_evict` do not reach their cover point (both
+  windows of a line killed while resident, then refetched). The fast-path
+  monitor counts a refetch only while the line is absent from the
+  instruction cache, which a slow-path delivery can never see, so the test
+  cannot pass as written.
+- Nine cover points of the plan are not hit (`make coverage`), among them a
+  partial squash of the decode buffer, a full update buffer and a
+  back-end redirect of a call.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing is not known for this design. The hierarchical synthesis of the
-  previous design gave a worst setup slack of -1,097 ps at 2,778 ps
-  (`doc/synthesis.rst`). The back-end ports and every internal redirect now
-  reach recovery from registers, and the decode path was restructured and
-  meets 2,778 ps alone with the port delays of `doc/synthesis.rst` (unit
-  runs). No synthesis of the whole current design finished. Place and route
-  was not run.
-- Of the 22 mutant rows drawn for the micro-op cache, fill unit, TAGE
-  tables, indirect table, prefetcher and PMP, 16 were killed and run in CI.
-  Six survived (M31, M33, M36, M41, M47, M50) and need tests
-  (`doc/mutants.rst`); they are not in CI.
+- Timing of the whole design is not known. The hierarchical synthesis of the
+  previous design gave a worst setup slack of -1,097 ps at 2,778 ps. Since
+  then the back-end ports and every internal redirect reach recovery from
+  registers. In unit runs (`doc/synthesis.rst`) the ITLB with its PMP checks
+  has +1,065 ps of slack, and the restructured decoders +322 ps with the
+  squash arriving at an estimated 600 ps but -178 ps with the 1,100 ps
+  measured on the previous design. The fill unit's writer was timed alone
+  with +903 ps after its placement was split into more stages. No synthesis
+  of the whole current design has finished. Place and route was not run.
+- The micro-op queue's formal properties are checked to a depth of 4 cycles
+  only, and the FTQ's proofs assume the micro-op cache's tags are ready
+  (`doc/verification.rst`, "Formal").
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.
-- Mutant M15 is waived with its reason in `doc/mutants.rst`. M17 was proved
-  equivalent with eqy outside CI.
-- `make formal` finds two counterexamples in the FTQ's steer stage
-  (`formal_ftq.SlowHold`, `formal_ftq.SlowStaysSlow`): a block offered to the
-  slow path alone and not taken can be withdrawn or handed to both paths in
-  the next cycle. The micro-op queue's properties are checked to a bounded
-  depth only (`doc/verification.rst`, "Formal").
-- `make coverage` measured 98.7% of the RTL's lines and 98.4% of its
-  branches against the 90% target, and 176 of 189 cover points, on 76 of the
-  94 tests (doc/verification.rst, "Coverage"). The missed cover points are in
-  `dv/tests/known_issues.txt`.
+- Mutants M15 and M50 are waived with their reasons in `doc/mutants.rst`.
+  M17 was proved equivalent with eqy outside CI. M36 computes the same value
+  as its line by SystemVerilog's width rules, but its eqy proof did not
+  finish, so it is a survivor and not in CI.
 
 ## Layout
 

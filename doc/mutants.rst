@@ -121,3 +121,8 @@ and M40 (a fill writer range test) were gone, so both rows left the table,
 and the other rows were moved with ``scripts/mutants.py relocate`` or, where
 the old text now occurs twice, by hand to the line in the same statement as
 before.
+
+In the run of every CI row on the final tree, M46 (a write enable of the
+indirect table's way RAMs that ignores the way) was no longer caught by
+``ind_path``, whose dispatch loop now trains too few targets to show it. The
+new bench ``unit_ind`` kills it and is now its test.

@@ -242,9 +242,9 @@ def prove(args):
                         f"prep -top {top}\nasync2sync\n")
     with open(os.path.join(work, "proof.eqy"), "w") as handle:
         handle.write(f"[gold]\n{design['gold']}\n[gate]\n{design['gate']}\n"
-                     "[strategy fast]\nuse sat\ndepth 5\n\n"
-                     "[strategy deep]\nuse sby\ndepth 20\nengine smtbmc yices\n")
-    jobs = str(os.cpu_count() or 2)
+                     "[strategy fast]\nuse sat\ndepth 5\ntimeout 120\n\n"
+                     "[strategy deep]\nuse sby\ndepth 5\nengine abc pdr\n")
+    jobs = os.environ.get("EQY_JOBS", str(os.cpu_count() or 2))
     result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", jobs], cwd=work,
                             capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
     proved = "Successfully proved designs equivalent" in result.stdout

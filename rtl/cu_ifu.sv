@@ -102,6 +102,8 @@ module cu_ifu
   tage_meta_t                                           tage_p3_meta;
   train_t                                               tage_chk;
   logic                                                 tage_chk_change;
+  pred_meta_t                                           tage_chk_meta;
+  logic                                                 tage_chk_push;
   logic                                                 tage_wr_valid;
   train_t                                               tage_wr;
 
@@ -279,6 +281,8 @@ module cu_ifu
       .tage_p3_meta_i     (tage_p3_meta),
       .tage_chk_o         (tage_chk),
       .tage_chk_change_i  (tage_chk_change),
+      .tage_chk_meta_i    (tage_chk_meta),
+      .tage_chk_push_o    (tage_chk_push),
       .tage_wr_valid_o    (tage_wr_valid),
       .tage_wr_o          (tage_wr),
       .ras_p3_valid_o     (ras_p3_valid),
@@ -324,7 +328,9 @@ module cu_ifu
       .p3_ctr_o       (tage_p3_ctr),
       .p3_meta_o      (tage_p3_meta),
       .chk_i          (tage_chk),
+      .chk_push_i     (tage_chk_push),
       .chk_change_o   (tage_chk_change),
+      .chk_meta_o     (tage_chk_meta),
       .wr_valid_i     (tage_wr_valid),
       .wr_i           (tage_wr)
   );

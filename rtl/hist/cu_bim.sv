@@ -24,10 +24,11 @@ module cu_bim
 
     output logic [NumSlots-1:0][CtrWidth-1:0] p2_ctr_o,
 
-    input  train_t chk_i,
-    output logic   chk_change_o,
-    input  logic   wr_valid_i,
-    input  train_t wr_i
+    input  train_t                              chk_i,
+    output logic                                chk_change_o,
+    output logic   [NumSlots-1:0][CtrWidth-1:0] chk_word_o,
+    input  logic                                wr_valid_i,
+    input  train_t                              wr_i
 );
 
   localparam int unsigned WordWidth = NumSlots * CtrWidth;
@@ -65,7 +66,8 @@ module cu_bim
   ctr_word_t wr_word;
   logic      wr_change;
 
-  assign chk_change_o = (train_word(chk_i) != chk_i.entry.meta.bim_ctr);
+  assign chk_word_o = train_word(chk_i);
+  assign chk_change_o = (chk_word_o != chk_i.entry.meta.bim_ctr);
   assign wr_word = train_word(wr_i);
   assign wr_change = (wr_word != wr_i.entry.meta.bim_ctr);
 

@@ -5,7 +5,9 @@
 // with indices and tags hashed from the block start and the history before the
 // block. At P2 the tags are compared on the RAM output, the longest hit becomes
 // the provider and the next one the alternate, and the result is registered
-// for P3. Training from committed blocks writes only the values that change.
+// for P3. Training from committed blocks writes only the values that change,
+// judged against what the last records entering the update buffer leave in the
+// arrays rather than against the stale values read at prediction.
 module cu_tage
   import cu_pkg::*;
   import cu_tage_pkg::*;
@@ -40,10 +42,12 @@ module cu_tage
     output logic       [NumSlots-1:0][CtrWidth-1:0] p3_ctr_o,
     output tage_meta_t                              p3_meta_o,
 
-    input  train_t chk_i,
-    output logic   chk_change_o,
-    input  logic   wr_valid_i,
-    input  train_t wr_i
+    input  train_t     chk_i,
+    input  logic       chk_push_i,
+    output logic       chk_change_o,
+    output pred_meta_t chk_meta_o,
+    input  logic       wr_valid_i,
+    input  train_t     wr_i
 );
 
   // ---------------------------------------------------------------------------
@@ -52,6 +56,8 @@ module cu_tage
   hist_ckpt_t                              hist;
   logic       [NumSlots-1:0][CtrWidth-1:0] bim_p2_ctr;
   logic                                    bim_chk_change;
+  logic       [NumSlots-1:0][CtrWidth-1:0] bim_chk_word;
+  train_t                                  chk;
 
   cu_ghist u_ghist (
       .clk_i          (clk_i),
@@ -75,16 +81,67 @@ module cu_tage
       .p1_pc_i     (p1_pc_i),
       .p1_fire_i   (p1_fire_i),
       .p2_ctr_o    (bim_p2_ctr),
-      .chk_i       (chk_i),
+      .chk_i       (chk),
       .chk_change_o(bim_chk_change),
+      .chk_word_o  (bim_chk_word),
       .wr_valid_i  (wr_valid_i),
       .wr_i        (wr_i)
   );
 
   // ---------------------------------------------------------------------------
+  // Recent training results
+  // ---------------------------------------------------------------------------
+  // Every block of a loop that is in flight read the same counters before the
+  // first of them was trained, so each would write the same step again. We
+  // keep what the last records that entered the update buffer leave in the
+  // bimodal word and the provider entry, and train a block from the youngest
+  // of them for the same word or entry. The ring is as deep as the buffer, so
+  // it covers every record still waiting for its write.
+  localparam int unsigned RecentEntries = cu_pred_pkg::UpdEntries;
+  localparam int unsigned RecentIdxWidth = $clog2(RecentEntries);
+
+  tage_recent_t [ RecentEntries-1:0]                   recent_q;
+  logic         [ RecentEntries-1:0]                   recent_valid_q;
+  logic         [RecentIdxWidth-1:0]                   recent_tail_q;
+  logic         [   BimIdxWidth-1:0]                   chk_bim_idx;
+  logic         [    TageTables-1:0][TageIdxWidth-1:0] chk_idx;
+  logic         [    TageTables-1:0][TageTagWidth-1:0] chk_tags;
+  logic         [TageTableWidth-1:0]                   chk_table;
+  tage_recent_t                                        chk_recent;
+
+  for (genvar t = 0; t < TageTables; t++) begin : g_chk_hash
+    assign chk_tags[t] = tage_tag(t, chk_i.entry.start, chk_i.entry.hist);
+    assign chk_idx[t]  = tage_index(t, chk_i.entry.start, chk_i.entry.hist);
+  end
+
+  assign chk_bim_idx = chk_i.entry.start[BimIdxWidth:1];
+  assign chk_table = (chk_i.entry.meta.tage.provider == '0) ? '0 :
+      TageTableWidth'(chk_i.entry.meta.tage.provider - 1'b1);
+
+  // youngest match wins
+  always_comb begin
+    logic [RecentIdxWidth-1:0] idx;
+    chk = chk_i;
+    for (int age = RecentEntries; age >= 1; age--) begin
+      idx = recent_tail_q - RecentIdxWidth'(age);
+      if (recent_valid_q[idx] && recent_q[idx].bim_valid &&
+          (recent_q[idx].bim_idx == chk_bim_idx)) begin
+        chk.entry.meta.bim_ctr = recent_q[idx].bim_ctr;
+      end
+      if (recent_valid_q[idx] && (recent_q[idx].provider != '0) &&
+          (recent_q[idx].provider == chk_i.entry.meta.tage.provider) &&
+          (recent_q[idx].idx == chk_idx[chk_table]) && (recent_q[idx].tag == chk_tags[chk_table])) begin
+        chk.entry.meta.tage.provider_ctr    = recent_q[idx].ctr;
+        chk.entry.meta.tage.provider_useful = recent_q[idx].useful;
+      end
+    end
+  end
+
+  assign chk_meta_o = chk.entry.meta;
+
+  // ---------------------------------------------------------------------------
   // Training decisions
   // ---------------------------------------------------------------------------
-  logic        [ TageTables-1:0][TageTagWidth-1:0] chk_tags;
   logic        [ TageTables-1:0][TageTagWidth-1:0] wr_tags;
   logic        [ TageTables-1:0][TageIdxWidth-1:0] wr_idx;
   // the check reads only what tells whether anything changes
@@ -98,12 +155,11 @@ module cu_tage
   logic                                            age;
 
   for (genvar t = 0; t < TageTables; t++) begin : g_train_hash
-    assign chk_tags[t] = tage_tag(t, chk_i.entry.start, chk_i.entry.hist);
-    assign wr_tags[t]  = tage_tag(t, wr_i.entry.start, wr_i.entry.hist);
-    assign wr_idx[t]   = tage_index(t, wr_i.entry.start, wr_i.entry.hist);
+    assign wr_tags[t] = tage_tag(t, wr_i.entry.start, wr_i.entry.hist);
+    assign wr_idx[t]  = tage_index(t, wr_i.entry.start, wr_i.entry.hist);
   end
 
-  assign chk_train = tage_train(chk_i.entry, chk_tags);
+  assign chk_train = tage_train(chk.entry, chk_tags);
   assign wr_train = tage_train(wr_i.entry, wr_tags);
 
   assign chk_use_alt = use_alt_update(use_alt_q, chk_train.use_alt_move, chk_train.use_alt_up);
@@ -111,6 +167,34 @@ module cu_tage
       chk_train.provider_useful_we || chk_train.alloc_attempt || (chk_use_alt != use_alt_q);
 
   assign age = wr_valid_i && wr_train.alloc_attempt && (age_count_q == '1);
+
+  always_comb begin
+    chk_recent           = '0;
+    chk_recent.bim_valid = (chk.entry.meta.tage.provider == '0);
+    chk_recent.bim_idx   = chk_bim_idx;
+    chk_recent.bim_ctr   = bim_chk_word;
+    chk_recent.provider  = chk.entry.meta.tage.provider;
+    chk_recent.idx       = chk_idx[chk_table];
+    chk_recent.tag       = chk_tags[chk_table];
+    chk_recent.ctr       = chk_train.provider_entry.ctr;
+    chk_recent.useful    = chk_train.provider_useful;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_tail_q  <= '0;
+    end else if (chk_push_i && chk_change_o) begin
+      recent_valid_q[recent_tail_q] <= 1'b1;
+      recent_tail_q                 <= recent_tail_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_push_i && chk_change_o) begin
+      recent_q[recent_tail_q] <= chk_recent;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,6 +368,7 @@ module cu_tage
   `CU_ASSERT_KNOWN(P1ValidKnown, p1_valid_i)
   `CU_ASSERT_KNOWN(P2FireKnown, p2_fire_i)
   `CU_ASSERT_KNOWN(FlushKnown, flush_i)
+  `CU_ASSERT_KNOWN(ChkPushKnown, chk_push_i)
   `CU_ASSERT(FireNeedsBlock, p1_fire_i |-> p1_valid_i)
   `CU_ASSERT(P2FireNeedsBlock, p2_fire_i |-> p2_valid_q)
   `CU_ASSERT(NoReadDuringWrite, !(p1_fire_i && wr_valid_i))
@@ -296,5 +381,8 @@ module cu_tage
   `CU_COVER(CoverAge, age)
   `CU_COVER(CoverUseAlt, p2_fire_i && (p2_alt_used != '0))
   `CU_COVER(CoverP2Stall, p2_valid_q && !p2_fire_i && !flush_i)
+  `CU_COVER(CoverForwardBim, chk_push_i && (chk.entry.meta.bim_ctr != chk_i.entry.meta.bim_ctr))
+  `CU_COVER(CoverForwardProvider,
+            chk_push_i && (chk.entry.meta.tage.provider_ctr != chk_i.entry.meta.tage.provider_ctr))
 
 endmodule

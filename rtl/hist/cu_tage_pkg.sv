@@ -32,6 +32,19 @@ package cu_tage_pkg;
     StateDec   = 2'd2
   } tage_state_op_e;
 
+  // what a record in the update buffer leaves in the bimodal word and the
+  // provider entry it trains
+  typedef struct packed {
+    logic                                  bim_valid;
+    logic [BimIdxWidth-1:0]                bim_idx;
+    logic [NumSlots-1:0][CtrWidth-1:0]     bim_ctr;
+    logic [TageProviderWidth-1:0]          provider;
+    logic [TageIdxWidth-1:0]               idx;
+    logic [TageTagWidth-1:0]               tag;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
+    logic [TageUsefulWidth-1:0]            useful;
+  } tage_recent_t;
+
   // conditional slots a committed block executed, and their directions
   typedef struct packed {
     logic [NumSlots-1:0] trained;

@@ -30,9 +30,11 @@ module cu_pred_update
     input  train_t train_i,
     output logic   train_ready_o,
 
-    // direction predictor check
-    output train_t tage_chk_o,
-    input  logic   tage_chk_change_i,
+    // direction predictor check, and the metadata the record is trained from
+    output train_t     tage_chk_o,
+    input  logic       tage_chk_change_i,
+    input  pred_meta_t tage_chk_meta_i,
+    output logic       tage_chk_push_o,
 
     // write slot
     input  logic p1_idle_i,
@@ -374,7 +376,7 @@ module cu_pred_update
     push_tage.taken_slot  = entry.taken_slot;
     push_tage.target      = entry.target;
     push_tage.hist        = entry.hist;
-    push_tage.meta        = entry.meta;
+    push_tage.meta        = tage_chk_meta_i;
     push_tage.resolve     = entry.resolve;
 
     push_ind.we           = ind_write;
@@ -386,7 +388,8 @@ module cu_pred_update
   end
 
   assign t1_leave = !(btb_change || tage_chk_change_i || ind_write) || !buf_full;
-  assign t1_push  = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
+  assign t1_push = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
+  assign tage_chk_push_o = t1_push;
 
   // A record also steals a cycle once it has waited too long, because a
   // record that later blocks build on is never pushed again and could
@@ -483,6 +486,9 @@ module cu_pred_update
   `CU_ASSERT(UpdGrantHasWork, grant_o |-> (head_btb.we || head_tage.we || head_ind.we))
   `CU_ASSERT(UpdNoIndWithoutTable, !INDIRECT_EN |-> !t1_push || !push_ind.we)
   `CU_ASSERT(UpdPointers, UpdIdxWidth'(tail_q - head_q) == UpdIdxWidth'(count_q))
+  // the direction predictor only brings the counters up to date
+  `CU_ASSERT(UpdTageSameProvider,
+             t1_valid_q |-> (tage_chk_meta_i.tage.provider == entry.meta.tage.provider))
   `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
   `CU_COVER(UpdStarved, grant_o && starved && !p1_idle_i)
   `CU_COVER(UpdFull, buf_full && t1_valid_q)

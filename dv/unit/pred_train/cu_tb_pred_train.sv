@@ -31,6 +31,8 @@ module cu_tb_pred_train;
   logic train_ready_o;
   train_t tage_chk_o;
   logic tage_chk_change_i;
+  pred_meta_t tage_chk_meta_i;
+  logic tage_chk_push_o;
   logic p1_idle_i;
   logic grant_o;
   logic btb_wr_valid_o;
@@ -77,6 +79,16 @@ module cu_tb_pred_train;
   // the direction predictor's answer, decided when the block is made
   bit chk_change_of[FtqDepth];
   assign tage_chk_change_i = chk_change_of[tage_chk_o.ptr.idx];
+
+  // The direction predictor hands back the metadata a record is trained from.
+  // We alter the base counters by entry so that a record stored with its own
+  // metadata is caught.
+  function automatic pred_meta_t stored_meta(train_t r);
+    pred_meta_t m = r.entry.meta;
+    m.bim_ctr = m.bim_ctr ^ ($bits(m.bim_ctr))'(r.ptr.idx);
+    return m;
+  endfunction
+  assign tage_chk_meta_i = stored_meta(tage_chk_o);
 
   // ---------------------------------------------------------------------------
   // Code behind the pool of block starts
@@ -599,7 +611,7 @@ module cu_tb_pred_train;
     want = x.entry;
     if (tage_wr_o.ptr !== x.ptr || got.start !== want.start || got.slots !== want.slots ||
         got.taken !== want.taken || got.taken_slot !== want.taken_slot ||
-        got.hist !== want.hist || got.meta !== want.meta || got.resolve !== want.resolve)
+        got.hist !== want.hist || got.meta !== stored_meta(x) || got.resolve !== want.resolve)
       $fatal(
           1,
           "direction write of entry %0d start %h, want entry %0d start %h (cycle %0d)",

@@ -35,7 +35,9 @@ module cu_tb_tage;
   logic [NumSlots-1:0][CtrWidth-1:0] p3_ctr_o;
   tage_meta_t p3_meta_o;
   train_t chk_i;
+  logic chk_push_i;
   logic chk_change_o;
+  pred_meta_t chk_meta_o;
   logic wr_valid_i;
   train_t wr_i;
 
@@ -192,8 +194,24 @@ module cu_tb_tage;
     bit change;
   } plan_t;
 
+  // what a record taken into the update buffer leaves behind
+  typedef struct {
+    bit bim_valid;
+    logic [BimIdxWidth-1:0] bim_idx;
+    bim_word_t bim;
+    int provider;
+    int idx;
+    logic [TageTagWidth-1:0] tag;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
+    int useful;
+  } recent_t;
+
+  localparam int RecentEntries = 8;
+
   bim_word_t bim_word[BimEntries];
   bit bim_known[BimEntries];
+  recent_t recent[$];
+  int unsigned pushes = 0, forwards = 0, in_flight_cases = 0;
   tagged_t entries[TageTables][TageTableEntries];
   int use_alt;
   int age_count;
@@ -425,6 +443,41 @@ module cu_tb_tage;
     return p.change;
   endfunction
 
+  // The record as the update buffer stores it: base word and provider entry
+  // taken from the youngest of the last eight records that changed something
+  function automatic train_t forwarded(train_t r);
+    train_t f = r;
+    int prov = int'(r.entry.meta.tage.provider);
+    foreach (recent[i]) begin
+      if (recent[i].bim_valid && recent[i].bim_idx == bim_idx(r.entry.start))
+        f.entry.meta.bim_ctr = recent[i].bim;
+      if (prov != 0 && recent[i].provider == prov &&
+          recent[i].idx == tagged_idx(prov - 1, r.entry.start, r.entry.hist) &&
+          recent[i].tag == tagged_tag(prov - 1, r.entry.start, r.entry.hist)) begin
+        f.entry.meta.tage.provider_ctr = recent[i].ctr;
+        f.entry.meta.tage.provider_useful = TageUsefulWidth'(recent[i].useful);
+      end
+    end
+    return f;
+  endfunction
+
+  function automatic void note_push(train_t f);
+    plan_t p = model_plan(f.entry);
+    int prov = int'(f.entry.meta.tage.provider);
+    recent_t n;
+    n.bim_valid = prov == 0;
+    n.bim_idx = bim_idx(f.entry.start);
+    n.bim = p.bim;
+    n.provider = prov;
+    n.idx = prov != 0 ? tagged_idx(prov - 1, f.entry.start, f.entry.hist) : 0;
+    n.tag = prov != 0 ? tagged_tag(prov - 1, f.entry.start, f.entry.hist) : '0;
+    n.ctr = p.ctr;
+    n.useful = p.useful;
+    recent.push_back(n);
+    if (recent.size() > RecentEntries) void'(recent.pop_front());
+    pushes++;
+  endfunction
+
   function automatic logic [VaddrWidth-1:0] rand_start();
     logic [VaddrWidth-1:0] s = start_pool[$urandom()%StartPool];
     // upper bits do not take part in the bimodal index
@@ -575,6 +628,7 @@ module cu_tb_tage;
     int restart_base;
     hist_upd_t restart_upd;
     train_t chk;
+    bit push;
     bit wr;
     train_t wr_rec;
     // reset asserted in the middle of this cycle
@@ -597,6 +651,7 @@ module cu_tb_tage;
     s.restart_base = 0;
     s.restart_upd = '0;
     s.chk = '0;
+    s.push = 0;
     s.wr = 0;
     s.wr_rec = '0;
     s.reset_in_cycle = 0;
@@ -618,6 +673,7 @@ module cu_tb_tage;
     restart_ckpt_i = '0;
     restart_upd_i = '0;
     chk_i = '0;
+    chk_push_i = 1'b0;
     wr_valid_i = 1'b0;
     wr_i = '0;
   endtask
@@ -658,6 +714,7 @@ module cu_tb_tage;
 
   // Drive at the falling edge, check 1 ns later, update the model at the rising edge
   task automatic step(stim_t s);
+    train_t fwd = forwarded(s.chk);
     p1_valid_i = s.p1_valid;
     p1_pc_i = s.p1_pc;
     p1_fire_i = s.p1_fire;
@@ -672,6 +729,7 @@ module cu_tb_tage;
     restart_ckpt_i = s.restart ? states[s.restart_base].ckpt : '0;
     restart_upd_i = s.restart_upd;
     chk_i = s.chk;
+    chk_push_i = s.push;
     wr_valid_i = s.wr;
     wr_i = s.wr_rec;
     #1;
@@ -694,7 +752,13 @@ module cu_tb_tage;
           cycle
       );
 
-    if (chk_change_o !== train_changes(s.chk))
+    if (chk_meta_o !== fwd.entry.meta)
+      $fatal(1, "chk_meta_o base %h provider ctr %h useful %0d, want %h %h %0d (start %h, cycle %0d)",
+             chk_meta_o.bim_ctr, chk_meta_o.tage.provider_ctr, chk_meta_o.tage.provider_useful,
+             fwd.entry.meta.bim_ctr, fwd.entry.meta.tage.provider_ctr,
+             fwd.entry.meta.tage.provider_useful, s.chk.entry.start, cycle);
+    if (fwd.entry.meta !== s.chk.entry.meta) forwards++;
+    if (chk_change_o !== train_changes(fwd))
       $fatal(
           1,
           "chk_change_o %b for entry start %h slots %p taken %b/%0d ctr %h tage %p resolve %p use_alt %0d (cycle %0d)",
@@ -709,7 +773,7 @@ module cu_tb_tage;
           use_alt,
           cycle
       );
-    if (train_changes(s.chk)) change_seen++;
+    if (train_changes(fwd)) change_seen++;
     else change_clear++;
 
     if (p3_valid) check_p3();
@@ -734,6 +798,7 @@ module cu_tb_tage;
         p2_valid = 1;
         p2_look  = model_lookup(s.p1_pc, states[$].ckpt);
       end else if (s.p2_fire) p2_valid = 0;
+      if (s.push && train_changes(fwd)) note_push(fwd);
       if (s.wr) begin
         model_write(s.wr_rec.entry);
         writes++;
@@ -761,6 +826,7 @@ module cu_tb_tage;
     p2_valid = 0;
     p3_valid = 0;
     predicted.delete();
+    recent.delete();
   endfunction
 
   task automatic do_reset(int unsigned cycles = 3);
@@ -982,6 +1048,73 @@ module cu_tb_tage;
     end
   endtask
 
+  // A loop block in flight many times over. Every copy read the same counters
+  // at prediction and the copies reach training back to back, before any of
+  // their writes lands. Only the copies that still step a counter may change
+  // anything, and once their writes land the block reads the settled values.
+  task automatic case_in_flight();
+    stim_t  s;
+    train_t r;
+    train_t stored[$];
+    int     late_changes;
+    for (int n = 0; n < 16; n++) begin
+      logic [VaddrWidth-1:0] start = start_pool[n%StartPool];
+      train_t shape = rand_train();
+      s = quiet();
+      s.p1_valid = 1;
+      s.p1_pc = start;
+      s.p1_fire = 1;
+      step(s);
+      s = quiet();
+      s.p2_fire = 1;
+      step(s);
+      r = train_from(p3_pred);
+      r.entry.slots = shape.entry.slots;
+      for (int k = 0; k < NumSlots; k++) r.entry.slots[k].br_type = BrCond;
+      r.entry.taken = 0;
+      for (int k = NumSlots - 1; k >= 0; k--)
+      if (r.entry.slots[k].valid && p3_pred.taken[k]) begin
+        r.entry.taken = 1;
+        r.entry.taken_slot = 1'(k);
+      end
+      r.entry.resolve = '0;
+      stored.delete();
+      late_changes = 0;
+      for (int i = 0; i < 12; i++) begin
+        s = quiet();
+        s.chk = r;
+        s.push = 1;
+        if (train_changes(forwarded(r))) begin
+          stored.push_back(forwarded(r));
+          // a 3-bit counter steps at most seven times
+          if (i >= 7) late_changes++;
+        end
+        step(s);
+      end
+      if (late_changes != 0)
+        $fatal(1, "bench: %0d copies of one block still changed after the seventh", late_changes);
+      foreach (stored[i]) begin
+        s = quiet();
+        s.wr = 1;
+        s.wr_rec = stored[i];
+        step(s);
+      end
+      s = quiet();
+      s.p1_valid = 1;
+      s.p1_pc = start;
+      s.p1_fire = 1;
+      step(s);
+      s = quiet();
+      s.p2_fire = 1;
+      step(s);
+      r.entry.meta.bim_ctr = p3_pred.bim;
+      r.entry.meta.tage = p3_pred.meta;
+      if (p3_pred.taken != r.entry.meta.cond_pred || train_changes(forwarded(r)))
+        $fatal(1, "bench: block %h not settled after its copies were written", start);
+      in_flight_cases++;
+    end
+  endtask
+
   // Slot 0 predicted not taken went taken, with no tagged provider and only
   // table t free, so the record allocates in t. The fields are fixed, so a
   // repeated record writes the same RAM words.
@@ -1131,6 +1264,7 @@ module cu_tb_tage;
       s = quiet();
       s.chk = (focus != 0 && predicted.size() > 0 && ($urandom() % 2) == 0) ?
           train_from(predicted[$urandom()%predicted.size()]) : rand_train();
+      s.push = ($urandom() % 3) != 0;
       s.flush = ($urandom() % 30) == 0;
       s.wr = !s.flush && ($urandom() % (focus != 0 ? 3 : 5)) == 0;
       if (s.wr) begin
@@ -1190,6 +1324,7 @@ module cu_tb_tage;
     random_phase(RandomCycles, 1);
     case_aging();
     case_steady();
+    case_in_flight();
     random_phase(RandomCycles / 2, 1);
     case_reset_tagged();
     random_phase(RandomCycles / 4, 1);
@@ -1207,8 +1342,10 @@ module cu_tb_tage;
     $display("P3 %0d blocks checked, %0d with a tagged provider, %0d slots on the alternate",
              p3_checked, p3_tagged, p3_alt_used);
     $display("%0d blocks trained with their own outcome settled", steady_blocks);
+    $display("%0d records taken into the buffer, %0d checks trained from a buffered record, %0d in-flight loops settled",
+             pushes, forwards, in_flight_cases);
     if (p3_tagged < 1000 || reset_cases == 0 || allocs == 0 || alloc_fails == 0 || agings == 0 ||
-        p3_alt_used == 0 || use_alt_moves == 0)
+        p3_alt_used == 0 || use_alt_moves == 0 || forwards == 0 || in_flight_cases == 0)
       $fatal(1, "bench: a tagged-table case was not reached");
     $display("TEST PASSED");
     $finish;

@@ -113,12 +113,15 @@ Training
 --------
 
 Training works on a committed FTQ entry, the same way for the check and the
-write. ``chk_change_o`` tells the update buffer combinationally whether the
-entry changes anything, and only such entries are buffered. A granted record
-takes the port of each RAM it changes for one cycle. The RAM words are computed
-from what the block read at prediction time, so no RAM read is needed before a
-write. Only the use-alternate counter and the decrement after a failed
-allocation start from the current flop values.
+write. The new words are computed from the counters the block read at
+prediction, brought up to date from the recent records (below), so no RAM read
+is needed before a write. ``chk_change_o`` tells the update buffer
+combinationally whether the entry changes anything, and only such entries are
+buffered. ``chk_meta_o`` is the entry's metadata with the updated counters.
+The buffer stores it in place of the entry's own, so the write computes
+exactly what the check did. A granted record takes the port of each RAM it
+changes for one cycle. Only the use-alternate counter and the decrement after
+a failed allocation start from the current flop values.
 
 A slot is *trained* when it holds a conditional branch that the block executed,
 and its direction is the resolved one at the resolve record's offset and the
@@ -159,6 +162,50 @@ useful counter is written only when it changed, and the bimodal word likewise.
 A record whose only change is a useful counter or the use-alternate counter
 still takes a write cycle in the buffer, but no RAM port.
 
+Recent records
+~~~~~~~~~~~~~~
+
+Between prediction and commit a loop has many copies of one block in flight.
+In ``uc_k_fp`` (two blocks an iteration, commit about 30 cycles behind
+prediction) some twenty copies of the branch block read a counter before the
+first of them is trained. Trained from their own reads, all twenty would make
+the same step and write the same value, and each write would take a
+prediction cycle.
+
+``cu_tage`` therefore keeps one ring entry for each of the last eight records
+that entered the update buffer with a change (``chk_push_i`` with
+``chk_change_o``). The entry holds what the record leaves in the arrays.
+
+==============  ==============================================================
+Field           Value
+==============  ==============================================================
+``bim_valid``   the record had no tagged provider, so it trains the base
+``bim_idx``     bimodal index, block start bits 11 to 1
+``bim_ctr``     the bimodal word after the record
+``provider``    provider value of the record, 0 for the base
+``idx``, tag    index and tag of the provider entry
+``ctr``         the provider's counters after the record
+``useful``      the provider's useful counter after the record
+==============  ==============================================================
+
+A checked entry takes its bimodal word from the youngest ring entry with
+``bim_valid`` and the same index, and its provider counters and useful
+counter from the youngest one with the same nonzero provider, index and tag.
+The ring is as deep as the update buffer, so every record still waiting for
+its write is in it. Valid bits and the ring pointer are reset, the contents
+are not.
+
+For example, ten copies of a taken branch whose provider counter read 4 at
+prediction reach training back to back. The first is trained from 4 and
+leaves 5, the second from 5 and leaves 6, the third from 6 and leaves 7, and
+the remaining seven find 7 and change nothing. Training at commit with a read
+of the table would do the same.
+
+A word or entry whose last write has left the ring (eight younger records
+with a change were taken since) is trained from the block's own read again.
+If that read came before the write landed, the record repeats or undoes a
+step. This costs a write cycle or a counter step, not correctness.
+
 Aging
 ~~~~~
 
@@ -177,14 +224,23 @@ Its provider counters saturate in the direction they predict, its useful
 counters stop changing once provider and alternate agree or the counter has
 reached 3, nothing mispredicts, so nothing is allocated and nothing ages, and
 a new provider is never met once its counter has left the weak values. The
-micro-op cache delivery figure therefore does not lose cycles to training.
+copies still in flight read their counters before they saturated, but they
+are checked against the recent records and change nothing. The micro-op
+cache delivery figure therefore does not lose cycles to training.
+
+The history indices of the longer tables keep moving until the history holds
+256 bits of the loop, which takes 256 iterations in ``uc_k_fp``. This does not
+disturb the steady state. Entries are only allocated on a misprediction, and
+those allocated during warm-up were indexed and tagged with other histories,
+so short of a chance match of index and tag the moving indices find none of
+them and the provider stays the same table.
 
 Prediction bandwidth under training
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A granted record holds P1 for its cycle, and the update buffer asks for a
-cycle in which P1 would move only when more than six records wait (see the
-next-fetch predictor document, section "Training"). We measured the cost on
+A granted record holds P1 for its cycle. The update buffer takes such a
+cycle only in the two cases given in the next-fetch predictor document,
+section "Write arbitration". We measured the cost on
 ``branchy.S``, in which three branches of each loop iteration follow an LFSR,
 with the test ``perf_train`` (``make test``). A monitor bound into ``cu_pred``
 counts the cycles in which P1 holds a block and nothing but the buffer could
@@ -193,18 +249,18 @@ stop it, and of those the cycles a training write took.
 =============================================  ========================
 Figure (``perf_train``, seed 41)               Value
 =============================================  ========================
-instructions, cycles                           4,366 in 3,978
-back-end mispredictions                        260 (60 MPKI)
-committed blocks                               750
-records written (with a direction change)      536 (522)
-cycles with P1 free to move                    3,122
-of which taken by a training write             5 (0.16%)
+instructions, cycles                           4,366 in 3,714
+back-end mispredictions                        248 (57 MPKI)
+committed blocks                               758
+records written (with a direction change)      515 (502)
+cycles with P1 free to move                    2,931
+of which taken by a training write             5 (0.17%)
 blocks predicted per free cycle                0.998
 =============================================  ========================
 
 Most records are written in the cycles after a misprediction, when the front
 end waits for the restart anyway, so even a kernel that changes the tables on
-71% of its blocks loses almost no prediction cycles.
+68% of its blocks loses almost no prediction cycles.
 
 Timing
 ~~~~~~
@@ -215,8 +271,12 @@ output (about 220 ps after the clock) goes through an 11-bit compare, a
 six-way priority select, a counter multiplexer and the use-alternate choice
 into the P3 registers. The checkpoint's folds are restored on a restart with
 only the source multiplexer and at most two fold steps whose leaving bits come
-from the checkpoint itself (see the history section). The training check and
-write start from registers in the update buffer. The timing of the new logic
+from the checkpoint itself (see the history section). The training check
+starts from the registered training stage, compares the bimodal index and the
+provider's index and tag with the eight ring entries and takes the youngest
+match before the counter step. The write starts from registers in the update
+buffer. The ring adds 392 flops (eight entries of 48 bits, their valid bits
+and the pointer). The timing of the new logic
 has not been synthesized yet.
 
 Direction-accuracy bounds

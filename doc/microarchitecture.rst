@@ -168,18 +168,22 @@ Training
 The FTQ walks committed entries in order, one a cycle, and hands each to
 ``cu_pred`` (``train_i``) and, for a committed call or return, to the return
 stack's commit port. ``cu_pred`` computes the new BTB entry and asks
-``cu_tage`` whether its counters change (``tage_chk_o``). Records that change
-an array wait in an eight-entry update buffer. A write takes the arrays'
-ports for one cycle. The buffer writes in cycles where P1 is stalled, and
-steals a prediction cycle when it holds more than six records. The micro-BTB
-is trained at P3 from the final prediction.
+``cu_tage`` whether its counters change (``tage_chk_o``). Both compare with
+what the records already in the update buffer leave in the arrays, not with
+the values the block read at prediction, which many copies of a loop block
+share. Records that change an array wait in an eight-entry update buffer, and
+a write takes the arrays' ports for one cycle. The buffer writes in cycles
+where P1 would not move anyway and steals a prediction cycle only in the two
+cases given in the next-fetch predictor document, section "Write
+arbitration". The micro-BTB is trained at P3 from the final prediction.
 
 Training settles a steady loop. Once a loop whose blocks all fit in the
 micro-BTB has run a few iterations with the same branch outcomes, the
 micro-BTB, the BTB and the direction counters agree with the code. From then
 on every block is predicted without an override, an early redirect or a
 back-end redirect, so ``cuoverrides``, ``cuearly`` and ``curedirects`` stay
-where they are.
+where they are. No record enters the update buffer either, so the loop is
+predicted at one block every cycle.
 
 History
 ~~~~~~~

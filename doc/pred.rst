@@ -309,16 +309,50 @@ one. The rules are applied in order:
 The entry is written only if it changed, and cleared if no slot is left.
 Blocks that missed take a free way, else a round-robin way that no waiting
 record is about to fill. ``cu_tage`` is asked through ``tage_chk_o`` whether
-its counters change. Records that change anything enter an eight-entry
-buffer. A record takes the BTB way, the indirect table way and the
-``cu_tage`` port for one cycle, granted when P1 would not move anyway (no
-block, P2 held, a restart or an override). It holds P1 for a cycle when more
-than six records wait, or when the oldest has waited 15 cycles. Written
-records stay in the buffer as history, so a block trained soon after another
-with the same start builds on that update rather than on what it read at
-prediction. Such a block often changes nothing, so the buffer can stay short
-while its oldest record waits, and the wait limit bounds that. Duplicates that still get
-through are cleared when a lookup finds two ways with one tag.
+its counters change, and returns in ``tage_chk_meta_i`` the counters the
+record is to be trained from, brought up to date from the records already
+buffered (see the direction predictor document, section "Training").
+Records that change anything enter an eight-entry buffer, which stores that
+returned metadata in place of the entry's own, and ``tage_chk_push_o``
+tells ``cu_tage`` that the record was taken. Written records stay in the
+buffer as history, so a block trained soon after another with the same
+start builds on that update rather than on what it read at prediction.
+Duplicates that still get through are cleared when a lookup finds two ways
+with one tag.
+
+Write arbitration
+~~~~~~~~~~~~~~~~~
+
+A record takes the BTB way, the indirect table way and the ``cu_tage`` port
+for one cycle. The oldest waiting record is granted (``grant_o``) by these
+rules:
+
+=========================================  ====================================
+Condition in the cycle                     Grant
+=========================================  ====================================
+P1 would not move anyway (``p1_idle_i``:   yes, no prediction cycle is lost
+no block in P1, P2 held, a restart or an
+override)
+more than six records wait                 yes, P1 is held (a steal)
+the oldest record has waited 15 cycles     yes, P1 is held (a steal)
+otherwise                                  no
+=========================================  ====================================
+
+The wait limit is needed because a block that builds on a waiting record
+changes nothing and is not buffered, so the waiting record could otherwise
+sit in the buffer for as long as the predictor never stalls. It is short on
+purpose. In a loop it only meets records pushed during warm-up, and a short
+limit writes them before the loop settles. With a limit of 255 cycles the
+warm-up records of ``uc_norvc12`` were written inside its measured window
+and the kernel fell to 5.99 micro-ops a cycle.
+
+A steady loop has no training write. Once every block of a loop repeats its
+outcome, its BTB entry, its base or provider counters and its useful counter
+stop changing, and each later copy of a block is checked against what the
+buffered records leave behind, not against the values it read at
+prediction. No record enters the buffer, nothing is granted and P1 moves
+every cycle. The delivery kernels (``uc_k_*``, ``uc_norvc12``) check this,
+because one steal in their window takes them below 6.0.
 
 Indirect table training
 ~~~~~~~~~~~~~~~~~~~~~~~

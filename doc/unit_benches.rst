@@ -206,9 +206,19 @@ predicts 16 blocks 24 times each on an unchanging history and commits each
 prediction with its own outcome, and the last 8 rounds of every block must
 change nothing, as a steady loop requires. Writes
 only carry entries that change something and never come in a cycle where P1
-fires. The bench ends with a failure unless it saw at least 1,000 P3 blocks
-with a tagged provider, allocations, failed allocations, an aging, a slot
-taken from the alternate and a move of the use-alternate counter.
+fires.
+
+The bench keeps its own copy of the ring of recent records. ``chk_push_i``
+is driven at random, ``chk_meta_o`` is compared in every cycle with the
+record brought up to date from the youngest matching records the bench has
+seen taken, and ``chk_change_o`` is judged on that record. A directed case
+sends twelve copies of one predicted block back to back, as a loop in flight
+does. Only the first seven may change anything, and once their records are
+written the block must be predicted the same way and change nothing. The
+bench ends with a failure unless it saw at least 1,000 P3 blocks with a
+tagged provider, allocations, failed allocations, an aging, a slot taken from
+the alternate, a move of the use-alternate counter and a check brought up to
+date from the ring.
 
 The reset case uses the fact that the history right after reset is all
 zeros. Training writes with the read port idle allocate entries for four
@@ -398,7 +408,9 @@ holds the BTB's valid bits and entries itself, answers ``vld_set_o`` from
 them and applies each BTB write after the rising edge, as the valid flops
 would. The direction predictor's answer on ``tage_chk_o`` is drawn when a
 block is made and looked up by FTQ index, so it holds whenever the unit
-asks. The indirect table never asks for a new target, so no record may
+asks. The metadata it returns is the record's own with the base counters
+changed by the FTQ index, so a direction write must carry the returned
+metadata, not the entry's. The indirect table never asks for a new target, so no record may
 write it. Its training is left to the top-level tests.
 
 Block starts come from a pool of 24, three in each of eight BTB sets, so a
@@ -567,7 +579,8 @@ of its cover points.
        starts, flushes and P2 stalls over writes; allocation, failed
        allocation with decrements, aging; blocks trained with their own
        outcome settle; ``chk_change_o`` for every training rule and for
-       saturated counters; a reset while P2 holds a tagged hit and a write
+       saturated counters; ``chk_meta_o`` against the ring model, and copies
+       of a block in flight that stop changing once their steps are made; a reset while P2 holds a tagged hit and a write
        has the port, with lookups, updates and writes ignored in reset, then
        a lookup in the first cycle after it that misses every table, and
        lookups after a stretch with the read port idle that hit only the

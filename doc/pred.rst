@@ -308,7 +308,9 @@ one. The rules are applied in order:
 
 The entry is written only if it changed, and cleared if no slot is left.
 Blocks that missed take a free way, else a round-robin way that no waiting
-record is about to fill. ``cu_tage`` is asked through ``tage_chk_o`` whether
+record is about to fill. A block whose start was cleared by a buffered
+record counts as a miss, because its old way may already be promised to
+another start. ``cu_tage`` is asked through ``tage_chk_o`` whether
 its counters change, and returns in ``tage_chk_meta_i`` the counters the
 record is to be trained from, brought up to date from the records already
 buffered (see the direction predictor document, section "Training").
@@ -325,7 +327,7 @@ Write arbitration
 
 A record takes the BTB way, the indirect table way and the ``cu_tage`` port
 for one cycle. The oldest waiting record is granted (``grant_o``) by these
-rules:
+rules, in order:
 
 =========================================  ====================================
 Condition in the cycle                     Grant
@@ -333,18 +335,26 @@ Condition in the cycle                     Grant
 P1 would not move anyway (``p1_idle_i``:   yes, no prediction cycle is lost
 no block in P1, P2 held, a restart or an
 override)
+P1 holds the first block after a restart   no
+or an override (``p1_fresh_i``)
 more than six records wait                 yes, P1 is held (a steal)
 the oldest record has waited 15 cycles     yes, P1 is held (a steal)
 otherwise                                  no
 =========================================  ====================================
 
+The first block after a restart sets the redirect latency, which has no
+cycle to spare on a micro-op cache hit, so it is never held. The restart
+cycle itself has already granted a write, so this costs the buffer at most
+one cycle. The wait counter stops at 15, so a record that reaches the limit
+in that cycle steals the next one.
+
 The wait limit is needed because a block that builds on a waiting record
 changes nothing and is not buffered, so the waiting record could otherwise
 sit in the buffer for as long as the predictor never stalls. It is short on
 purpose. In a loop it only meets records pushed during warm-up, and a short
-limit writes them before the loop settles. With a limit of 255 cycles the
-warm-up records of ``uc_norvc12`` were written inside its measured window
-and the kernel fell to 5.99 micro-ops a cycle.
+limit writes them before the loop settles. In a trial with the limit raised
+to 255 cycles (``UpdWaitMax``), ``uc_norvc12`` measured 5.99 micro-ops a
+cycle, because its warm-up records were then written inside its window.
 
 A steady loop has no training write. Once every block of a loop repeats its
 outcome, its BTB entry, its base or provider counters and its useful counter

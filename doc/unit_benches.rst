@@ -410,8 +410,8 @@ would. The direction predictor's answer on ``tage_chk_o`` is drawn when a
 block is made and looked up by FTQ index, so it holds whenever the unit
 asks. The metadata it returns is the record's own with the base counters
 changed by the FTQ index, so a direction write must carry the returned
-metadata, not the entry's. The indirect table never asks for a new target, so no record may
-write it. Its training is left to the top-level tests.
+metadata, not the entry's. The indirect table never asks for a new target,
+so no record may write it. Its training is left to the top-level tests.
 
 Block starts come from a pool of 24, three in each of eight BTB sets, so a
 set always has a free way and a new entry never has to evict. Behind each
@@ -436,13 +436,15 @@ take a free one.
 Traffic comes in phases. All blocks of a phase are made from one view of
 the BTB, so a start that appears twice in a phase has a second record built
 from a stale read, and handed over while the first waits in the buffer or
-soon after it was written. A start comes back only while fewer than six
-records have entered since its last one, so that record is surely still in
-the eight-entry buffer. Each phase ends with ``p1_idle_i`` held high until
+soon after it was written. A start whose entry changed in the phase comes
+back only while fewer than six records have entered since the record of
+that change, so that record is surely still in the eight-entry buffer. Each phase ends with ``p1_idle_i`` held high until
 no write comes for 24 cycles, and then every pool start is compared with
 the model, including that a start sits in at most one way. Between those
 ends ``p1_idle_i`` is low all the time, some of the time or almost never,
-and phases of up to 13 records make the buffer steal cycles.
+and phases of up to 13 records make the buffer steal cycles. ``p1_fresh_i``
+is high in a random 15% of cycles, and a steal in such a cycle fails the
+bench.
 
 Micro-op cache
 --------------

@@ -119,6 +119,17 @@ module cu_pred
   assign p1_idle = !p1_valid_q || flush || (p2_valid_q && !p2_fire);
   assign p1_fire = p1_valid_q && !p1_idle && !grant;
 
+  // P1 holds the first block after a restart or an override
+  logic p1_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_fresh_q <= 1'b0;
+    end else begin
+      p1_fresh_q <= flush;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // P1: micro-BTB guess
   // ---------------------------------------------------------------------------
@@ -572,6 +583,7 @@ module cu_pred
       .tage_chk_meta_i     (tage_chk_meta_i),
       .tage_chk_push_o     (tage_chk_push_o),
       .p1_idle_i           (p1_idle),
+      .p1_fresh_i          (p1_fresh_q),
       .grant_o             (grant),
       .btb_wr_valid_o      (btb_wr_valid),
       .btb_wr_set_o        (btb_wr_set),

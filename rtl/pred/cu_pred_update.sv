@@ -38,6 +38,7 @@ module cu_pred_update
 
     // write slot
     input  logic p1_idle_i,
+    input  logic p1_fresh_i,
     output logic grant_o,
 
     output logic                         btb_wr_valid_o,
@@ -209,8 +210,11 @@ module cu_pred_update
       base       = BtbDataEmpty;
       way        = free_way;
     end
+    // A start cleared by a buffered record holds no way any more, and the way
+    // it held may already be promised to another start.
     if (!base_valid) begin
       base = BtbDataEmpty;
+      way  = free_way;
     end
   end
 
@@ -393,19 +397,23 @@ module cu_pred_update
 
   // A record also steals a cycle once it has waited too long, because a
   // record that later blocks build on is never pushed again and could
-  // otherwise wait for good.
+  // otherwise wait for good. We never steal the cycle of the first block
+  // after a restart or an override, because that block sets the redirect
+  // latency, and the restart cycle before it has already granted a write.
   logic [UpdWaitWidth-1:0] wait_q;
   logic                    starved;
+  logic                    steal;
 
   assign starved = (wait_q == UpdWaitWidth'(UpdWaitMax));
-  assign grant_o = !buf_empty && (p1_idle_i || starved || (count_q > UpdCountWidth'(UpdStealAbove)));
+  assign steal   = !p1_fresh_i && (starved || (count_q > UpdCountWidth'(UpdStealAbove)));
+  assign grant_o = !buf_empty && (p1_idle_i || steal);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else if (buf_empty || grant_o) begin
       wait_q <= '0;
-    end else begin
+    end else if (!starved) begin
       wait_q <= wait_q + 1'b1;
     end
   end
@@ -422,7 +430,7 @@ module cu_pred_update
       if (t1_push) begin
         tail_q           <= tail_q + 1'b1;
         filled_q[tail_q] <= 1'b1;
-        if (btb_change && !fwd_hit && !entry.meta.btb_hit && !free_found) begin
+        if (btb_change && !base_valid && !free_found) begin
           victim_q <= free_way + 1'b1;
         end
       end
@@ -489,6 +497,7 @@ module cu_pred_update
   // the direction predictor only brings the counters up to date
   `CU_ASSERT(UpdTageSameProvider,
              t1_valid_q |-> (tage_chk_meta_i.tage.provider == entry.meta.tage.provider))
+  `CU_ASSERT(UpdNoStealFresh, grant_o && p1_fresh_i |-> p1_idle_i)
   `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
   `CU_COVER(UpdStarved, grant_o && starved && !p1_idle_i)
   `CU_COVER(UpdFull, buf_full && t1_valid_q)

@@ -34,6 +34,7 @@ module cu_tb_pred_train;
   pred_meta_t tage_chk_meta_i;
   logic tage_chk_push_o;
   logic p1_idle_i;
+  logic p1_fresh_i;
   logic grant_o;
   logic btb_wr_valid_o;
   logic [BtbSetWidth-1:0] btb_wr_set_o;
@@ -475,7 +476,8 @@ module cu_tb_pred_train;
       if (chk_change_of[next_ptr.idx]) tage_expect.push_back(b.rec);
       b.enters = changes || chk_change_of[next_ptr.idx];
       if (b.enters) phase_records++;
-      last_record[s] = phase_records;
+      // only a record that writes the BTB is a base for later records
+      if (changes) last_record[s] = phase_records;
     end
     if (verbose)
       $display(
@@ -525,6 +527,7 @@ module cu_tb_pred_train;
     train_valid_i = 1'b0;
     train_i = '0;
     p1_idle_i = 1'b0;
+    p1_fresh_i = 1'b0;
   endtask
 
   function automatic void check_btb_write();
@@ -642,8 +645,12 @@ module cu_tb_pred_train;
     train_valid_i = train_q.size() > 0 && train_q[0].snap_sent;
     train_i = train_valid_i ? train_q[0].rec : '0;
     p1_idle_i = ($urandom() % 100) < idle_pct;
+    // now and then P1 holds the first block after a restart
+    p1_fresh_i = ($urandom() % 100) < 15;
     #4;
 
+    if (grant_o && !p1_idle_i && p1_fresh_i)
+      $fatal(1, "steal in the cycle of the first block after a restart (cycle %0d)", cycle);
     if (grant_o && !p1_idle_i) begin
       if (waiting < StealAbove)
         $fatal(1, "grant without an idle P1 while %0d records wait (cycle %0d)", waiting, cycle);
@@ -765,13 +772,14 @@ module cu_tb_pred_train;
   endfunction
 
   // A written record stays in the buffer until eight newer ones have entered,
-  // so a start comes back only while its last record is surely still there.
+  // so a start whose entry changed in this phase comes back only while the
+  // record of that change is surely still there.
   task automatic run_phase(int starts[$], int scenarios[$], int hold_pct);
     new_phase();
     foreach (starts[i]) begin
       int s;
       s = starts[i];
-      if (trained_in_phase[s] && phase_records - last_record[s] > 5) continue;
+      if (unwritten_in_phase[s] && phase_records - last_record[s] > 5) continue;
       train_q.push_back(make_block(s, scenarios[i]));
     end
     idle_pct = hold_pct;

@@ -176,17 +176,17 @@ prediction cycle.
 that entered the update buffer with a change (``chk_push_i`` with
 ``chk_change_o``). The entry holds what the record leaves in the arrays.
 
-==============  ==============================================================
-Field           Value
-==============  ==============================================================
-``bim_valid``   the record had no tagged provider, so it trains the base
-``bim_idx``     bimodal index, block start bits 11 to 1
-``bim_ctr``     the bimodal word after the record
-``provider``    provider value of the record, 0 for the base
-``idx``, tag    index and tag of the provider entry
-``ctr``         the provider's counters after the record
-``useful``      the provider's useful counter after the record
-==============  ==============================================================
+==================  ==========================================================
+Field               Value
+==================  ==========================================================
+``bim_valid``       the record had no tagged provider, so it trains the base
+``bim_idx``         bimodal index, block start bits 11 to 1
+``bim_ctr``         the bimodal word after the record
+``provider``        provider value of the record, 0 for the base
+``idx``, ``tag``    index and tag of the provider entry
+``ctr``             the provider's counters after the record
+``useful``          the provider's useful counter after the record
+==================  ==========================================================
 
 A checked entry takes its bimodal word from the youngest ring entry with
 ``bim_valid`` and the same index, and its provider counters and useful
@@ -275,9 +275,8 @@ from the checkpoint itself (see the history section). The training check
 starts from the registered training stage, compares the bimodal index and the
 provider's index and tag with the eight ring entries and takes the youngest
 match before the counter step. The write starts from registers in the update
-buffer. The ring adds 392 flops (eight entries of 48 bits, their valid bits
-and the pointer). The timing of the new logic
-has not been synthesized yet.
+buffer. The ring adds 395 flops (eight entries of 48 bits, their valid bits
+and the pointer). The timing of the new logic has not been synthesized yet.
 
 Direction-accuracy bounds
 -------------------------

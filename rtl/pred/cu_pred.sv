@@ -50,10 +50,12 @@ module cu_pred
     input logic       [NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr_i,
     input tage_meta_t                              tage_p3_meta_i,
 
-    output train_t tage_chk_o,
-    input  logic   tage_chk_change_i,
-    output logic   tage_wr_valid_o,
-    output train_t tage_wr_o,
+    output train_t     tage_chk_o,
+    input  logic       tage_chk_change_i,
+    input  pred_meta_t tage_chk_meta_i,
+    output logic       tage_chk_push_o,
+    output logic       tage_wr_valid_o,
+    output train_t     tage_wr_o,
 
     output logic                       ras_p3_valid_o,
     output ras_op_e                    ras_p3_op_o,
@@ -116,6 +118,17 @@ module cu_pred
   // P1 would not move this cycle whatever the update buffer does
   assign p1_idle = !p1_valid_q || flush || (p2_valid_q && !p2_fire);
   assign p1_fire = p1_valid_q && !p1_idle && !grant;
+
+  // P1 holds the first block after a restart or an override
+  logic p1_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_fresh_q <= 1'b0;
+    end else begin
+      p1_fresh_q <= flush;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // P1: micro-BTB guess
@@ -567,7 +580,10 @@ module cu_pred
       .train_ready_o       (train_ready_o),
       .tage_chk_o          (tage_chk_o),
       .tage_chk_change_i   (tage_chk_change_i),
+      .tage_chk_meta_i     (tage_chk_meta_i),
+      .tage_chk_push_o     (tage_chk_push_o),
       .p1_idle_i           (p1_idle),
+      .p1_fresh_i          (p1_fresh_q),
       .grant_o             (grant),
       .btb_wr_valid_o      (btb_wr_valid),
       .btb_wr_set_o        (btb_wr_set),

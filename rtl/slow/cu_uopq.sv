@@ -45,6 +45,8 @@ module cu_uopq
 );
 
   localparam int unsigned PtrWidth = UopqIdxWidth + 1;
+  // wide enough for a whole block in a queue smaller than one
+  localparam int unsigned RoomWidth = (PtrWidth > BlockUopCntWidth ? PtrWidth : BlockUopCntWidth) + 1;
 
   function automatic logic [PtrWidth-1:0] ptr_bits(uopq_ptr_t ptr);
     return {ptr.wrap, ptr.idx};
@@ -92,7 +94,7 @@ module cu_uopq
   assign alloc_valid = slow_next || fast_next;
 
   assign mismatch = prev_ft_q && (alloc.first_pc != prev_exit_q);
-  assign room_ok = (room >= PtrWidth'(alloc.count)) && !mismatch;
+  assign room_ok = (RoomWidth'(room) >= RoomWidth'(alloc.count)) && !mismatch;
   assign alloc_ready_o = slow_next && room_ok;
   assign fast_ready_o = fast_next && room_ok;
   assign alloc_slot_o = tail_q;
@@ -115,8 +117,8 @@ module cu_uopq
     for (int i = 0; i < UopqDepth; i++) begin
       logic [UopqIdxWidth-1:0] distance;
       distance = UopqIdxWidth'(i) - tail_q.idx;
-      alloc_mask[i] = alloc_fire && (PtrWidth'(distance) < PtrWidth'(alloc.count));
-      fast_lane[i] = distance[BlockUopCntWidth-1:0];
+      alloc_mask[i] = alloc_fire && (RoomWidth'(distance) < RoomWidth'(alloc.count));
+      fast_lane[i] = BlockUopCntWidth'(distance);
     end
   end
 

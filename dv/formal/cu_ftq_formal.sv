@@ -127,6 +127,9 @@ module cu_ftq_formal
       .sp_block_o       (sp_block_o),
       .fast_valid_o     (fast_valid_o),
       .fast_ready_i     (fast_ready_i),
+      .uc_lookup_valid_o(uc_lookup_valid_o),
+      .uc_lookup_start_o(uc_lookup_start_o),
+      .uc_tags_ready_i  (uc_tags_ready_i),
       .uc_hit_first_i   (uc_hit_first_i),
       .uc_hit_full_i    (uc_hit_full_i),
       .cont_valid_i     (cont_valid_i),
@@ -168,6 +171,7 @@ module cu_ftq_formal
   logic     pending_valid_q;
   ftq_ptr_t pending_ptr_q;
   logic     squashed_q;
+  logic     tags_lost_q;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
@@ -176,6 +180,7 @@ module cu_ftq_formal
       pending_valid_q <= 1'b0;
       pending_ptr_q   <= '0;
       squashed_q      <= 1'b0;
+      tags_lost_q     <= 1'b0;
     end else begin
       if (final_valid_i) begin
         pending_valid_q <= 1'b0;
@@ -189,6 +194,8 @@ module cu_ftq_formal
         pending_ptr_q   <= tail_ptr;
       end
       squashed_q <= squash_i.valid;
+      tags_lost_q <= steer_valid_o && !uc_tags_ready_i && !sp_valid_o && !fast_valid_o &&
+          !squash_i.valid;
     end
   end
 
@@ -238,10 +245,6 @@ module cu_ftq_formal
         assume (int'(cont_i.ptr.idx) < FtqDepth);
         assume (ftq_dist(cont_i.ptr, train_ptr) < steer_age);
       end
-      // The cache's tags are always ready here. A tag read lost to a fill holds
-      // the steer stage for a cycle and is left out of these proofs.
-      assume (uc_tags_ready_i);
-
       // the micro-op cache never reports a hit for a block with a fault
       if (uc_hit_first_i || uc_hit_full_i) begin
         assume (sp_block_o.trans.fault0 == FaultNone && sp_block_o.trans.fault1 == FaultNone);
@@ -260,6 +263,8 @@ module cu_ftq_formal
       SquashSteered : cover (squash_i.valid && steer_age > ftq_dist(keep_next, train_ptr));
       TrainFull : cover (train_valid_o && train_ready_i && tail_age == FtqDepth);
       TailWraps : cover (tail_ptr.wrap && train_ptr.wrap && commit_age != 0);
+      TagsLostThenFast : cover (tags_lost_q && fast_valid_o && fast_ready_i);
+      TagsLostThenSlow : cover (tags_lost_q && sp_valid_o && sp_ready_i && !fast_valid_o);
     end
   end
 

@@ -28,11 +28,14 @@ module cu_ftq_props
     input logic         fast_valid_o,
     input logic         fast_ready_i,
 
-    input logic           uc_hit_first_i,
-    input logic           uc_hit_full_i,
-    input logic           cont_valid_i,
-    input cont_redirect_t cont_i,
-    input ftq_ptr_t       steer_ptr_o,
+    input logic                            uc_lookup_valid_o,
+    input logic           [VaddrWidth-1:0] uc_lookup_start_o,
+    input logic                            uc_tags_ready_i,
+    input logic                            uc_hit_first_i,
+    input logic                            uc_hit_full_i,
+    input logic                            cont_valid_i,
+    input cont_redirect_t                  cont_i,
+    input ftq_ptr_t                        steer_ptr_o,
 
     input squash_t squash_i,
 
@@ -78,6 +81,14 @@ module cu_ftq_props
   logic                                               waited_valid_q;
   logic                                               waited_provisional_q;
   logic        [BlockLenWidth-1:0]                    waited_len_q;
+  // block offered to the slow path alone and not taken, which stays slow
+  logic                                               stick_q;
+  // last cycle's block, if it waited because its tag read was lost
+  logic                                               lost_valid_q;
+  ftq_ptr_t                                           lost_ptr_q;
+  tag_t                                               lost_tag_q;
+  logic                                               lost_provisional_q;
+  logic        [BlockLenWidth-1:0]                    lost_len_q;
 
   // ages from the oldest live entry
   int unsigned                                        commit_age;
@@ -121,6 +132,16 @@ module cu_ftq_props
     end
   end
 
+  // block at the steer stage, and whether it must wait for the cache's tags
+  logic block_present;
+  tag_t block_tag;
+  logic slow_forced;
+  logic tags_wait;
+  assign block_present = !bypass || enq_fire;
+  assign block_tag = bypass ? enq_i.start[TagWidth-1:0] : tag_q[steer_q.idx];
+  assign slow_forced = stick_q || (forced_valid_q && steer_q == forced_ptr_q);
+  assign tags_wait = !uc_tags_ready_i && !slow_forced;
+
   // ---------------------------------------------------------------------------
   // Model update
   // ---------------------------------------------------------------------------
@@ -141,6 +162,12 @@ module cu_ftq_props
       waited_valid_q       <= 1'b0;
       waited_provisional_q <= 1'b0;
       waited_len_q         <= '0;
+      stick_q              <= 1'b0;
+      lost_valid_q         <= 1'b0;
+      lost_ptr_q           <= '0;
+      lost_tag_q           <= '0;
+      lost_provisional_q   <= 1'b0;
+      lost_len_q           <= '0;
     end else begin
       ftq_ptr_t steer_next;
       steer_next = steer_any ? ftq_inc(steer_q) : steer_q;
@@ -183,12 +210,26 @@ module cu_ftq_props
       // choice), so only a block offered to the slow path alone must hold.
       held_valid_q         <= sp_valid_o && !fast_valid_o && !sp_ready_i && !squash_i.valid &&
           !(sp_block_o.provisional && uc_hit_first_i && fast_ready_i);
-      offered_ptr_q        <= sp_block_o.ptr;
-      offered_tag_q        <= sp_block_o.start[TagWidth-1:0];
+      offered_ptr_q <= sp_block_o.ptr;
+      offered_tag_q <= sp_block_o.start[TagWidth-1:0];
 
-      waited_valid_q       <= (sp_valid_o || fast_valid_o) && !steer_any && !squash_i.valid;
+      waited_valid_q <= (sp_valid_o || fast_valid_o) && !steer_any && !squash_i.valid;
       waited_provisional_q <= sp_block_o.provisional;
-      waited_len_q         <= sp_block_o.len;
+      waited_len_q <= sp_block_o.len;
+
+      // A provisional block with its first instruction cached goes to both paths
+      // and does not stick, even when only its slow offer stands.
+      if (squash_i.valid || steer_any) begin
+        stick_q <= 1'b0;
+      end else if (sp_valid_o && !(!slow_forced && sp_block_o.provisional && uc_hit_first_i)) begin
+        stick_q <= 1'b1;
+      end
+
+      lost_valid_q       <= block_present && tags_wait && !squash_i.valid;
+      lost_ptr_q         <= steer_q;
+      lost_tag_q         <= block_tag;
+      lost_provisional_q <= bypass || !steer_final;
+      lost_len_q         <= steer_len;
     end
   end
 
@@ -236,8 +277,8 @@ module cu_ftq_props
   assign one_or_both = (sp_fire && !fast_valid_o) || (fast_fire && !sp_valid_o) ||
       (sp_fire && fast_fire && sp_block_o.provisional);
   assign held_block = sp_valid_o && same_block && sp_block_o.start[TagWidth-1:0] == offered_tag_q;
-  assign final_held = (sp_valid_o || fast_valid_o) && same_block && !sp_block_o.provisional &&
-      sp_block_o.len == waited_len_q;
+  assign final_held = (sp_valid_o || fast_valid_o || tags_wait) && same_block &&
+      !sp_block_o.provisional && sp_block_o.len == waited_len_q;
 
   `CU_FTQ_PROP(SteerInOrder, !steered || sp_block_o.ptr == steer_q)
   `CU_FTQ_PROP(SteerBypass, !(steered && bypass) || bypass_block)
@@ -254,8 +295,24 @@ module cu_ftq_props
   `CU_FTQ_PROP(SlowStaysSlow, !held_valid_q || !fast_valid_o)
   `CU_FTQ_PROP(FinalHold,
                !(waited_valid_q && !waited_provisional_q) || squash_i.valid || final_held)
-  `CU_FTQ_PROP(SteerProgress,
-               !(!bypass && !squash_i.valid && sp_ready_i && fast_ready_i) || steer_any)
+  `CU_FTQ_PROP(
+      SteerProgress,
+      !(!bypass && !squash_i.valid && sp_ready_i && fast_ready_i && !tags_wait) || steer_any)
+
+  // lost tag read
+  logic same_lost;
+  logic lost_held;
+  logic block_waits;
+  logic lookup_same;
+  assign same_lost = sp_block_o.ptr == lost_ptr_q;
+  assign lost_held = !bypass && same_lost && sp_block_o.start[TagWidth-1:0] == lost_tag_q &&
+      (lost_provisional_q || (!sp_block_o.provisional && sp_block_o.len == lost_len_q));
+  assign block_waits = block_present && !steer_any && !squash_i.valid;
+  assign lookup_same = uc_lookup_valid_o && uc_lookup_start_o[TagWidth-1:0] == block_tag;
+
+  `CU_FTQ_PROP(TagsWait, !tags_wait || !(sp_valid_o || fast_valid_o))
+  `CU_FTQ_PROP(TagsHold, !lost_valid_q || squash_i.valid || lost_held)
+  `CU_FTQ_PROP(LookupHeld, !block_waits || lookup_same)
 
   // training walk
   `CU_FTQ_PROP(TrainValid, train_valid_o == (commit_age != 0))

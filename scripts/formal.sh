@@ -49,7 +49,7 @@ for run in runs:
     depth = re.search(rf'^{task}: depth (\d+)', config, re.M)
     bounded = re.search(rf'^{task}: mode bmc', config, re.M)
     db = os.path.join(out, run, 'status.sqlite')
-    kind = 'COVER' if task == 'cover' else 'ASSERT'
+    kind = 'COVER' if task.startswith('cover') else 'ASSERT'
     rows = []
     if os.path.exists(db):
         rows = sqlite3.connect(db).execute(
@@ -76,17 +76,17 @@ for run in runs:
             results[name] = (state, step)
     for name, (state, step) in results.items():
         if state == 'PASS' and bounded:
-            line = f'no counterexample to depth {depth.group(1)} (bounded)'
+            line = f'no counterexample to depth {depth.group(1)} (bounded, {task})'
         elif state == 'PASS':
             line = 'proved, unbounded'
         elif state == 'REACHED':
-            line = f'cover reached at depth {step}'
+            line = f'cover reached at depth {step} ({task})'
         elif state == 'FAIL':
-            line = f'FAILED, counterexample of depth {step}'
+            line = f'FAILED, counterexample of depth {step} ({task})'
         elif state == 'UNREACHED':
             line = 'cover NOT REACHED within the cover depth'
         else:
-            line = f'UNDECIDED (sby exit {rc})'
+            line = f'UNDECIDED (sby exit {rc}, {task})'
         bad = state not in ('PASS', 'REACHED')
         if bad and name in known:
             line += ', known issue'

@@ -33,8 +33,15 @@ module cu_uopq_formal
   localparam int unsigned PcBits = 4;
   // two tag bits tell any two entries apart
   localparam int unsigned TagWidth = 2;
+  // A block larger than the queue never fits. Below 16 entries the queue's room
+  // check also truncates larger counts to its pointer width.
+  localparam int unsigned MaxCount = (MaxBlockUops < UopqDepth) ? MaxBlockUops : UopqDepth;
+
+  // distance between two FTQ pointers, up to twice the depth
+  localparam int unsigned DistWidth = FtqIdxWidth + 1;
 
   typedef logic [PosWidth-1:0] pos_t;
+  typedef logic [DistWidth-1:0] dist_t;
 
   pos_t                              head;
   pos_t                              tail;
@@ -108,12 +115,14 @@ module cu_uopq_formal
       .deliver_last_owner_o(deliver_last_owner)
   );
 
-  // steps from b forward to a
-  function automatic int unsigned ftq_dist(ftq_ptr_t a, ftq_ptr_t b);
-    int d;
-    d = int'(a.idx) - int'(b.idx) + ((a.wrap != b.wrap) ? FtqDepth : 0);
-    if (d < 0) d = d + 2 * FtqDepth;
-    return d;
+  // Steps from b forward to a. The result is kept narrow, because 32-bit arithmetic
+  // slows the solver down.
+  function automatic dist_t ftq_dist(ftq_ptr_t a, ftq_ptr_t b);
+    logic [DistWidth:0] d;
+    d = (DistWidth + 1)'(a.idx) - (DistWidth + 1)'(b.idx);
+    if (a.wrap != b.wrap) d = d + (DistWidth + 1)'(FtqDepth);
+    if (d[DistWidth]) d = d + (DistWidth + 1)'(2 * FtqDepth);
+    return d[DistWidth-1:0];
   endfunction
 
   function automatic pos_t to_pos(uopq_ptr_t ptr);
@@ -123,27 +132,30 @@ module cu_uopq_formal
   // ---------------------------------------------------------------------------
   // Live FTQ window
   // ---------------------------------------------------------------------------
-  logic        init_q = 1'b1;
+  logic     init_q = 1'b1;
   // youngest committed block, the low end of the window
-  ftq_ptr_t    low_q;
-  logic        delivered_valid_q;
-  ftq_ptr_t    delivered_ptr_q;
+  ftq_ptr_t low_q;
+  logic     delivered_valid_q;
+  ftq_ptr_t delivered_ptr_q;
   // first block allocated since reset or the last squash with all, while it is
   // still inside the window
-  logic        fresh_valid_q;
-  ftq_ptr_t    fresh_ptr_q;
+  logic     fresh_valid_q;
+  ftq_ptr_t fresh_ptr_q;
 
-  pos_t        used;
-  int unsigned next_dist;
-  logic        commit_fire;
+  pos_t     used;
+  dist_t    next_dist;
+  logic     commit_fire;
 
   assign used = tail - head;
   assign next_dist = ftq_dist(next_ptr, low_q);
 
-  // the oldest uncommitted block can commit once it is allocated and delivered
-  assign commit_fire = commit_i && (next_dist >= 2) && ((used == '0) || ftq_younger(
-      owner[head[UopqIdxWidth-1:0]], ftq_inc(low_q)
-  ));
+  // The oldest uncommitted block can commit once it is allocated and delivered, and
+  // not while a squash drops it. A block without micro-ops counts as delivered.
+  logic head_younger;
+  logic commit_dropped;
+  assign head_younger = ftq_younger(owner[head[UopqIdxWidth-1:0]], ftq_inc(low_q));
+  assign commit_dropped = squash_i.valid && ftq_dist(squash_i.keep_ptr, low_q) == '0;
+  assign commit_fire = commit_i && next_dist >= 2 && (used == '0 || head_younger) && !commit_dropped;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
@@ -183,7 +195,7 @@ module cu_uopq_formal
       if (alloc_valid_i) begin
         assume (!alloc_i.from_fast);
         assume (int'(alloc_i.ptr.idx) < FtqDepth);
-        assume (alloc_i.count <= BlockUopCntWidth'(MaxBlockUops));
+        assume (int'(alloc_i.count) <= MaxCount);
         assume (ftq_dist(alloc_i.ptr, low_q) >= next_dist);
         assume (ftq_dist(alloc_i.ptr, low_q) < FtqDepth);
         assume (alloc_i.first_pc[VaddrWidth-1:PcBits] == '0);
@@ -192,7 +204,7 @@ module cu_uopq_formal
       if (fast_valid_i) begin
         assume (fast_i.from_fast);
         assume (int'(fast_i.ptr.idx) < FtqDepth);
-        assume (fast_i.count <= BlockUopCntWidth'(MaxBlockUops));
+        assume (int'(fast_i.count) <= MaxCount);
         assume (ftq_dist(fast_i.ptr, low_q) >= next_dist);
         assume (ftq_dist(fast_i.ptr, low_q) < FtqDepth);
         assume (fast_i.first_pc[VaddrWidth-1:PcBits] == '0);
@@ -235,10 +247,11 @@ module cu_uopq_formal
           if (deliver_ready_i && deliver_count != '0) begin
             assume (!ftq_younger(deliver_last_owner, squash_i.keep_ptr));
           end
-          // a squash that drops allocated blocks keeps one allocated since the last
-          // flush, whose end the queue noted
-          if (fresh_valid_q && ftq_younger(next_ptr, ftq_inc(squash_i.keep_ptr))) begin
-            assume (!ftq_younger(fresh_ptr_q, squash_i.keep_ptr));
+          // A squash that drops allocated blocks keeps one allocated since the last
+          // flush, whose end the queue noted. We compare distances from the low end,
+          // because the next block can lie a whole FTQ ahead of it.
+          if (fresh_valid_q && next_dist > ftq_dist(ftq_inc(squash_i.keep_ptr), low_q)) begin
+            assume (ftq_dist(squash_i.keep_ptr, low_q) >= ftq_dist(fresh_ptr_q, low_q));
           end
         end
       end

@@ -181,15 +181,17 @@ module cu_uopq_props
       end
 
       // placeholders, filled at once on the fast path
-      if (alloc_fire) begin
-        for (int k = 0; k < MaxBlockUops; k++) begin
-          if (k < int'(offer.count)) begin
-            filled_q[index(tail_q + pos_t'(k))] <= fast_next;
-            fault_q[index(tail_q + pos_t'(k))]  <= fast_next && fast_uops_i[k].uclass == UcFault;
-            owner_q[index(tail_q + pos_t'(k))]  <= offer.ptr;
-            tag_q[index(tail_q + pos_t'(k))]    <= fast_uops_i[k].imm[TagWidth-1:0];
-          end
+      for (int i = 0; i < UopqDepth; i++) begin
+        logic [UopqIdxWidth-1:0] place;
+        place = UopqIdxWidth'(i) - index(tail_q);
+        if (alloc_fire && int'(place) < int'(offer.count)) begin
+          filled_q[i] <= fast_next;
+          fault_q[i]  <= fast_next && fast_uops_i[place].uclass == UcFault;
+          owner_q[i]  <= offer.ptr;
+          tag_q[i]    <= fast_uops_i[place].imm[TagWidth-1:0];
         end
+      end
+      if (alloc_fire) begin
         tail_q               <= tail_q + pos_t'(offer.count);
         end_q[offer.ptr.idx] <= tail_q + pos_t'(offer.count);
         next_q               <= ftq_inc(offer.ptr);
@@ -274,13 +276,16 @@ module cu_uopq_props
     `CU_UOPQ_PROP(DeliverOwner, !deliver_valid_o[n] || deliver_uop_o[n].ftq == lane_owner[n])
   end
 
-  // model check: owners never fall from the head, so a squash drops a suffix
-  for (genvar n = 1; n < UopqDepth; n++) begin : g_owner
-    ftq_ptr_t older;
-    ftq_ptr_t younger;
-    assign older   = owner_q[index(head_q+pos_t'(n-1))];
-    assign younger = owner_q[index(head_q+pos_t'(n))];
-    `CU_UOPQ_PROP(ModelOwnerOrder, !(pos_t'(n) < used) || !ftq_younger(older, younger))
+  // Model check: owners never fall from the head, so a squash drops a suffix. We
+  // compare each slot with the one before it, which is cheaper for the proof than
+  // counting places from the head.
+  for (genvar i = 0; i < UopqDepth; i++) begin : g_owner
+    logic     [UopqIdxWidth-1:0] offset;
+    ftq_ptr_t                    older;
+    assign offset = UopqIdxWidth'(i) - index(head_q);
+    assign older  = owner_q[(i+UopqDepth-1)%UopqDepth];
+    `CU_UOPQ_PROP(ModelOwnerOrder, !(offset != '0 && pos_t'(offset) < used) || !ftq_younger(
+                  older, owner_q[i]))
   end
 
   // model check: a squash splits the queue where the kept block ends, so with

@@ -849,17 +849,27 @@ property`` otherwise.
 
 Each harness has a proof task and a cover task. The FTQ's ``prove`` task
 runs ``abc pdr``, so a passing property holds at every depth. The micro-op
-queue's ``bmc`` task is bounded: ``abc bmc3`` searches every input sequence
-of up to 4 cycles from reset. Within 4 cycles the queue fills (3 cycles),
-eight micro-ops leave at once, the fast path allocates behind an unfilled
-slow-path block and a squash drops allocated blocks, as the cover task shows.
-The head wraps only at 6 cycles, so a wrap is not inside the bound. A depth
-of 6 did not finish within the time-out, and a depth of 4 takes about three
-minutes. ``abc pdr`` did not decide the queue's
-properties within the time limit, with the properties solved together or one
-by one, and ``smtbmc`` did not get past depth 3 in ten minutes on a loaded
-machine, because 32 entries with their filled bits, tags and owners are far
-more state than the FTQ's pointers.
+queue's two proof tasks are bounded. ``abc bmc3`` searches every input
+sequence of up to 4 cycles from reset at 32 entries (``bmc``) and of up to 5
+cycles (steps 0 to 4) at 8 entries (``bmc8``). Within 4 cycles the queue
+fills, eight micro-ops leave at once, the fast path allocates behind an
+unfilled slow-path block and a squash drops allocated blocks, as the cover
+tasks show. The head wraps past the end of the ring with entries behind it
+at step 6 at 32 entries, beyond that bound, and at step 4 at 8 entries,
+inside it. Each further cycle of depth costs several times the one before.
+At 16 entries a depth of 5 took 469 s in one run and ran into the time-out
+in the next, so the wrap is checked at 8 entries.
+
+The queue has no unbounded proof. We tried k-induction (``smtbmc`` with
+yices and bitwuzla, k of 1) with strengthening lemmas in the harness: the
+queue's registers equal the model's, every filled slot holds the model's
+tag, owner and class, owners lie in the live FTQ window, and the noted end
+of every block allocated since the last flush splits the queue by owner. The
+induction step did not finish in 10 to 15 minutes at 32, 16 or 8 entries,
+not even with the queue removed and the model's lemmas alone. ``abc pdr``
+did not finish at 16 entries in 17 minutes either. The lemmas are therefore
+not part of the harness, but they showed two gaps in the interface rules,
+which are now closed (see Results).
 
 The ``cover`` tasks run ``smtbmc`` and must reach every cover point of the
 harness within their depth, which shows that the assumptions leave full
@@ -880,14 +890,25 @@ package gives the shipped 64 and 48.
 =====================  ==================================================
 Harness                Size
 =====================  ==================================================
-``cu_uopq_formal``     32 micro-op queue entries and a window of four FTQ
-                       entries. 32 is the smallest depth at which
-                       ``cu_uopq`` elaborates, because its fast-path lane
-                       select takes five bits of a slot distance.
+``cu_uopq_formal``     32 micro-op queue entries (``bmc``, ``cover``) and 8
+                       (``bmc8``, ``cover8``), each with a window of four FTQ
+                       entries. At 8 entries a block holds at most 8
+                       micro-ops.
 ``cu_ftq_formal``      three FTQ entries, which like 48 is not a power of
                        two, so the wrap and age arithmetic is the shipped
                        one.
 =====================  ==================================================
+
+Below 32 entries ``cu_uopq`` does not elaborate as written, because its
+fast-path lane select takes five bits of a slot distance that has only three
+at 8 entries. For the 8-entry tasks the script passes ``-Wno-range-oob`` to
+``read_slang`` and sets the missing bits to zero (``setundef -zero`` on the
+cells of ``cu_uopq.sv``), which is what a cast of the distance to the lane
+width would give, so the RTL is unchanged. The queue's room check also
+truncates the block count to its pointer width below 16 entries (17 reads
+as 1 at 8 entries), so the harness never offers a block larger than the
+queue. Lanes 8 to 16 of ``fast_uops_i`` are therefore written only in the
+32-entry tasks.
 
 Micro-op queue
 ~~~~~~~~~~~~~~
@@ -937,17 +958,20 @@ with the two checks of the model, shows that exactly the younger blocks
 went.
 
 The interface rules are these. A block is offered from the live FTQ window
-at or after the next block to allocate, with at most 17 micro-ops, and never
-on both paths at once. The fast path's micro-ops carry the block's pointer.
-The decoders write distinct, allocated, unfilled positions with the pointer
-of the position's block. A squash with ``all`` names an allocated block that
-is not committed. A squash without it names a live block and never one older
-than a micro-op already delivered or delivered in its cycle, and when it
-drops allocated blocks it keeps one allocated since the last squash with
-``all`` or reset, because only such a block has its end noted. A block commits
-only after all its micro-ops left. ``first_pc`` and ``exit_pc`` vary only in
-their low four bits, which is enough for the continuity check to match or
-not.
+at or after the next block to allocate, with at most 17 micro-ops and never
+more than the queue holds, and never on both paths at once. The fast path's
+micro-ops carry the block's pointer. The decoders write distinct, allocated,
+unfilled positions with the pointer of the position's block. A squash with
+``all`` names an allocated block that is not committed. A squash without it
+names a live block and never one older than a micro-op already delivered or
+delivered in its cycle, and when it drops allocated blocks it keeps one
+allocated since the last squash with ``all`` or reset, because only such a
+block has its end noted. The harness compares these pointers by their
+distance from the youngest committed block, because the next block to
+allocate can lie a whole FTQ ahead of it, where ``ftq_younger`` cannot tell.
+A block commits only after all its micro-ops left, and not in the cycle of a
+squash that drops it. ``first_pc`` and ``exit_pc`` vary only in their low
+four bits, which is enough for the continuity check to match or not.
 
 Fetch target queue
 ~~~~~~~~~~~~~~~~~~
@@ -989,10 +1013,19 @@ Property               Rule
                        and ``fast_ready_i`` high is offered to both paths, and
                        its slow offer may fall with ``fast_ready_i``)
 ``SlowStaysSlow``      and it is not offered to the fast path then
-``FinalHold``          a final block that waits keeps its pointer and range,
-                       unless a squash comes
-``SteerProgress``      with an entry to steer, no squash and both paths ready, a
+``FinalHold``          a final block that waits keeps its pointer and range and
+                       is offered again, unless a squash comes or its tag read
+                       is lost
+``SteerProgress``      with an entry to steer, no squash, both paths ready and
+                       the tags read (or the block forced to the slow path), a
                        block is steered in that cycle
+``TagsWait``           while ``uc_tags_ready_i`` is low, a block that is not
+                       forced to the slow path is offered to neither path
+``TagsHold``           in the next cycle, unless a squash comes, the same block
+                       is at the steer stage, now from the queue, with the same
+                       start and, when it was final, the same range
+``LookupHeld``         a block that stays at the steer stage is named again on
+                       ``uc_lookup_start_o``, so its tags are read again
 ``TrainValid``         ``train_valid_o`` exactly while committed entries wait
 ``TrainInOrder``       training takes the entries in order
 =====================  ============================================================
@@ -1004,9 +1037,10 @@ it. A commit names a steered block whose final record is in, never one older
 than the last commit, nor one younger than a squash of the same cycle. A
 squash keeps every committed entry. Resolve and continuity pointers name
 live entries, the continuity one a steered entry. The micro-op cache reports
-no hit for a block with a fault status, and its tags are always ready
-(``uc_tags_ready_i`` high), so the cycle in which a tag read lost to a fill
-holds the steer stage is not proved.
+no hit for a block with a fault status. ``uc_tags_ready_i`` is free, and
+the model follows which block is forced to the slow path, by the continuity
+check or by an earlier offer to the slow path alone, because only such a
+block ignores the tags.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1014,7 +1048,7 @@ Cover points
 ==========================  ========================================================
 Cover point                 Reached when
 ==========================  ========================================================
-``QueueFull`` (queue)       all 32 entries are allocated
+``QueueFull`` (queue)       all entries are allocated
 ``DeliverEight``            eight micro-ops leave in one cycle
 ``FastAfterSlow``           the fast path allocates behind an unfilled head entry
 ``PartialSquash``           a squash without ``all`` drops allocated entries
@@ -1026,25 +1060,33 @@ Cover point                 Reached when
 ``TrainFull``               an entry is trained while the queue is full
 ``TailWraps``               train and tail pointers have wrapped with a commit
                             waiting
+``TagsLostThenFast``        a block whose tag read was lost is taken by the fast
+                            path in the next cycle
+``TagsLostThenSlow``        the same, taken by the slow path alone
 ==========================  ========================================================
 
 Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run on an eight-core machine
-that was also running the test suite, 184 s in all.
+with a load of about 13 from other jobs, 229 s in all. Each task
+ran on one core, all six side by side.
 
-=====================  ==================================================
-Task                   Result
-=====================  ==================================================
-``ftq`` ``prove``      all 18 properties proved, unbounded
-``ftq`` ``cover``      all five cover points reached, the deepest
-                       (``TailWraps``) at depth 8
-``uopq`` ``bmc``       no counterexample to depth 4 for any of the 16
-                       properties
-``uopq`` ``cover``     all six cover points reached, the deepest
-                       (``HeadWraps``) at depth 6
-=====================  ==================================================
+=======================  ==================================================  ==========
+Task                     Result                                              Time
+=======================  ==================================================  ==========
+``ftq`` ``prove``        all 21 properties proved, unbounded                 171 s
+``ftq`` ``cover``        all seven cover points reached, the deepest         26 s
+                         (``TailWraps``) at depth 8
+``uopq`` ``bmc``         no counterexample to depth 4 at 32 entries for      224 s
+                         any of the 16 properties
+``uopq`` ``cover``       all six cover points reached at 32 entries, the     212 s
+                         deepest (``HeadWraps``) at depth 6
+``uopq`` ``bmc8``        no counterexample to depth 5 at 8 entries for any   227 s
+                         of the 16 properties
+``uopq`` ``cover8``      all six cover points reached at 8 entries, the      37 s
+                         deepest (``HeadWraps``) at depth 4
+=======================  ==================================================  ==========
 
 The first runs of the FTQ proof found two counterexamples. A provisional
 block whose first instruction is cached is offered to both paths, and with
@@ -1054,8 +1096,13 @@ properties took it for one, so ``SlowHold`` and ``SlowStaysSlow`` failed
 when the slow offer fell with ``fast_ready_i``. :doc:`ftq` ("Path choice")
 allows that, so the properties now leave such a block out. After the steer
 stage learned to hold a block whose tags were lost, ``FinalHold`` and
-``SteerProgress`` failed on a free ``uc_tags_ready_i``, which is now held
-high by assumption.
+``SteerProgress`` failed on a free ``uc_tags_ready_i``, as they still
+expected an offer in the wait cycle. Both now allow the wait, which
+``TagsWait`` and ``TagsHold`` describe, and the input is free. Two planted
+faults in a copy of ``cu_ftq`` showed that the new properties bite: a steer
+stage that ignores the tags fails ``TagsWait`` at depth 1, and one that
+skips a waiting block fails ``TagsHold``, ``LookupHeld`` and
+``SteerPointer``.
 
 Two checks showed that the proofs are not vacuous. An early version of the
 queue harness truncated ``FtqDepth`` to a zero-width comparison, so no block
@@ -1066,8 +1113,16 @@ the cover tasks are part of the target. The bounded check of the queue also
 found a counterexample at depth 3 in a squash that dropped allocated blocks
 while keeping the block before the first one allocated after reset, whose
 end the queue never noted. Recovery never issues such a squash, so it is now
-an interface rule of the harness. The planted fault was not run again
-against the final harness.
+an interface rule of the harness. The lemmas of the induction attempt found
+two more gaps in the rules. The rule above compared the kept block with the
+first fresh one by ``ftq_younger``, which cannot order two pointers a whole
+FTQ apart, so a squash could move the next block back before the fresh one
+after a flush. A commit could also take a block that a squash of the same
+cycle dropped, which happens only to blocks without micro-ops. Both rules
+now use distances and exclude that commit. The planted fault (lane 3 valid
+without its filled bit) was run against the harness at 16 entries: it is
+found at depth 4 (``DeliverLanes`` and ``DeliverCount``) and not at depth 3,
+where no slot behind three filled ones can still be unfilled.
 
 The unit benches ``unit_uopq`` and ``unit_ftq`` pass with the property
 modules bound (``make test``).
@@ -1078,12 +1133,16 @@ What the proofs leave out
 * Only the pointer and order state is proved. Payload fields other than the
   tag, the FTQ pointer and the class of a micro-op, and FTQ fields other than
   the start tag, the length and the flags above, are left out.
-* The queue's properties are bounded at 4 cycles, and ``abc pdr`` did not
-  decide them. A head that wraps is reachable only beyond that bound.
+* The queue's properties are bounded, at 4 cycles at 32 entries and at 5
+  cycles at 8 entries, and neither ``abc pdr`` nor k-induction decided them.
+  A wrapped head is inside the bound only at 8 entries, where blocks hold at
+  most 8 micro-ops.
 * The unit benches never drive the fast path of ``cu_uopq`` or a hit into
-  ``cu_ftq``, so ``FastInOrder``, ``FastProgress`` and the hold properties
-  of the steer stage are checked in simulation only on the slow path. The
-  top-level testbench does not bind the property modules.
+  ``cu_ftq``, and ``unit_ftq`` holds ``uc_tags_ready_i`` high, so
+  ``FastInOrder``, ``FastProgress`` and the hold properties of the steer
+  stage run in simulation only on the slow path, and ``TagsWait`` and
+  ``TagsHold`` never see a lost tag read there. The top-level testbench does
+  not bind the property modules.
 * The recovery arbitration, the slow path and the micro-op cache are not
   proved.
 

@@ -899,16 +899,11 @@ Harness                Size
                        one.
 =====================  ==================================================
 
-Below 32 entries ``cu_uopq`` does not elaborate as written, because its
-fast-path lane select takes five bits of a slot distance that has only three
-at 8 entries. For the 8-entry tasks the script passes ``-Wno-range-oob`` to
-``read_slang`` and sets the missing bits to zero (``setundef -zero`` on the
-cells of ``cu_uopq.sv``), which is what a cast of the distance to the lane
-width would give, so the RTL is unchanged. The queue's room check also
-truncates the block count to its pointer width below 16 entries (17 reads
-as 1 at 8 entries), so the harness never offers a block larger than the
-queue. Lanes 8 to 16 of ``fast_uops_i`` are therefore written only in the
-32-entry tasks.
+The queue's lane select and room check are sized for a block of 17
+micro-ops in any queue depth, so the 8-entry tasks read the shipped RTL as it
+is. A block larger than the queue can never be allocated there, so the harness
+offers blocks of at most 8 micro-ops at that size. Lanes 8 to 16 of
+``fast_uops_i`` are therefore written only in the 32-entry tasks.
 
 Micro-op queue
 ~~~~~~~~~~~~~~

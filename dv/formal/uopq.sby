@@ -26,14 +26,9 @@ cover8: smtbmc yices
 [script]
 bmc: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=32 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
 cover: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=32 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
-# Below 32 entries slang rejects the fast-path lane select of cu_uopq, which
-# takes five bits of a three-bit slot distance at 8 entries. We let it through
-# and set the missing bits to zero, which is what a cast to the lane width gives.
-bmc8: read_slang -Wno-range-oob -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
-cover8: read_slang -Wno-range-oob -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
+bmc8: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
+cover8: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
 prep -top cu_uopq_formal
-bmc8: setundef -zero a:src=cu_uopq.sv:*
-cover8: setundef -zero a:src=cu_uopq.sv:*
 # Cut the micro-op payload down to the bits the properties read before the
 # AIG is built, or the unused fields of every entry dominate the run time. The
 # array words are hidden because the witness of a mapped memory cannot be read

@@ -683,10 +683,9 @@ Cover point                 Hit when
 ``fencei_in_flight``        a ``fence.i`` redirect is presented while
                             ``from_uc`` micro-ops were delivered in that cycle
                             or the one before
-``kill_both``               both windows of a line were delivered from the
-                            micro-op cache, the line left the instruction
-                            cache, and both were next delivered from the slow
-                            path
+``kill_both``               a line with both windows cached is killed, and
+                            each window next comes from the slow path (see
+                            below)
 ``wrong_overflow``          a traced block pushes at return-stack depth 32 and
                             a later back-end redirect squashes it
 ``fast_early_end``          a fast-path block ends at an ordinary instruction
@@ -695,6 +694,32 @@ Cover point                 Hit when
                             whole from the micro-op cache with
                             ``+uc_block_uops`` micro-ops
 ==========================  ================================================
+
+``kill_both`` follows each line through three steps, using the view of the
+instruction cache from "Inclusion".
+
+#. Correct-path micro-ops of both windows of the line are delivered with
+   ``from_uc`` set while the line is held. A request of the line on AR,
+   ``fence.i`` or a reset forgets the windows seen so far.
+#. The line is killed while held: an invalidation handshake names it, or,
+   with ``+uc_evict_known=1``, the eviction rule removes it.
+#. For each of the two windows, the next correct-path micro-op delivered
+   from it has ``from_uc`` clear. A ``from_uc`` micro-op of the window that
+   comes before it ends the record without a count, unless it was still in
+   flight at the kill (no back-end redirect since the kill and fewer than 128
+   micro-ops delivered since).
+
+The point counts once for each line that completes the third step for both
+windows. A ``fence.i`` redirect drops the records open at that moment,
+because the refetch that follows it says nothing about the kill of one line.
+A window is the 32-byte half of the line that holds the first parcel of the
+micro-op. The ``fast path:`` line gives the windows refetched after a kill,
+the lines counted and the records ended by a hit.
+
+For example, in ``uc_kill_inval`` the loop at ``0x8000_0040`` fills both
+windows of its line. After an invalidation of that line, micro-ops read
+before it may still arrive from the micro-op cache. The first iteration read
+after it comes from the slow path and counts the line once.
 
 Two address spaces
 ~~~~~~~~~~~~~~~~~~

@@ -27,6 +27,13 @@ class cu_fast_monitor;
     bit overflow;
   } traced_t;
 
+  // a line that left the instruction cache with both windows cached
+  typedef struct {
+    bit [1:0] waiting;
+    longint cycle;
+    longint uops;
+  } kill_t;
+
   virtual cu_tb_if vif;
   cu_tb_cfg cfg;
   cu_backend backend;
@@ -128,9 +135,11 @@ class cu_fast_monitor;
   int fills_since_read[longint unsigned];
   int evictions_known;
   int kill_checks;
-  bit [1:0] killed_windows[longint unsigned];
+  // windows of each line delivered from the micro-op cache since the line came in
   bit [1:0] cached_windows[longint unsigned];
+  kill_t kills[longint unsigned];
   int kill_both;
+  int kill_hits;
 
   // wrong-path return-stack overflow, from the trace port
   traced_t traced[$];
@@ -212,6 +221,8 @@ class cu_fast_monitor;
     set_lines.delete();
     fills_since_read.delete();
     gone_uops.delete();
+    cached_windows.delete();
+    kills.delete();
     fence_cycle = -1;
     fence_uops = 0;
     last_redirect = -1;
@@ -250,7 +261,16 @@ class cu_fast_monitor;
         uops_delivered - since_uops >= InFlightUops;
   endfunction
 
-  function void line_gone(longint unsigned line);
+  // An invalidation or a known eviction is a kill, which the windows of the
+  // line must follow. A request only proves that the line had gone.
+  function void line_gone(longint unsigned line, bit kill);
+    if (kill && line_present(line) && !kills.exists(line) && cached_windows.exists(line) &&
+        cached_windows[line] == 2'b11) begin
+      kills[line].waiting = 2'b11;
+      kills[line].cycle = now;
+      kills[line].uops = uops_delivered;
+    end
+    cached_windows.delete(line);
     gone_at[line]   = now;
     gone_uops[line] = uops_delivered;
   endfunction
@@ -273,7 +293,7 @@ class cu_fast_monitor;
       fills_since_read[other]++;
       if (fills_since_read[other] == EvictFills && line_present(other)) begin
         evictions_known++;
-        line_gone(other);
+        line_gone(other, 1);
       end
     end
   endfunction
@@ -284,7 +304,7 @@ class cu_fast_monitor;
       ar_line[vif.ar.id] = longint'(vif.ar.addr) >> 6;
       ar_stale[vif.ar.id] = 0;
       ar_error[vif.ar.id] = 0;
-      line_gone(longint'(vif.ar.addr) >> 6);
+      line_gone(longint'(vif.ar.addr) >> 6, 0);
       last_ar_cycle = now;
     end
     if (vif.rvalid && vif.rready) begin
@@ -299,7 +319,7 @@ class cu_fast_monitor;
       longint unsigned line;
       int set;
       line = longint'(vif.inval_addr) >> 6;
-      line_gone(line);
+      line_gone(line, 1);
       foreach (ar_line[i]) if (ar_line[i] == line) ar_stale[i] = 1;
       // a freed way takes the next install, so the counts of the set start again
       set = int'(line % IcacheSets);
@@ -326,26 +346,34 @@ class cu_fast_monitor;
     end
   endfunction
 
-  // windows of a line seen on the fast path, and later refetched after a kill
+  // Both windows of a killed line must next come from the slow path. A hit
+  // before the kill is armed was read before it and is passed over.
   function void note_windows(uop_t u, bit correct);
     longint unsigned pc, line;
     int half;
+    bit armed;
     if (!correct || u.uclass == UcFault) return;
     pc   = longint'(u.pc[47:0]);
     line = pc >> 6;
     half = int'(pc[5]);
-    if (!cached_windows.exists(line)) cached_windows[line] = 2'b00;
-    if (!killed_windows.exists(line)) killed_windows[line] = 2'b00;
-    if (u.from_uc) begin
-      cached_windows[line][half] = 1'b1;
-    end else if (cached_windows[line][half] && line_armed(line)) begin
-      kill_checks++;
-      killed_windows[line][half] = 1'b1;
-      if (killed_windows[line] == 2'b11) begin
-        kill_both++;
-        killed_windows[line] = 2'b00;
-        cached_windows[line] = 2'b00;
+    if (kills.exists(line) && kills[line].waiting[half]) begin
+      armed = (last_redirect >= kills[line].cycle && now > last_redirect) ||
+          uops_delivered - kills[line].uops >= InFlightUops;
+      if (!u.from_uc) begin
+        kill_checks++;
+        kills[line].waiting[half] = 1'b0;
+        if (kills[line].waiting == 2'b00) begin
+          kill_both++;
+          kills.delete(line);
+        end
+      end else if (armed) begin
+        kill_hits++;
+        kills.delete(line);
       end
+    end
+    if (u.from_uc && line_present(line)) begin
+      if (!cached_windows.exists(line)) cached_windows[line] = 2'b00;
+      cached_windows[line][half] = 1'b1;
     end
   endfunction
 
@@ -534,6 +562,9 @@ class cu_fast_monitor;
       if (switch_this_cycle || switch_last_cycle) switch_redirects++;
       if (vif.be_redirect.cause == CauseFenceI) begin
         if (fast_this_cycle || fast_last_cycle) fencei_in_flight++;
+        // a refetch after fence.i says nothing about the kill of one line
+        cached_windows.delete();
+        kills.delete();
         fence_cycle = now;
         fence_uops  = uops_delivered;
         foreach (ar_stale[i]) ar_stale[i] = 1;
@@ -692,8 +723,8 @@ class cu_fast_monitor;
         fast_blocks, slow_blocks, switch_redirects, fencei_in_flight, fast_early_ends);
     if (inclusion != 0)
       $display(
-          "fast path: %0d refetches after a kill checked, %0d lines with both windows killed, %0d evictions known",
-          kill_checks, kill_both, evictions_known);
+          "fast path: %0d windows refetched after a kill, %0d lines with both windows killed, %0d kills with a later hit first, %0d evictions known",
+          kill_checks, kill_both, kill_hits, evictions_known);
     if (resident_to > 0) begin
       $display("fast path: %0d micro-ops checked resident, %0d from the slow path",
                resident_checked, resident_slow);

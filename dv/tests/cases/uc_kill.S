@@ -4,7 +4,7 @@
   .globl _start
 _start:
   nop
-  li s0, 700
+  li s0, 2000
   j loop
 
   .balign 64

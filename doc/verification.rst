@@ -79,6 +79,11 @@ next PC from the log and resolves the instruction.
   or any other instruction with ``pred_taken`` set, is redirected at once.
 * Otherwise the next micro-op decides. If its ``pc`` is not the next logged
   PC, the instruction is redirected with the logged outcome and target.
+* With ``+replay_permille`` a control transfer whose direction was
+  predicted right is redirected anyway, with its own type, outcome and
+  target, as a back end does when it replays younger work. This is the only
+  way a direct ``jal`` reaches the redirect port, because the front end
+  resolves every direct jump itself.
 * ``fence.i`` is redirected with ``CauseFenceI`` to the next instruction.
   With ``+inject_permille`` an ordinary instruction is turned into a
   ``fence.i``, an ``sfence.vma`` with random operands, a ``satp`` write
@@ -122,7 +127,10 @@ Order, with nothing lost or duplicated
   delivered once, in log order. Consecutive correct-path micro-ops must stay
   in one FTQ entry with rising offsets, or move to the next entry after a
   micro-op with ``block_end``. After a redirect the next entry must follow
-  the named one.
+  the named one. An entry may be skipped only when its traced start lies
+  inside the previous instruction, because such a block owns nothing (a
+  false slot on its first parcel, see :doc:`slow_path`). At most two entries
+  are skipped in a row.
 
 Redirect squash and PC
   Nothing from the named block may arrive after the redirect cycle, and the
@@ -257,6 +265,7 @@ Knob                      Effect
 ``redirect_delay_max``    cycles from a decision to the redirect
 ``commit_delay_max``      cycles from a finished block to its commit
 ``inject_permille``       injected ``fence.i``, ``sfence.vma``, ``satp`` writes
+``replay_permille``       redirects at control transfers predicted right
 ``csr_pct``               random register accesses
 ``inval_race_young``      share of racing invalidations aimed at the youngest
                           pending request, which is most often a prefetch
@@ -282,6 +291,14 @@ so the first instruction runs untranslated. The back end then writes
 ``satp`` and redirects to the second instruction with ``priv`` S (U with
 ``+user_mode=1``). For that first instruction the L2 also serves its line at
 its own address.
+
+``+leaf_switch_at=N`` with ``+leaf_level_after`` changes the walker's leaf
+size when the log reaches position ``N``, as if the tables had been rebuilt
+with larger pages. The back end then fences only the page of the next
+instruction (``sfence.vma`` with that address) and redirects to it. The walk
+that follows installs a larger leaf while the ITLB still holds small entries
+of the same region, which :doc:`itlb` drops at install. ``+phys_offset`` must
+be aligned to the larger leaf, so both sizes map every page alike.
 
 Register port
 ~~~~~~~~~~~~~
@@ -443,6 +460,21 @@ Test                              What it checks
                                   ``0x8000_0180`` after every instruction before it
 ``pmp_write_traffic``             PMP writes with their redirects under random traffic
 ``pmp_no_prefetch``               the same in U mode in the ``no_prefetch`` build
+``overlap_streams``               two instruction streams through one ``lui`` that straddles
+                                  the page at ``0x8000_1000``, whose upper half is a ``c.j``
+                                  that the other stream enters directly. The wrong entry
+                                  parcel and the stale taken slot give continuity redirects
+                                  next to predecode early redirects, and blocks that own
+                                  nothing.
+``replay_direct_calls``           direct calls through ``ra`` and ``t0`` and a direct jump,
+                                  with redirects at transfers predicted right
+                                  (``+replay_permille``)
+``paging_leaf_switch``            ``evict`` under Sv39 with 4 KiB leaves that become 2 MiB
+                                  leaves in the second pass, so the ITLB installs a leaf that
+                                  overlaps the entries it holds
+``pred_train_burst``              160 short blocks with a taken branch each, commits held up
+                                  to 300 cycles, so bursts of committed blocks change the
+                                  predictor while it runs
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.

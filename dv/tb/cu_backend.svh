@@ -56,6 +56,7 @@ class cu_backend;
   bit redirect_hit;
   bit fault_seen;
   bit paging_started;
+  bit leaf_switched;
 
   // ordering of correct-path micro-ops
   bit have_prev;
@@ -79,6 +80,7 @@ class cu_backend;
   int redirects;
   int mispredicts;
   int injected;
+  int replays;
   int faults;
   int second_faults_expected;
   int commits;
@@ -105,6 +107,7 @@ class cu_backend;
     this.csr = csr;
     this.cov = cov;
     rng = new(cfg.seed * 7 + 3);
+    leaf_switched = 0;
     reset();
   endfunction
 
@@ -250,6 +253,17 @@ class cu_backend;
     pending.priv = cfg.user_mode != 0 ? PrivU : PrivS;
   endfunction
 
+  // The tables now map the code with leaves of another size. Only the page of
+  // the next instruction is fenced, so its walk installs a leaf that overlaps
+  // the entries the ITLB still holds for the other pages.
+  function void switch_leaves(longint unsigned next_pc);
+    leaf_switched = 1;
+    ptw.level = cfg.leaf_level_after;
+    schedule_from_last(CauseSfenceVma, 0, next_pc);
+    pending.sfence_vaddr_valid = 1'b1;
+    pending.sfence_vaddr = VaddrWidth'(next_pc);
+  endfunction
+
   // PMP entries written at the first instruction, then the privilege of the test
   function void start_pmp(longint unsigned next_pc);
     pmp.setup(log.at(0));
@@ -287,6 +301,10 @@ class cu_backend;
       if (u.pred_taken != taken) begin
         mispredicts++;
         schedule_from_last(CauseMispredict, taken, next_pc);
+      end else if (rng.range(0, 999) < cfg.replay_permille) begin
+        // a back end that replays younger work redirects with the outcome that was predicted
+        replays++;
+        schedule_from_last(CauseMispredict, taken, next_pc);
       end else begin
         check_next = 1;
       end
@@ -308,6 +326,8 @@ class cu_backend;
       start_pmp(next_pc);
     end else if (u.uclass == UcFenceI) begin
       schedule_from_last(CauseFenceI, 0, next_pc);
+    end else if (cfg.leaf_switch_at > 0 && !leaf_switched && pos >= cfg.leaf_switch_at) begin
+      switch_leaves(next_pc);
     end else if (rng.range(0, 999) < cfg.inject_permille) begin
       inject(next_pc);
     end else begin
@@ -419,6 +439,23 @@ class cu_backend;
     wrong_path_checked++;
   endfunction
 
+  // A block that starts inside the previous instruction owns nothing and
+  // delivers no micro-op, so the next block may follow it directly.
+  function bit skips_empty(ftq_ptr_t ptr);
+    ftq_ptr_t skipped;
+    longint unsigned start, prev_end;
+    prev_end = longint'(prev.pc[47:0]) + (prev.rvc ? 2 : 4);
+    skipped  = ftq_inc(prev.ftq);
+    for (int i = 0; i < 2; i++) begin
+      if (!trace.have[trace.key(skipped)]) return 0;
+      start = longint'(trace.records[trace.key(skipped)].start);
+      if (start <= longint'(prev.pc[47:0]) || start >= prev_end) return 0;
+      skipped = ftq_inc(skipped);
+      if (skipped == ptr) return 1;
+    end
+    return 0;
+  endfunction
+
   function void check_order(uop_t u);
     if (!have_prev) return;
     if (u.ftq == prev.ftq) begin
@@ -428,7 +465,7 @@ class cu_backend;
         fail($sformatf(
              "offset %0d after offset %0d in one block: %s", u.offset, prev.offset, uop_text(u)));
     end else begin
-      if (u.ftq != ftq_inc(prev.ftq))
+      if (u.ftq != ftq_inc(prev.ftq) && !(!prev_redirected && skips_empty(u.ftq)))
         fail($sformatf(
              "block %0d.%0d follows block %0d.%0d: %s",
              u.ftq.wrap,
@@ -489,6 +526,7 @@ class cu_backend;
         fail({"second half of ", uop_text(crack_first), " got/expected:", text});
       check_order(u);
       prev = u;
+      cov.sample_uop(u);
       finish_insn(u);
       return;
     end

@@ -252,9 +252,10 @@ class cu_env;
     $display("run: %0d cycles, %0d instructions, %0d micro-ops taken, %0d discarded", cycles,
              backend.insns, backend.uops_total, backend.discarded);
     $display("run: %0d wrong-path micro-ops decoded and checked", backend.wrong_path_checked);
-    $display("run: %0d redirects (%0d mispredicts, %0d injected, %0d faults), %0d commits",
-             backend.redirects, backend.mispredicts, backend.injected, backend.faults,
-             backend.commits);
+    $display(
+        "run: %0d redirects (%0d mispredicts, %0d replays, %0d injected, %0d faults), %0d commits",
+        backend.redirects, backend.mispredicts, backend.replays, backend.injected, backend.faults,
+        backend.commits);
     $display("run: %0d L2 requests, %0d invalidations (%0d aimed at a pending fill), %0d walks",
              l2.requests_seen, l2.inval_count, l2.inval_racing, ptw.walks);
     $display(
@@ -281,6 +282,11 @@ class cu_env;
       fail($sformatf("%0d resets in mid-traffic, %0d asked for", resets_done, cfg.resets_mid));
     if (cfg.expect_second_fault != 0 && backend.second_faults_expected == 0)
       fail($sformatf("no fault micro-op at %h with fault_second set", cfg.expect_second_fault));
+    if (cfg.replay_permille > 0 && backend.replays == 0)
+      fail("no redirect at a control transfer that was predicted right");
+    if (cfg.leaf_switch_at > 0 && !backend.leaf_switched)
+      fail($sformatf("the walker never changed its leaves (log position %0d not reached)",
+                     cfg.leaf_switch_at));
     if (backend.faults < cfg.expect_faults)
       fail($sformatf(
            "%0d fault micro-ops on the correct path, expected at least %0d",

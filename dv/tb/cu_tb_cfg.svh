@@ -20,6 +20,8 @@ class cu_tb_cfg;
   // ahead of the next correct-path instruction
   int inval_every_fill;
   int inval_ahead;
+  // invalidations of the line that the block traced this cycle predicts next
+  int inval_next_pct;
   int check_behind_miss;
 
   // PMP entries set up at the first instruction, the privilege then (0 U,
@@ -31,6 +33,9 @@ class cu_tb_cfg;
   // page walker
   int paging_mode;
   int leaf_level;
+  // from this log position the walker answers with leaves of another size
+  int leaf_switch_at;
+  int leaf_level_after;
   longint unsigned phys_offset;
   int user_mode;
   int lazy_pages;
@@ -44,6 +49,8 @@ class cu_tb_cfg;
   rand int commit_delay_max;
   int inject_permille;
   int csr_pct;
+  // redirects at control transfers that were predicted right
+  int replay_permille;
 
   // run control
   int perf_decode;
@@ -93,18 +100,22 @@ class cu_tb_cfg;
     inval_race_young = 0;
     inval_every_fill = 0;
     inval_ahead = 0;
+    inval_next_pct = 0;
     check_behind_miss = 0;
     pmp_setup = 0;
     pmp_priv = 1;
     pmp_stop_at = 0;
     paging_mode = 0;
     leaf_level = 0;
+    leaf_switch_at = 0;
+    leaf_level_after = 0;
     phys_offset = 0;
     user_mode = 0;
     lazy_pages = 0;
     lazy_access = 0;
     inject_permille = 0;
     csr_pct = 0;
+    replay_permille = 0;
     perf_decode = 0;
     perf_redirect = 0;
     perf_prefetch = 0;
@@ -148,6 +159,7 @@ class cu_tb_cfg;
     get_int("inval_race_young", inval_race_young);
     get_int("inval_every_fill", inval_every_fill);
     get_int("inval_ahead", inval_ahead);
+    get_int("inval_next_pct", inval_next_pct);
     get_int("check_behind_miss", check_behind_miss);
     get_int("pmp_setup", pmp_setup);
     get_int("pmp_priv", pmp_priv);
@@ -155,6 +167,8 @@ class cu_tb_cfg;
     end
     get_int("paging_mode", paging_mode);
     get_int("leaf_level", leaf_level);
+    get_int("leaf_switch_at", leaf_switch_at);
+    get_int("leaf_level_after", leaf_level_after);
     if ($value$plusargs("phys_offset=%h", phys_offset)) begin
     end
     get_int("user_mode", user_mode);
@@ -167,6 +181,7 @@ class cu_tb_cfg;
     get_int("commit_delay_max", commit_delay_max);
     get_int("inject_permille", inject_permille);
     get_int("csr_pct", csr_pct);
+    get_int("replay_permille", replay_permille);
     get_int("perf_decode", perf_decode);
     get_int("perf_redirect", perf_redirect);
     get_int("perf_prefetch", perf_prefetch);
@@ -187,6 +202,7 @@ class cu_tb_cfg;
       stall_pct = 0;
       inval_pct = 0;
       inject_permille = 0;
+      replay_permille = 0;
       csr_pct = 0;
     end
     if (l2_fixed) begin

@@ -472,6 +472,11 @@ Test                              What it checks
 ``paging_leaf_switch``            ``evict`` under Sv39 with 4 KiB leaves that become 2 MiB
                                   leaves in the second pass, so the ITLB installs a leaf that
                                   overlaps the entries it holds
+``inval_fetch_stream``            ``fetch_hits`` in the ``no_uop_cache`` build, a ring of 32
+                                  short blocks over 16 lines, with back-end stalls and
+                                  invalidations of its lines, so that a fetch hit whose line
+                                  is invalidated in its handshake cycle meets a fill that has
+                                  taken the fetch cycle (``StaleRespHeld`` of :doc:`icache`)
 ``pred_train_burst``              160 short blocks with a taken branch each, commits held up
                                   to 300 cycles, so bursts of committed blocks change the
                                   predictor while it runs

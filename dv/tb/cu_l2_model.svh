@@ -194,14 +194,6 @@ class cu_l2_model;
       end
       inval_byte = rng.range(0, 63);
     end
-    if (!inval_busy && cfg.inval_next_pct > 0 && vif.trace_valid && rng.chance(cfg.inval_next_pct))
-    begin
-      // A provisional block is fetched in the cycle its predecessor is traced,
-      // so this often meets the fetch handshake of the line.
-      inval_line = (longint'(vif.trace.target) + phys_offset) >> 6;
-      inval_busy = resident.exists(inval_line) && !line_busy(inval_line);
-      inval_byte = rng.range(0, 63);
-    end
     vif.inval_valid = inval_busy;
     vif.inval_addr  = PaddrWidth'((inval_line << 6) | longint'(inval_byte));
   endfunction

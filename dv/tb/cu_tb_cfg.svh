@@ -20,8 +20,6 @@ class cu_tb_cfg;
   // ahead of the next correct-path instruction
   int inval_every_fill;
   int inval_ahead;
-  // invalidations of the line that the block traced this cycle predicts next
-  int inval_next_pct;
   int check_behind_miss;
 
   // PMP entries set up at the first instruction, the privilege then (0 U,
@@ -100,7 +98,6 @@ class cu_tb_cfg;
     inval_race_young = 0;
     inval_every_fill = 0;
     inval_ahead = 0;
-    inval_next_pct = 0;
     check_behind_miss = 0;
     pmp_setup = 0;
     pmp_priv = 1;
@@ -159,7 +156,6 @@ class cu_tb_cfg;
     get_int("inval_race_young", inval_race_young);
     get_int("inval_every_fill", inval_every_fill);
     get_int("inval_ahead", inval_ahead);
-    get_int("inval_next_pct", inval_next_pct);
     get_int("check_behind_miss", check_behind_miss);
     get_int("pmp_setup", pmp_setup);
     get_int("pmp_priv", pmp_priv);

@@ -301,7 +301,7 @@ class cu_backend;
       if (u.pred_taken != taken) begin
         mispredicts++;
         schedule_from_last(CauseMispredict, taken, next_pc);
-      end else if (rng.range(0, 999) < cfg.replay_permille) begin
+      end else if (cfg.replay_permille > 0 && rng.range(0, 999) < cfg.replay_permille) begin
         // a back end that replays younger work redirects with the outcome that was predicted
         replays++;
         schedule_from_last(CauseMispredict, taken, next_pc);

@@ -476,7 +476,7 @@ Test                              What it checks
                                   short blocks over 16 lines, with back-end stalls and
                                   invalidations of its lines, so that a fetch hit whose line
                                   is invalidated in its handshake cycle meets a fill that has
-                                  taken the fetch cycle (``StaleRespHeld`` of :doc:`icache`)
+                                  taken the fetch cycle (:doc:`icache`, "Kills and old bytes")
 ``pred_train_burst``              160 short blocks with a taken branch each, commits held up
                                   to 300 cycles, so bursts of committed blocks change the
                                   predictor while it runs

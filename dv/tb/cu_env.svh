@@ -285,8 +285,9 @@ class cu_env;
     if (cfg.replay_permille > 0 && backend.replays == 0)
       fail("no redirect at a control transfer that was predicted right");
     if (cfg.leaf_switch_at > 0 && !backend.leaf_switched)
-      fail($sformatf("the walker never changed its leaves (log position %0d not reached)",
-                     cfg.leaf_switch_at));
+      fail($sformatf(
+           "the walker never changed its leaves (log position %0d not reached)", cfg.leaf_switch_at
+           ));
     if (backend.faults < cfg.expect_faults)
       fail($sformatf(
            "%0d fault micro-ops on the correct path, expected at least %0d",

@@ -30,8 +30,8 @@ class cu_fast_monitor;
   // a line that left the instruction cache with both windows cached
   typedef struct {
     bit [1:0] waiting;
-    longint cycle;
-    longint uops;
+    longint   cycle;
+    longint   uops;
   } kill_t;
 
   virtual cu_tb_if vif;

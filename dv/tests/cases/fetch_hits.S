@@ -6,7 +6,7 @@
   .globl _start
 _start:
   nop
-  li s0, 300
+  li s0, 600
   j ring
 
   .balign 64

@@ -558,6 +558,18 @@ areas are the decoder's rarely used encodings (``cu_decoder``,
 ``cu_rvc_expand``), the register unit's writes to locked PMP entries, and a
 target carry down into the next 1 MiB region in ``cu_pred``. No test was added for them yet.
 
+Since that run the tests ``overlap_streams``, ``replay_direct_calls``,
+``paging_leaf_switch``, ``inval_fetch_stream`` and ``pred_train_burst`` were
+added, and the second half of a cracked AMO is now sampled. A later run of
+every top-level test of the four builds with ``COVERAGE=1``, without the unit
+benches, counted 89 passing tests (``uc_k_fp`` failed as a known issue) and
+gave 98.3 % of the lines, 97.0 % of the branches and 181 of 197 cover points.
+Of the 16 points it missed, 14 were hit in the run of the table, where the
+unit benches ran. ``PartialSquash`` of the decoders and ``UpdFull`` of the
+update buffer stay in the known-issues list with the reason why no stimulus
+at the ports reaches them. The unit benches were not run again, so the table
+still gives the earlier figures.
+
 Instrumentation does not change the simulated cycles. Every figure of
 "Measurements" and "Fast path and prediction" was the same with and without
 it. On seven top-level tests the simulation CPU time grew by about 10 % and

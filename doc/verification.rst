@@ -79,6 +79,11 @@ next PC from the log and resolves the instruction.
   or any other instruction with ``pred_taken`` set, is redirected at once.
 * Otherwise the next micro-op decides. If its ``pc`` is not the next logged
   PC, the instruction is redirected with the logged outcome and target.
+* With ``+replay_permille`` a control transfer whose direction was
+  predicted right is redirected anyway, with its own type, outcome and
+  target, as a back end does when it replays younger work. This is the only
+  way a direct ``jal`` reaches the redirect port, because the front end
+  resolves every direct jump itself.
 * ``fence.i`` is redirected with ``CauseFenceI`` to the next instruction.
   With ``+inject_permille`` an ordinary instruction is turned into a
   ``fence.i``, an ``sfence.vma`` with random operands, a ``satp`` write
@@ -122,7 +127,10 @@ Order, with nothing lost or duplicated
   delivered once, in log order. Consecutive correct-path micro-ops must stay
   in one FTQ entry with rising offsets, or move to the next entry after a
   micro-op with ``block_end``. After a redirect the next entry must follow
-  the named one.
+  the named one. An entry may be skipped only when its traced start lies
+  inside the previous instruction, because such a block owns nothing (a
+  false slot on its first parcel, see :doc:`slow_path`). At most two entries
+  are skipped in a row.
 
 Redirect squash and PC
   Nothing from the named block may arrive after the redirect cycle, and the
@@ -257,6 +265,7 @@ Knob                      Effect
 ``redirect_delay_max``    cycles from a decision to the redirect
 ``commit_delay_max``      cycles from a finished block to its commit
 ``inject_permille``       injected ``fence.i``, ``sfence.vma``, ``satp`` writes
+``replay_permille``       redirects at control transfers predicted right
 ``csr_pct``               random register accesses
 ``inval_race_young``      share of racing invalidations aimed at the youngest
                           pending request, which is most often a prefetch
@@ -282,6 +291,14 @@ so the first instruction runs untranslated. The back end then writes
 ``satp`` and redirects to the second instruction with ``priv`` S (U with
 ``+user_mode=1``). For that first instruction the L2 also serves its line at
 its own address.
+
+``+leaf_switch_at=N`` with ``+leaf_level_after`` changes the walker's leaf
+size when the log reaches position ``N``, as if the tables had been rebuilt
+with larger pages. The back end then fences only the page of the next
+instruction (``sfence.vma`` with that address) and redirects to it. The walk
+that follows installs a larger leaf while the ITLB still holds small entries
+of the same region, which :doc:`itlb` drops at install. ``+phys_offset`` must
+be aligned to the larger leaf, so both sizes map every page alike.
 
 Register port
 ~~~~~~~~~~~~~
@@ -443,6 +460,26 @@ Test                              What it checks
                                   ``0x8000_0180`` after every instruction before it
 ``pmp_write_traffic``             PMP writes with their redirects under random traffic
 ``pmp_no_prefetch``               the same in U mode in the ``no_prefetch`` build
+``overlap_streams``               two instruction streams through one ``lui`` that straddles
+                                  the page at ``0x8000_1000``, whose upper half is a ``c.j``
+                                  that the other stream enters directly. The wrong entry
+                                  parcel and the stale taken slot give continuity redirects
+                                  next to predecode early redirects, and blocks that own
+                                  nothing.
+``replay_direct_calls``           direct calls through ``ra`` and ``t0`` and a direct jump,
+                                  with redirects at transfers predicted right
+                                  (``+replay_permille``)
+``paging_leaf_switch``            ``evict`` under Sv39 with 4 KiB leaves that become 2 MiB
+                                  leaves in the second pass, so the ITLB installs a leaf that
+                                  overlaps the entries it holds
+``inval_fetch_stream``            ``fetch_hits`` in the ``no_uop_cache`` build, a ring of 32
+                                  short blocks over 16 lines, with back-end stalls and
+                                  invalidations of its lines, so that a fetch hit whose line
+                                  is invalidated in its handshake cycle meets a fill that has
+                                  taken the fetch cycle (:doc:`icache`, "Kills and old bytes")
+``pred_train_burst``              160 short blocks with a taken branch each, commits held up
+                                  to 300 cycles, so bursts of committed blocks change the
+                                  predictor while it runs
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
@@ -520,6 +557,18 @@ that run are listed in ``dv/tests/known_issues.txt``. The largest uncovered
 areas are the decoder's rarely used encodings (``cu_decoder``,
 ``cu_rvc_expand``), the register unit's writes to locked PMP entries, and a
 target carry down into the next 1 MiB region in ``cu_pred``. No test was added for them yet.
+
+Since that run the tests ``overlap_streams``, ``replay_direct_calls``,
+``paging_leaf_switch``, ``inval_fetch_stream`` and ``pred_train_burst`` were
+added, and the second half of a cracked AMO is now sampled. A later run of
+every top-level test of the four builds with ``COVERAGE=1``, without the unit
+benches, counted 89 passing tests (``uc_k_fp`` failed as a known issue) and
+gave 98.3 % of the lines, 97.0 % of the branches and 181 of 197 cover points.
+Of the 16 points it missed, 14 were hit in the run of the table, where the
+unit benches ran. ``PartialSquash`` of the decoders and ``UpdFull`` of the
+update buffer stay in the known-issues list with the reason why no stimulus
+at the ports reaches them. The unit benches were not run again, so the table
+still gives the earlier figures.
 
 Instrumentation does not change the simulated cycles. Every figure of
 "Measurements" and "Fast path and prediction" was the same with and without
@@ -683,10 +732,9 @@ Cover point                 Hit when
 ``fencei_in_flight``        a ``fence.i`` redirect is presented while
                             ``from_uc`` micro-ops were delivered in that cycle
                             or the one before
-``kill_both``               both windows of a line were delivered from the
-                            micro-op cache, the line left the instruction
-                            cache, and both were next delivered from the slow
-                            path
+``kill_both``               a line with both windows cached is killed, and
+                            each window next comes from the slow path (see
+                            below)
 ``wrong_overflow``          a traced block pushes at return-stack depth 32 and
                             a later back-end redirect squashes it
 ``fast_early_end``          a fast-path block ends at an ordinary instruction
@@ -695,6 +743,32 @@ Cover point                 Hit when
                             whole from the micro-op cache with
                             ``+uc_block_uops`` micro-ops
 ==========================  ================================================
+
+``kill_both`` follows each line through three steps, using the view of the
+instruction cache from "Inclusion".
+
+#. Correct-path micro-ops of both windows of the line are delivered with
+   ``from_uc`` set while the line is held. A request of the line on AR,
+   ``fence.i`` or a reset forgets the windows seen so far.
+#. The line is killed while held: an invalidation handshake names it, or,
+   with ``+uc_evict_known=1``, the eviction rule removes it.
+#. For each of the two windows, the next correct-path micro-op delivered
+   from it has ``from_uc`` clear. A ``from_uc`` micro-op of the window that
+   comes before it ends the record without a count, unless it was still in
+   flight at the kill (no back-end redirect since the kill and fewer than 128
+   micro-ops delivered since).
+
+The point counts once for each line that completes the third step for both
+windows. A ``fence.i`` redirect drops the records open at that moment,
+because the refetch that follows it says nothing about the kill of one line.
+A window is the 32-byte half of the line that holds the first parcel of the
+micro-op. The ``fast path:`` line gives the windows refetched after a kill,
+the lines counted and the records ended by a hit.
+
+For example, in ``uc_kill_inval`` the loop at ``0x8000_0040`` fills both
+windows of its line. After an invalidation of that line, micro-ops read
+before it may still arrive from the micro-op cache. The first iteration read
+after it comes from the slow path and counts the line once.
 
 Two address spaces
 ~~~~~~~~~~~~~~~~~~

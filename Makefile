@@ -4,7 +4,7 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect
 export BUILD
 
-.PHONY: all ci lint elab test formal coverage mutants synth clean
+.PHONY: all ci lint elab test formal coverage mutants synth synth-units clean
 
 all: lint elab test
 
@@ -33,6 +33,10 @@ mutants:
 
 synth:
 	scripts/synth.sh
+
+# every unit on its own, then the top over them and the joined netlists timed
+synth-units:
+	SYNTH_MODE=units scripts/synth.sh
 
 clean:
 	rm -rf $(BUILD)

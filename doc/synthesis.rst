@@ -2,18 +2,76 @@ Synthesis
 =========
 
 We synthesize ``cu_ifu`` with the OpenROAD flow scripts (ORFS) on the ASAP7
-platform, using one design configuration (``syn/config.mk``) and one
-constraint file (``syn/constraint.sdc``) for the whole unit. ``make synth``
-runs ``scripts/synth.sh``, which calls the ORFS ``synth`` step and then
-``syn/timing.tcl`` in OpenROAD on the synthesized database. Every output goes
-to ``build/syn``, and ``$FLOW_HOME`` must point at the ORFS ``flow`` folder.
+platform and time the netlist with OpenSTA inside OpenROAD. There are two
+ways to run it, and both use the design configuration ``syn/config.mk`` and
+the constraint file ``syn/constraint.sdc``:
+
+=====================  ========================================================
+Make target            Run
+=====================  ========================================================
+``make synth``         The whole design is flattened and mapped in one Yosys
+                       process, then timed (``SYNTH_MODE=flat``).
+``make synth-units``   Every unit instantiated in ``cu_ifu`` is mapped in a
+                       run of its own, the top is mapped with the units as
+                       black boxes, and the joined netlists are timed as one
+                       design (``SYNTH_MODE=units``, the bottom-up run).
+=====================  ========================================================
+
+Both call ``scripts/synth.sh``, which runs the ORFS ``synth`` step and then
+``syn/timing.tcl`` in OpenROAD on the result. Every output goes to
+``build/syn``, and ``$FLOW_HOME`` must point at the ORFS ``flow`` folder.
+Synthesis is not part of CI.
 
 The sources are read from ``rtl/cu_ifu.f`` with the slang front end, the
 parameters from ``rtl/builds/default.f`` (another build is picked with
 ``CU_BUILD``), and two defines are set. ``CU_SYNTHESIS`` removes the
 concurrent assertions and ``CU_ASAP7_MACROS`` makes the RAM wrapper use the
-PDK's macros. The script sets ``TMPDIR=/tmp`` and a usable ``TERM`` because
-Yosys's abc otherwise hangs, and ``NUM_CORES`` from ``nproc``.
+PDK's macros. The fill unit's placement checks unroll past slang's default
+limit of 4,000 loop iterations, so the configuration sets
+``--unroll-limit=65536``. The script sets ``TMPDIR=/tmp`` and a usable
+``TERM`` because Yosys's abc otherwise hangs.
+
+Bottom-up run
+-------------
+
+The flattened run does not finish on the current design (see Earlier runs),
+because abc does not end on the roughly 525,000 generic gates of the whole
+unit. The bottom-up run splits the same work into pieces that abc can map.
+``syn/units.mk`` includes ``syn/config.mk`` and changes only what differs
+per part, which is selected with ``CU_PART``:
+
+============  =================================================================
+Part          ORFS settings
+============  =================================================================
+a unit        ``DESIGN_NAME`` is the unit, flattened inside. The build
+              parameters that ``cu_ifu`` passes down are top parameters
+              (``INDIRECT_EN`` for ``cu_pred``, ``UOP_CACHE_EN`` and
+              ``PREFETCH_EN`` for ``cu_csr``).
+``top``       ``cu_ifu`` with every unit in ``SYNTH_BLACKBOXES``. The run
+              stops at the netlist, because the black boxes do not link.
+``joined``    ``SYNTH_NETLIST_FILES`` lists the top and unit netlists, which
+              ORFS loads as one design for timing.
+============  =================================================================
+
+The script starts the top and the units, the largest first, with up to
+``SYNTH_JOBS`` (4) at a time under ``nice``, and each with ``NUM_CORES=1``
+because Yosys and abc use one core. A build without the micro-op cache or
+the prefetcher leaves out the units it does not instantiate. The output of
+each part goes to ``build/syn/<part>.log`` and the ORFS logs and reports to
+the folders of its flow variant (``build/syn/logs/asap7/cu_ifu/<part>``).
+
+slang keeps the black boxes under their own module names, so the instances in
+the top netlist name the unit netlists directly. It does copy each unit's
+parameters onto its instance, though, and the Verilog reader of OpenSTA takes
+no parameter list on an instance. ``syn/top_canonicalize.tcl`` therefore
+removes them from the black-box instances before the top is mapped. The
+values are the build's, and the unit runs use the same ones.
+
+A unit run is timed alone with its port delays removed, so its figure covers
+the paths inside the unit only (register or macro to register or macro).
+The paths between units are timed in the joined netlist with the full
+constraints. Note that abc maps each unit with the clock period alone and
+without its neighbours, and nothing is optimized across a unit boundary.
 
 Memory macros
 -------------
@@ -28,30 +86,41 @@ and a row select registered on each read steers the read data. Unused width
 is tied off on write and dropped on read. Arrays of 4,096 bits or fewer stay
 behavioural and become flops.
 
-================  =========  ============  ===================  ====  ======
-Array             Instances  Words x bits  Macro                Rows  Macros
-================  =========  ============  ===================  ====  ======
-icache data       16         64 x 256      ``fakeram7_64x256``  1     16
-BTB ways          4          1,024 x 104   ``fakeram_256x128``  4     16
-bimodal counters  1          2,048 x 4     ``fakeram_512x8``    4     4
-================  =========  ============  ===================  ====  ======
+=====================  =========  ============  ===================  ===========  ======
+Array                  Instances  Words x bits  Macro                Rows x       Macros
+                                                                     columns
+=====================  =========  ============  ===================  ===========  ======
+I-cache data           16         64 x 256      ``fakeram7_64x256``  1 x 1        16
+BTB ways               4          1,024 x 104   ``fakeram_256x128``  4 x 1        16
+indirect table ways    4          128 x 58      ``fakeram_256x128``  1 x 1        4
+bimodal counters       1          2,048 x 4     ``fakeram_512x8``    4 x 1        4
+TAGE tagged tables     6          1,024 x 17    ``fakeram_512x8``    2 x 3        36
+micro-op cache data    16         32 x 888      ``fakeram7_64x256``  1 x 4        64
+=====================  =========  ============  ===================  ===========  ======
 
-Each tiling is one macro wide. The 36 macros have a Liberty area of
-46,982 um² in total.
+The 140 macros have a Liberty area of 155,791 um² (a LEF footprint of
+159,600 um²). The micro-op cache tags (16 arrays of 32 x 78 bits, 2,496 bits
+each) stay under the limit and are flops. The micro-op cache data uses only
+half the words of its macros, because four 64 x 256 macros with their halos
+cover less area than seven 256 x 128 macros. The tiling was read from the
+bottom-up run (``make synth-units``): from the unit netlists of ``cu_icache``,
+``cu_pred`` and ``cu_tage``, and from the elaborated design of ``cu_uc``,
+whose mapping did not finish.
 
-Yosys also infers seven arrays over 4,096 bits outside the wrapper (the FTQ
-entries at 35,648 bits, the micro-op queue, the MSHR line buffers and the
-even and odd arrays of both tag copies). They are flops by design because
-they are read and written in the same cycle, so the configuration raises
+Yosys also infers arrays over 4,096 bits outside the wrapper (the FTQ
+entries, the micro-op queue, the MSHR line buffers and the even and odd
+arrays of both tag copies). They are flops by design because they are read
+and written in the same cycle, so the configuration raises
 ``SYNTH_MEMORY_MAX_BITS`` to 36,864. With the default of 4,096 the flow
-stops at the memory check.
+stops at the memory check. The FTQ keeps its prediction metadata in an array
+of its own, so that neither of its arrays passes the limit.
 
 For netlist simulation, ``syn/models`` contains a model of each macro,
 written from its pin list, on top of one shared behavioural array
 (``cu_fakeram_model``). Like the wrapper's own model, its output holds the
-last read and is unknown after a write. A random testbench that
-compared the tiled wrapper against a reference array for the three shapes
-above, a 1,000-word BTB variant and a flop-sized array found no mismatch.
+last read and is unknown after a write. A random testbench that compared the
+tiled wrapper against a reference array for the BTB, I-cache data and bimodal
+shapes, a 1,000-word BTB variant and a flop-sized array found no mismatch.
 
 Constraints
 -----------
@@ -77,19 +146,84 @@ The only exception is a false path from ``rst_ni``. The reset net reaches
 every flop unbuffered until placement builds its tree, so its recovery and
 removal checks are left for after placement.
 
-Results
--------
+Results of the bottom-up run
+----------------------------
+
+The bottom-up run of the default build (``make synth-units``) mapped the top
+and 14 of the 15 units. The micro-op cache (``cu_uc``) did not finish: its
+abc mapping of about 280,000 generic gates was stopped after about
+60 minutes of CPU time (2 hours and 11 minutes on a shared machine). Because
+OpenROAD does not link a design with a missing module, the joined netlist was
+not timed, so there is no figure yet for the whole design or for the paths
+between units.
+
+Every unit is timed inside only, with an ideal clock and no wires, at both
+corners. All figures below come from ``make synth-units``. Slack is in ps and
+area in um², including the macros' LEF footprint.
+
+================  =======  ======  ======  ======  ========  ========  =========  ====================================
+Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold (BC)  Worst path inside the unit (WC)
+================  =======  ======  ======  ======  ========  ========  =========  ====================================
+``cu_ftq``        251,492  28,549  0       29,742  +1,229    +2,005    +17        update buffer entry to the training
+                                                                                  register
+``cu_uopq``       354,213  13,151  0       37,885  +1,689    +2,226    +17        head pointer to the next pointer
+``cu_icache``     216,991  29,067  16      53,251  +1,423    +2,100    +17        MSHR fill select to the demand data
+``cu_uc_fill``    151,279  9,865   0       16,548  +188      +1,511    +23        collector lane to the queue's dead
+                                                                                  bits
+``cu_pred``       135,965  19,614  20      45,793  +496      +1,650    +14        update buffer tail to the indirect
+                                                                                  table's counters
+``cu_tage``       178,609  19,471  40      28,880  +1,838    +2,194    +15        tagged table macro to ``p3_taken_o``
+``cu_decode``     55,061   3,596   0       6,488   +786      +1,803    +33        ring head to ``count_q``
+``cu_itlb``       49,894   4,887   0       6,701   +1,233    +2,018    +17        page VPN to the held answer
+``cu_predecode``  42,469   1,532   0       4,806   +704      +1,764    +27        fill register to ``prev_end_q``
+``cu_ras``        22,027   3,591   0       3,011   +1,196    +1,980    +22        allocation pointer to ``top_addr_o``
+``cu_csr``        12,336   2,118   0       1,750   +2,011    +2,395    +19        event counter carry
+``cu_prefetch``   10,915   1,197   0       1,477   +1,868    +2,324    +17        candidate line to the queue
+``cu_recovery``   1,181    8       0       112     +1,972    +2,372    +42        continuity register to itself
+``cu_early_arb``  200      0       0       20      (none)    (none)    (none)     no register inside
+top (``cu_ifu``)  952      239     0       150     (not run) (not run) (not run)  timed only in the joined netlist
+``cu_uc``         (not finished)
+================  =======  ======  ======  ======  ========  ========  =========  ====================================
+
+The worst hold slack of every unit is at the BC corner, and no unit has a
+negative setup or hold slack inside. The finished parts add up to 1,484,003
+cells, 157,885 flops and 76 macros in 236,603 um², without the micro-op
+cache. Total
+negative slack is zero in every unit. The slowest units to map were the fill
+unit (1 hour 45 minutes), the instruction cache (1 hour 11 minutes), the
+TAGE predictor (1 hour 7 minutes) and the micro-op queue (54 minutes),
+each on one core of a shared machine.
+
+Note that a unit run says nothing about the paths that cross a unit boundary,
+such as the restart of the return stack from recovery or the provisional
+dispatch through the ITLB, the FTQ and the cache. These are timed only in the
+joined netlist, and they were the worst paths of the earlier hierarchical
+run.
+
+Known timing failures
+^^^^^^^^^^^^^^^^^^^^^
+
+No path inside a finished unit fails at 360 MHz. The paths between units and
+inside the micro-op cache have not been timed in this run, so the whole
+design is not known to meet timing.
+
+Earlier runs
+------------
 
 The flattened run (``make synth``) passes parsing, elaboration, coarse
 synthesis and the memory check, but its final abc mapping of about 525,000
 generic gates had not finished after 60 minutes with the default script and
-38 minutes with ``ABC_AREA=1``, and both were stopped. The hierarchical run,
-which maps one module at a time, completed in about an hour on three cores::
+38 minutes with ``ABC_AREA=1``, and both were stopped. The hierarchical
+variant of the flattened run maps one module at a time in one Yosys process::
 
    scripts/synth.sh SYNTH_HIERARCHICAL=1
 
+On the design before the micro-op cache, the tagged TAGE tables, the
+indirect table, the prefetcher and PMP were added, and before the redirect
+paths were registered, it completed in about an hour on three cores.
+
 ==========================================  =====================================
-Figure (hierarchical run, default build)    Value
+Figure (hierarchical run, previous design)  Value
 ==========================================  =====================================
 cells                                       1,084,162, of which 119,142 flops
                                             and the 36 macros
@@ -99,9 +233,7 @@ total negative setup slack                  -6,890,504 ps
 worst hold slack                            15 ps
 ==========================================  =====================================
 
-The design does not meet 360 MHz yet. A report of the 3,000 worst endpoints
-(``report_checks -group_path_count 3000 -endpoint_path_count 1``) groups as
-follows.
+Its 3,000 worst endpoints grouped as follows.
 
 ======================  =========  ===========  ====================================
 Endpoints in            Endpoints  Worst slack  Path
@@ -116,79 +248,49 @@ global history          523        -263 ps      restart record into the history 
 tag arrays (both)       2,017      -183 ps      tag write and compare
 ======================  =========  ===========  ====================================
 
-The endpoints beyond the worst 3,000 were not listed. The first path is the
-one the slow-path and return-stack designs named as their tightest: it runs
-from the S2 register through the early redirect, the arbitration and the
-FTQ read into the restart of the return stack in one cycle. The usual fix is
-to register the early redirect and restart a cycle later, which costs one
-cycle on every early redirect but not on back-end redirects. These paths must
-be fixed in the RTL before a release.
+The first path ran from the S2 register through the early redirect, the
+arbitration and the FTQ read into the restart of the return stack in one
+cycle. Since then the back-end ports, the predecode early redirect and the
+continuity redirect reach recovery from registers, and recovery forms the
+return offset and the history pattern from the registered redirect, so that
+path starts from flops. The decode path has also been restructured (see Unit
+runs below).
 
-The figures above are for the design before the micro-op cache, the tagged
-TAGE tables, the indirect table, the prefetcher and PMP were added, and before
-the redirect paths were registered.
+Hierarchical runs of the integrated design did not finish:
 
-Current design
---------------
-
-The back-end ports, the predecode early redirect and the continuity redirect
-now reach recovery from registers, and recovery forms the return offset and
-the history pattern from the registered redirect, so the first path above
-starts from flops. The decode path has been restructured since (see Unit runs
-below).
-
-No synthesis of the current design has finished. A hierarchical run of the
-design before the new units was started and stopped when the machine's other
-builds needed its cores. Three hierarchical runs of the integrated design
-(with the micro-op cache, fill unit, TAGE tables, indirect table, prefetcher
-and PMP) were started:
-
-* The first stopped at the memory check: with the TAGE and indirect metadata
-  the FTQ's entry array had grown to 37,952 bits. The FTQ now keeps its
-  prediction metadata in an array of its own, and the limit stays at 36,864.
-* The second stopped in elaboration, because the fill unit's placement checks
-  unroll past slang's default limit of 4,000 loop iterations. The
-  configuration now sets ``--unroll-limit=65536`` (``SYNTH_SLANG_ARGS``), and
-  ``make elab`` does the same.
+* The first stopped at the memory check, because with the TAGE and indirect
+  metadata the FTQ's entry array had grown to 37,952 bits. The metadata has
+  moved to an array of its own since.
+* The second stopped in elaboration at slang's loop limit, which the
+  configuration now raises.
 * The third passed elaboration and the memory check and was stopped in
-  coarse synthesis before the end of the working session.
+  coarse synthesis.
 * The fourth ran for 73 minutes, into the per-module mapping, and was
   killed by the kernel when the machine ran out of memory under other
   builds.
-* A fifth run, on the design before the decode restructure, the fill
-  writer's split and the stale-fill kill, had mapped 18 modules after two
-  and a half hours on three cores of a loaded machine and had not finished.
-
-The fill unit's writer (``cu_uc_fill_write``) was also timed alone with
-Yosys and OpenSTA at the slow corner, without wires. Its placement logic
-missed 2,778 ps by 11,461 ps in one cycle, by 334 ps after a first split
-into stages and met it with +903 ps after a second. The whole fill unit was
-not synthesized.
-
-Recovery and predecode alone did not finish. The new arrays (micro-op cache tags and data, TAGE tables, indirect table) go
-through ``cu_ram_1p``, and their macro tiling was not checked in a run.
+* The fifth had mapped 18 modules after two and a half hours on three cores
+  of a loaded machine, and the sixth 21 modules after three hours and
+  20 minutes. Neither finished.
 
 Unit runs
 ---------
 
-A unit is synthesized alone with the flow and settings of ``make synth`` and
-the unit as ``DESIGN_NAME``, and timed in the same way (ideal clock, no
-wires). The clock, uncertainty, driver and load are those of
-``syn/constraint.sdc``. The port delays model the unit's neighbours: a port
-fed by a register of another unit arrives at 250 ps and an output has 833 ps,
-except for the ports listed in the table. These configurations are not kept
-in the repository. A netlist is timed again with other port delays without a
-new synthesis, because abc maps with the clock period alone.
+Before the bottom-up run, single units were synthesized with the flow and
+settings of ``make synth`` and timed in the same way, but with port delays
+that model the unit's neighbours. The clock, uncertainty, driver and load
+were those of ``syn/constraint.sdc``. A port fed by a register of another
+unit arrived at 250 ps and an output had 833 ps, except for the ports listed
+in the table. These configurations are not kept in the repository. A netlist
+was timed again with other port delays without a new synthesis, because abc
+maps with the clock period alone.
 
 Note that abc buffers a net of high fanout as a chain of buffers of about ten
 loads each, about 50 ps per buffer, so a select that drives a few hundred
 loads costs about 1 ns before placement. The decoders' ring read was slow for
 that reason.
 
-==================  ==============================  ==========  ==========  ========================
-The ITLB with its two PMP checks was run the same way, with its inputs at
-250 ps and its outputs due at the clock edge.
-
+==================  ==============================  ==========  ==========  ===============================
+Unit                Port delays (ps)                Before      After       Worst path
 ==================  ==============================  ==========  ==========  ===============================
 ``cu_decode``       all at 250 and 833              +119        +643        ring count to the write ports
 ``cu_decode``       ``squash_i`` 1,100,             -163        -178        squash through the count of
@@ -212,39 +314,27 @@ The ITLB with its two PMP checks was run the same way, with its inputs at
                     probe handshake 600                                     from the FTQ data and squash)
 ==================  ==============================  ==========  ==========  ===============================
 
-The ``squash_i`` time of 1,100 ps and the predecode time of 1,300 ps were
-measured in the hierarchical run of the previous design, when recovery still
-arbitrated the unregistered redirect ports. Recovery now forms the squash from
-registers (a pointer compare and two multiplexer levels), so 600 ps is the
-more realistic figure for the current design, and it is the one the decode
-path must meet. The full run will show the real arrival.
-
-For the decoders, the Before column is the netlist of the old decode RTL,
-timed again with each set of port delays, and the After column is the
-restructured RTL. The indirect table and the TAGE table pass
-with margin and were not changed. The prefetcher misses only the assumed
+The figures are slack in ps at the WC corner. For the decoders, the Before
+column is the netlist of the old decode RTL, timed again with each set of
+port delays, and the After column is the restructured RTL. The ``squash_i``
+time of 1,100 ps and the predecode time of 1,300 ps were measured in the
+hierarchical run of the previous design, when recovery still arbitrated the
+unregistered redirect ports. The indirect table and the TAGE table passed
+with margin and were not changed. The prefetcher missed only the assumed
 budget of its FTQ read loop, by 18 ps, and was not changed.
-``cu_tage`` as a whole, ``cu_uc`` with ``cu_uc_read``, ``cu_uc_fill``,
-``cu_uopq`` (for the time its write ports need) and ``cu_pdcheck`` (for the
-real arrival of its lanes) were started, and stopped unfinished when the
-machine ran out of memory. They were not timed.
-=======
-A unit run synthesizes one module with ORFS on ASAP7, using the settings of
-``syn/config.mk`` and a constraint file like ``syn/constraint.sdc`` with the
-input and output delays of the row, and reports timing with OpenROAD at the
-WC corner (ideal clock, no wires). Its configuration lives in the build
-folder, not in the repository.
 
-==================  =========================  ============================  ===========================
-Module              Delays                     Result                        Size
-==================  =========================  ============================  ===========================
-``cu_pmp``          inputs at 0 ps, output     line to ``deny_o`` 755 ps     4,820 cells, 520 um²
-                    due at the clock edge
-``cu_itlb`` with    inputs at 250 ps, outputs  ``ppn0`` at 1,171 ps,         48,013 cells, 6,517 um²
-both ``cu_pmp``     due at the clock edge      ``pmp_deny0`` at 1,650 ps,
-                                               ``pmp_deny1`` at 1,662 ps,
-                                               worst slack +1,065 ps
-==================  =========================  ============================  ===========================
+The ITLB and its PMP checks were run with the inputs at 250 ps (0 ps for
+``cu_pmp`` alone) and the outputs due at the clock edge, at the WC corner.
+
+==================  ============================  ===========================
+Unit                Result                        Size
+==================  ============================  ===========================
+``cu_pmp``          line to ``deny_o`` 755 ps     4,820 cells, 520 um²
+``cu_itlb`` with    ``ppn0`` at 1,171 ps,         48,013 cells, 6,517 um²
+both ``cu_pmp``     ``pmp_deny0`` at 1,650 ps,
+                    ``pmp_deny1`` at 1,662 ps,
+                    worst slack +1,065 ps
+==================  ============================  ===========================
 
 The longest ITLB path starts at the ASID of ``satp_i``, goes through the
 entry compare, the PPN mux and the PMP check of the next line and ends at
@@ -254,9 +344,14 @@ through the P2 mux of the predictor, the FTQ's steer bypass and the aligner's
 request into the cache's bank enables and tag compare, which leaves
 1,066 ps for those units and the cache together.
 
+The fill unit's writer (``cu_uc_fill_write``) was also timed alone with
+Yosys and OpenSTA at the WC corner, without wires. Its placement logic
+missed 2,778 ps by 11,461 ps in one cycle, by 334 ps after a first split
+into stages and met it with +903 ps after a second.
+
 Not run
 -------
 
-Floorplan, placement, clock tree and routing were not run. The netlist has
-not been simulated with the macro models, and only the default build was
-synthesized.
+Floorplan, placement, clock tree and routing were not run, so every figure
+above is for an ideal clock and no wires. The netlist has not been simulated
+with the macro models, and only the default build was synthesized.

@@ -155,7 +155,10 @@ abc mapping of about 280,000 generic gates was stopped after about
 60 minutes of CPU time (2 hours and 11 minutes on a shared machine). Because
 OpenROAD does not link a design with a missing module, the joined netlist was
 not timed, so there is no figure yet for the whole design or for the paths
-between units.
+between units. The parts were started with the same script one at a time
+(``SYNTH_MODE=part scripts/synth.sh <part>``) rather than in one
+``make synth-units``, so that the small units could run while the mapping
+of the micro-op cache was held, and at most four ran at once.
 
 Every unit is timed inside only, with an ideal clock and no wires, at both
 corners. All figures below come from ``make synth-units``. Slack is in ps and
@@ -186,13 +189,12 @@ top (``cu_ifu``)  952      239     0       150     (not run) (not run) (not run)
 ================  =======  ======  ======  ======  ========  ========  =========  ====================================
 
 The worst hold slack of every unit is at the BC corner, and no unit has a
-negative setup or hold slack inside. The finished parts add up to 1,484,003
-cells, 157,885 flops and 76 macros in 236,603 um², without the micro-op
-cache. Total
-negative slack is zero in every unit. The slowest units to map were the fill
-unit (1 hour 45 minutes), the instruction cache (1 hour 11 minutes), the
-TAGE predictor (1 hour 7 minutes) and the micro-op queue (54 minutes),
-each on one core of a shared machine.
+negative setup or hold slack inside. Total negative slack is zero in every
+unit. Without the micro-op cache, the finished parts add up to 1,483,584
+cells, 136,885 flops and 76 macros in 236,614 um². The slowest units to map
+were the fill unit (1 hour 45 minutes), the instruction cache (1 hour
+11 minutes), the TAGE predictor (1 hour 7 minutes) and the micro-op queue
+(54 minutes), each on one core of a shared machine.
 
 Note that a unit run says nothing about the paths that cross a unit boundary,
 such as the restart of the return stack from recovery or the provisional

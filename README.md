@@ -97,6 +97,7 @@ make coverage    # line, branch and cover-point figures of the test run
 make formal      # SymbiYosys: queue order, squash and hand-off at small sizes
 make mutants     # the one-line mutants of dv/mutants/table.tsv
 make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)
+make synth-units # the same, unit by unit in parallel, then timed joined (not in CI)
 ```
 
 The test programs are RV64GC assembly in `dv/tests/cases/`. Spike is not served
@@ -149,15 +150,12 @@ Every failing test and missed cover point is listed in
   back-end redirect of a call.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing of the whole design is not known. The hierarchical synthesis of the
-  previous design gave a worst setup slack of -1,097 ps at 2,778 ps. Since
-  then the back-end ports and every internal redirect reach recovery from
-  registers. In unit runs (`doc/synthesis.rst`) the ITLB with its PMP checks
-  has +1,065 ps of slack, and the restructured decoders +322 ps with the
-  squash arriving at an estimated 600 ps but -178 ps with the 1,100 ps
-  measured on the previous design. The fill unit's writer was timed alone
-  with +903 ps after its placement was split into more stages. No synthesis
-  of the whole current design has finished. Place and route was not run.
+- Timing of the whole design is not known. In the bottom-up run
+  (`make synth-units`, `doc/synthesis.rst`) the top and 14 of the 15 units
+  were mapped, and none has a failing path inside at 360 MHz at either
+  corner (worst +188 ps in the fill unit). The micro-op cache's mapping did
+  not finish, so the joined netlist and the paths between units were not
+  timed. Place and route was not run.
 - The micro-op queue's formal properties are checked to a depth of 4 cycles
   only, and the FTQ's proofs assume the micro-op cache's tags are ready
   (`doc/verification.rst`, "Formal").

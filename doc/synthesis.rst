@@ -153,9 +153,10 @@ The bottom-up run of the default build (``make synth-units``) mapped the top
 and 14 of the 15 units. The micro-op cache (``cu_uc``) did not finish: its
 abc mapping of about 280,000 generic gates was stopped after about
 60 minutes of CPU time (2 hours and 11 minutes on a shared machine). Because
-OpenROAD does not link a design with a missing module, the joined netlist was
-not timed, so there is no figure yet for the whole design or for the paths
-between units. The parts were started with the same script one at a time
+OpenROAD does not link a design with a missing module, the joined netlist of
+``make synth-units`` was not timed, and there is no figure for the whole
+design. The paths between the other units were timed in a partial join
+(below). The parts were started with the same script one at a time
 (``SYNTH_MODE=part scripts/synth.sh <part>``) rather than in one
 ``make synth-units``, so that the small units could run while the mapping
 of the micro-op cache was held, and at most four ran at once.
@@ -164,17 +165,14 @@ Every unit is timed inside only, with an ideal clock and no wires, at both
 corners. All figures below come from ``make synth-units``. Slack is in ps and
 area in um², including the macros' LEF footprint.
 
-================  =======  ======  ======  ======  ========  ========  =========  ====================================
+================  =======  ======  ======  ======  ========  ========  =========  ===================================================
 Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold (BC)  Worst path inside the unit (WC)
-================  =======  ======  ======  ======  ========  ========  =========  ====================================
-``cu_ftq``        251,492  28,549  0       29,742  +1,229    +2,005    +17        update buffer entry to the training
-                                                                                  register
+================  =======  ======  ======  ======  ========  ========  =========  ===================================================
+``cu_ftq``        251,492  28,549  0       29,742  +1,229    +2,005    +17        update buffer entry to the training register
 ``cu_uopq``       354,213  13,151  0       37,885  +1,689    +2,226    +17        head pointer to the next pointer
 ``cu_icache``     216,991  29,067  16      53,251  +1,423    +2,100    +17        MSHR fill select to the demand data
-``cu_uc_fill``    151,279  9,865   0       16,548  +188      +1,511    +23        collector lane to the queue's dead
-                                                                                  bits
-``cu_pred``       135,965  19,614  20      45,793  +496      +1,650    +14        update buffer tail to the indirect
-                                                                                  table's counters
+``cu_uc_fill``    151,279  9,865   0       16,548  +188      +1,511    +23        collector lane to the queue's dead bits
+``cu_pred``       135,965  19,614  20      45,793  +496      +1,650    +14        update buffer tail to the indirect table's counters
 ``cu_tage``       178,609  19,471  40      28,880  +1,838    +2,194    +15        tagged table macro to ``p3_taken_o``
 ``cu_decode``     55,061   3,596   0       6,488   +786      +1,803    +33        ring head to ``count_q``
 ``cu_itlb``       49,894   4,887   0       6,701   +1,233    +2,018    +17        page VPN to the held answer
@@ -183,10 +181,10 @@ Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold (BC)
 ``cu_csr``        12,336   2,118   0       1,750   +2,011    +2,395    +19        event counter carry
 ``cu_prefetch``   10,915   1,197   0       1,477   +1,868    +2,324    +17        candidate line to the queue
 ``cu_recovery``   1,181    8       0       112     +1,972    +2,372    +42        continuity register to itself
-``cu_early_arb``  200      0       0       20      (none)    (none)    (none)     no register inside
-top (``cu_ifu``)  952      239     0       150     (not run) (not run) (not run)  timed only in the joined netlist
-``cu_uc``         (not finished)
-================  =======  ======  ======  ======  ========  ========  =========  ====================================
+``cu_early_arb``  200      0       0       20      none      none      none       no register inside
+top (``cu_ifu``)  952      239     0       150                                    timed only in a join
+``cu_uc``                                                                         mapping stopped, not timed
+================  =======  ======  ======  ======  ========  ========  =========  ===================================================
 
 The worst hold slack of every unit is at the BC corner, and no unit has a
 negative setup or hold slack inside. Total negative slack is zero in every
@@ -202,12 +200,63 @@ dispatch through the ITLB, the FTQ and the cache. These are timed only in the
 joined netlist, and they were the worst paths of the earlier hierarchical
 run.
 
+Partial join
+^^^^^^^^^^^^
+
+To see the paths between units, the top and the 14 finished unit netlists
+were also joined with an empty ``cu_uc`` module (its ports only) and timed
+with ``syn/timing.tcl``. This is the ``joined`` part of ``syn/units.mk``
+with ``FLOW_VARIANT=partial`` and the netlist list given on the command
+line, run by hand and not by a make target. Every path into or out of the
+micro-op cache is missing from it.
+
+=============================  ===================================
+Figure (partial join)          Value
+=============================  ===================================
+cells                          1,483,569, of which 136,885 flops
+                               and 76 macros
+area                           236,614 um² (60,010 um² in macros)
+worst setup slack, WC          -2,469 ps
+total negative setup slack,    -1,553,924 ps
+WC
+worst setup slack, BC          +831 ps
+worst hold slack, WC and BC    +54 ps and +14 ps
+=============================  ===================================
+
 Known timing failures
 ^^^^^^^^^^^^^^^^^^^^^
 
-No path inside a finished unit fails at 360 MHz. The paths between units and
-inside the micro-op cache have not been timed in this run, so the whole
-design is not known to meet timing.
+No path inside a finished unit fails at 360 MHz. The 3,000 worst endpoints
+of the partial join at the WC corner group by the units their paths pass
+through as follows.
+
+=========  ===========  =================================  =====================================
+Endpoints  Worst slack  Units passed                       Worst path
+=========  ===========  =================================  =====================================
+396        -2,469 ps    port, ``cu_csr``                   ``csr_valid_i`` to ``csr_resp_o``
+                                                           through one ``INVx1`` that takes
+                                                           3,416 ps here and 263 ps in the
+                                                           unit run
+769        -361 ps      ``cu_csr``, ``cu_itlb``,           ``satp_o`` through the ITLB answer,
+                        ``cu_pred``, ``cu_ftq``,           the P2 block, the FTQ's steer
+                        ``cu_predecode``, ``cu_icache``,   bypass, the cache request and
+                        ``cu_predecode``, ``cu_uc_fill``   response into the fill unit's
+                                                           collector (``rec_valid_q``)
+651        -241 ps      ``cu_predecode``, ``cu_decode``    ``fill_o`` into the decoders'
+                                                           instruction buffer (``buf_q``)
+1,184      -147 ps      ``cu_pred``, ``cu_ftq``,           update buffer tail through the FTQ
+                        ``cu_ras``                         into the return stack's commit
+                                                           address
+=========  ===========  =================================  =====================================
+
+The first group is most likely not logic depth. The same cell drives four
+loads in both runs, but in the join its net reaches outside ``cu_csr``, and
+abc sized it for the unit alone. The net must be looked at before the RTL is
+changed. The second group is the provisional dispatch that the ITLB unit run
+above warned about, now timed end to end. The other two are single-cycle
+hand-offs between neighbouring units. None of them fails at the BC corner.
+These paths have not been fixed, and paths through the micro-op cache are
+still unknown.
 
 Earlier runs
 ------------

@@ -249,9 +249,10 @@ Endpoints  Worst slack  Units passed                       Worst path
                                                            address
 =========  ===========  =================================  =====================================
 
-The first group is most likely not logic depth. The same cell drives four
-loads in both runs, but in the join its net reaches outside ``cu_csr``, and
-abc sized it for the unit alone. The net must be looked at before the RTL is
+The first group is suspect. Its ``INVx1`` drives the same four loads inside
+``cu_csr`` in both runs, yet it takes 3,416 ps in the join against 263 ps
+alone. The
+delay calculation of that net in the join must be examined before the RTL is
 changed. The second group is the provisional dispatch that the ITLB unit run
 above warned about, now timed end to end. The other two are single-cycle
 hand-offs between neighbouring units. None of them fails at the BC corner.

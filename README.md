@@ -155,8 +155,8 @@ Every failing test and missed cover point is listed in
   were mapped, and none has a failing path inside at 360 MHz at either
   corner (worst +188 ps in the fill unit). The micro-op cache's mapping did
   not finish, so the full join was not timed. A partial join without it
-  fails at the WC corner by up to 2,469 ps on a boundary net of the CSR
-  unit, 361 ps on the provisional dispatch from the ITLB through the FTQ and
+  fails at the WC corner by 2,469 ps on one suspect net of the CSR unit,
+  by 361 ps on the provisional dispatch from the ITLB through the FTQ and
   the cache into the fill unit, 241 ps from predecode into the decoders and
   147 ps from the predictor's update buffer through the FTQ into the return
   stack. These must be fixed in the RTL before a release. Place and route

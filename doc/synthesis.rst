@@ -251,13 +251,12 @@ Endpoints  Worst slack  Units passed                       Worst path
 
 The first group is suspect. Its ``INVx1`` drives the same four loads inside
 ``cu_csr`` in both runs, yet it takes 3,416 ps in the join against 263 ps
-alone. The
-delay calculation of that net in the join must be examined before the RTL is
-changed. The second group is the provisional dispatch that the ITLB unit run
-above warned about, now timed end to end. The other two are single-cycle
-hand-offs between neighbouring units. None of them fails at the BC corner.
-These paths have not been fixed, and paths through the micro-op cache are
-still unknown.
+alone. The delay calculation of that net in the join must be examined before
+the RTL is changed. The second group is the provisional dispatch that the
+ITLB unit run above warned about, now timed end to end. The other two are
+single-cycle hand-offs between neighbouring units. None of them fails at the
+BC corner. These paths have not been fixed, and paths through the micro-op
+cache are still unknown.
 
 Earlier runs
 ------------

@@ -226,8 +226,12 @@ A stale fill serves one block
   In the invalidation modes below, a line whose request is outstanding at an
   invalidation handshake may deliver at most one block before it is
   requested again, since the stale fill serves its waiting demand once and
-  is not installed. A block already being delivered at the handshake is
-  not counted.
+  is not installed. Only blocks traced more than two cycles after the
+  handshake count, because a block traced earlier may have read the line
+  before the handshake and still wait in the queue, and a block already
+  being delivered at the handshake is not counted either. A stale fill that
+  served several blocks traced before the handshake therefore goes unseen by
+  this check.
 
 Prefetch behind a demand miss
   With ``+check_behind_miss=1`` the line of the reset address is the first

@@ -641,7 +641,7 @@ class cu_fast_monitor;
     share = rate_end_uops > rate_start_uops ?
         100.0 * real'(rate_end_fast - rate_start_fast) / real'(rate_end_uops - rate_start_uops) : 0.0;
     $display(
-        "uop cache delivery: %s %0.2f micro-ops per cycle over %0d cycles, %0.0f%% from the micro-op cache (target %0.2f)",
+        "uop cache delivery: %s %0.2f micro-ops per cycle over %0d cycles, %0.0f%% from the micro-op cache (target 6.00, fails below %0.2f)",
         kernel, rate, cycles, share, rate_min);
     if (rate < rate_min) fail($sformatf("uop cache delivery: %s below %0.2f", kernel, rate_min));
   endfunction

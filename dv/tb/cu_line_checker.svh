@@ -26,6 +26,7 @@ class cu_line_checker;
     bit any;
     ftq_ptr_t exempt_ftq;
     bit exempt;
+    longint at;
   } stale_t;
 
   typedef struct {
@@ -34,6 +35,8 @@ class cu_line_checker;
     longint unsigned last_line;
   } traced_t;
 
+  // a block's cache read may start this many cycles before its trace
+  localparam longint TraceLag = 2;
   // blocks traced this many cycles before a miss returns are exempt
   localparam int PrefetchLag = 8;
   // lines past the demand line that must be requested before it returns
@@ -63,6 +66,8 @@ class cu_line_checker;
   longint requested_epoch[longint unsigned];
 
   stale_t stale_lines[longint unsigned];
+  // cycle of the last trace of each FTQ entry
+  longint traced_at[int];
   ftq_ptr_t delivering_ftq;
   bit delivering_valid;
 
@@ -112,6 +117,7 @@ class cu_line_checker;
     requests_since_fence = NumMshrs;
     inval_at.delete();
     stale_lines.delete();
+    traced_at.delete();
     delivering_valid = 0;
     behind_active = cfg.check_behind_miss != 0;
     behind_seen = 0;
@@ -215,7 +221,8 @@ class cu_line_checker;
           last_ftq: '0,
           any: 0,
           exempt_ftq: delivering_ftq,
-          exempt: delivering_valid
+          exempt: delivering_valid,
+          at: now
       };
   endfunction
 
@@ -271,9 +278,12 @@ class cu_line_checker;
              u.pc,
              l << 6
              ));
+      // A block traced before the handshake may have read the line before it
+      // and still be waiting in the queue, so only blocks traced later count.
       if (stale_lines.exists(
               l
-          ) && !(stale_lines[l].exempt && u.ftq == stale_lines[l].exempt_ftq)) begin
+          ) && !(stale_lines[l].exempt && u.ftq == stale_lines[l].exempt_ftq) &&
+          traced_at.exists(int'(u.ftq)) && traced_at[int'(u.ftq)] > stale_lines[l].at + TraceLag) begin
         if (!stale_lines[l].any || stale_lines[l].last_ftq != u.ftq) begin
           stale_lines[l].blocks++;
           stale_lines[l].any = 1;
@@ -301,6 +311,7 @@ class cu_line_checker;
       delivering_ftq   = vif.deliver_uop[$countones(vif.deliver_valid)-1].ftq;
       delivering_valid = 1;
     end
+    if (vif.trace_valid) traced_at[int'(vif.trace.ptr)] = now;
     if (vif.trace_valid && behind_active) begin
       traced_t t;
       t.at = now;

@@ -126,9 +126,9 @@ Each figure comes from one run of `make test` on main, seed as in
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
 check, with coverage collected in the same run. `make formal` proves the
-FTQ's steer and pointer properties unbounded and checks the micro-op queue's
-order, squash and delivery properties to a depth of 4 cycles
-(`doc/verification.rst`). `make mutants` runs the mutant rows marked for CI in
+FTQ's steer, hold and pointer properties unbounded and checks the micro-op
+queue's order, squash and delivery properties to a depth of 4 cycles at 32
+entries and 5 cycles at 8 entries (`doc/verification.rst`). `make mutants` runs the mutant rows marked for CI in
 `dv/mutants/table.tsv` (`doc/mutants.rst`).
 
 ## Known issues
@@ -136,14 +136,10 @@ order, squash and delivery properties to a depth of 4 cycles
 Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
 
-- `uc_kill_inval` and `uc_kill_evict` do not reach their cover point (both
-  windows of a line killed while resident, then refetched). The fast-path
-  monitor counts a refetch only while the line is absent from the
-  instruction cache, which a slow-path delivery can never see, so the test
-  cannot pass as written.
-- Nine cover points of the plan are not hit (`make coverage`), among them a
-  partial squash of the decode buffer, a full update buffer and a
-  back-end redirect of a call.
+- Two cover points of the plan are not hit (`make coverage`): a partial
+  squash of the decode buffer and a full update buffer. As the
+  specification reads, neither can happen, and the known-issues list gives
+  the reason for each.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing of the whole design is not known. In the bottom-up run
@@ -157,9 +153,9 @@ Every failing test and missed cover point is listed in
   147 ps from the predictor's update buffer through the FTQ into the return
   stack. These must be fixed in the RTL before a release. Place and route
   was not run.
-- The micro-op queue's formal properties are checked to a depth of 4 cycles
-  only, and the FTQ's proofs assume the micro-op cache's tags are ready
-  (`doc/verification.rst`, "Formal").
+- The micro-op queue's formal properties are bounded: 4 cycles at 32
+  entries and 5 cycles at 8 entries, where the head wraps. An unbounded
+  proof did not finish (`doc/verification.rst`, "Formal").
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.

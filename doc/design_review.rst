@@ -55,7 +55,7 @@ is in the known issues (``dv/tests/known_issues.txt``).
        requirements'. The kernel suite runs compressed and uncompressed
        loops and reports every figure; a figure below 6.0 is a listed miss.
      - ``uc_norvc17`` (5.67 micro-ops a cycle, bounded as the row says) and
-       ``uc_norvc12`` (5.99, in the known issues).
+       ``uc_norvc12`` (6.00, passing).
    * - Window ranges replace each other. A loop branches over part of window
        W; two fills of W replace each other's chain, so neither stays
        resident.

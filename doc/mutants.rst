@@ -48,8 +48,10 @@ M30  decode  destination of the second half of a cracked AMO              ``amo_
 ===  ======  ===========================================================  ==========================
 
 M17 was proved equivalent with ``scripts/mutants.py prove M17``, which runs
-eqy (a SAT pass, then SymbiYosys with yices to depth 20) on the module with
-and without the change. The proof takes about five minutes on eight cores,
+eqy on the module with and without the change. That proof used a SAT pass,
+then SymbiYosys with yices to depth 20. The script now gives the SAT pass 120
+seconds a partition and hands what it cannot settle to abc pdr, an unbounded
+proof, and M17 was not run again with it. The proof takes about five minutes on eight cores,
 so CI does not repeat it.
 
 One row is waived.
@@ -101,10 +103,13 @@ M36 casts the four start bits of the block to four bits instead of six before
 an addition whose result is six bits wide. SystemVerilog widens both operands
 of the addition to the six bits of the result with zeros, so the two lines
 compute the same value. ``unit_uc`` starts blocks at every parcel of a window
-and sees no difference, cycle for cycle. ``scripts/mutants.py prove M36`` ran
-for 25 minutes on ``cu_uc_read`` and was stopped with 3,178 partitions proved
-equivalent and none failed, so the row is not proved and stays out of CI, a
-survivor without a waiver.
+and sees no difference, cycle for cycle. ``scripts/mutants.py prove M36``
+splits ``cu_uc_read`` into 8,196 partitions. In the latest run SAT proved
+8,157 of them and abc pdr 17 more of the 39 that SAT could not settle in
+120 seconds. On three partitions of the parcel positions pdr did not get
+past its first frame in about 25 minutes, and the run was stopped with
+8,174 partitions proved, none failed and 22 undecided. The row is therefore
+not proved and stays out of CI, a survivor without a waiver.
 
 M50 is waived, the second of the two waivers allowed. The recent-line filter
 is a ring of eight slots that is cleared in the same branch that sets its

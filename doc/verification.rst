@@ -535,44 +535,34 @@ Figures
 ~~~~~~~
 
 The figures below were measured by ``dv/scripts/coverage.py`` (the script of
-``make coverage``) on the data of one ``make test`` run of the whole list on
-an eight-core machine. The three failing tests (``uc_k_fp``,
-``uc_kill_inval``, ``uc_kill_evict``, all known issues) are not counted, so
-94 of the 97 tests are.
+``make coverage``) on the data of one ``make test`` run of the whole list,
+from ``.ci/run`` on an eight-core machine. All 102 tests with coverage data
+passed and are counted.
 
 ===========  ===================  ===================  ============
 Unit         Lines                Branches             Cover points
 ===========  ===================  ===================  ============
 ``decode``   95.3 % (471/494)     96.0 % (48/50)       4 of 5
-``ftq``      100 % (243/243)      100 % (54/54)        17 of 18
-``hist``     99.2 % (397/400)     99.3 % (135/136)     15 of 15
-``icache``   100 % (365/365)      100 % (130/130)      11 of 12
-``itlb``     100 % (301/301)      100 % (106/106)      15 of 16
+``ftq``      100 % (243/243)      100 % (54/54)        18 of 18
+``hist``     99.3 % (431/434)     99.3 % (145/146)     17 of 17
+``icache``   100 % (365/365)      100 % (130/130)      12 of 12
+``itlb``     100 % (301/301)      100 % (106/106)      16 of 16
 ``mem``      100 % (8/8)          100 % (4/4)          none
-``pred``     98.6 % (544/552)     97.7 % (172/176)     13 of 14
+``pred``     98.7 % (551/558)     98.3 % (177/180)     14 of 14
 ``slow``     99.6 % (487/489)     98.6 % (146/148)     19 of 19
 ``uc``       99.7 % (934/937)     98.2 % (277/282)     12 of 12
-testbench                                              80 of 84
-all          99.0 % (3795/3834)   98.7 % (1094/1108)   188 of 197
+top          100 % (45/45)        100 % (22/22)        2 of 2
+testbench                                              84 of 84
+all          99.0 % (3836/3874)   98.8 % (1109/1122)   198 of 199
 ===========  ===================  ===================  ============
 
-Line and branch coverage meet the target. The nine cover points missed in
-that run are listed in ``dv/tests/known_issues.txt``. The largest uncovered
-areas are the decoder's rarely used encodings (``cu_decoder``,
+Line and branch coverage meet the target. The one cover point missed,
+``PartialSquash`` of the decoders, is listed in ``dv/tests/known_issues.txt``
+with the reason why no stimulus at the ports reaches it. The largest
+uncovered areas are the decoder's rarely used encodings (``cu_decoder``,
 ``cu_rvc_expand``), the register unit's writes to locked PMP entries, and a
-target carry down into the next 1 MiB region in ``cu_pred``. No test was added for them yet.
-
-Since that run the tests ``overlap_streams``, ``replay_direct_calls``,
-``paging_leaf_switch``, ``inval_fetch_stream`` and ``pred_train_burst`` were
-added, and the second half of a cracked AMO is now sampled. A later run of
-every top-level test of the four builds with ``COVERAGE=1``, without the unit
-benches, counted 89 passing tests (``uc_k_fp`` failed as a known issue) and
-gave 98.3 % of the lines, 97.0 % of the branches and 181 of 197 cover points.
-Of the 16 points it missed, 14 were hit in the run of the table, where the
-unit benches ran. ``PartialSquash`` of the decoders and ``UpdFull`` of the
-update buffer stay in the known-issues list with the reason why no stimulus
-at the ports reaches them. The unit benches were not run again, so the table
-still gives the earlier figures.
+target carry down into the next 1 MiB region in ``cu_pred``. No test was
+added for them yet.
 
 Instrumentation does not change the simulated cycles. Every figure of
 "Measurements" and "Fast path and prediction" was the same with and without
@@ -645,9 +635,9 @@ R% (target 40%)`` as the pseudo-test ``prefetch_benefit``. It fails when
 either figure is missing, either test failed, ``B`` is zero or the reduction
 is below 40 %.
 
-A figure below its target fails the test. The last full run measured
-5.90 instructions per cycle and a worst redirect latency of 8 cycles, mean
-6.05, over 401 redirects.
+A figure below its target fails the test. The last full run (``make test``
+from ``.ci/run``) measured 7.44 instructions per cycle and a worst redirect
+latency of 7 cycles, mean 6.01, over 186 redirects.
 
 Fast path and prediction
 ------------------------

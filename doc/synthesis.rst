@@ -103,9 +103,8 @@ The 140 macros have a Liberty area of 155,791 um² (a LEF footprint of
 each) stay under the limit and are flops. The micro-op cache data uses only
 half the words of its macros, because four 64 x 256 macros with their halos
 cover less area than seven 256 x 128 macros. The tiling was read from the
-bottom-up run (``make synth-units``): from the unit netlists of ``cu_icache``,
-``cu_pred`` and ``cu_tage``, and from the elaborated design of ``cu_uc``,
-whose mapping did not finish.
+bottom-up run (``make synth-units``), from the unit netlists of
+``cu_icache``, ``cu_pred``, ``cu_tage`` and ``cu_uc``.
 
 Yosys also infers arrays over 4,096 bits outside the wrapper (the FTQ
 entries, the micro-op queue, the MSHR line buffers and the even and odd
@@ -150,49 +149,47 @@ Results of the bottom-up run
 ----------------------------
 
 The bottom-up run of the default build (``make synth-units``) mapped the top
-and 14 of the 15 units. The micro-op cache (``cu_uc``) did not finish: its
-abc mapping of about 280,000 generic gates was stopped after about
-60 minutes of CPU time (2 hours and 11 minutes on a shared machine). Because
-OpenROAD does not link a design with a missing module, the joined netlist of
-``make synth-units`` was not timed, and there is no figure for the whole
-design. The paths between the other units were timed in a partial join
-(below). The parts were started with the same script one at a time
+and all 15 units and timed the joined netlist. It ran on the tree before the
+training change of ``cu_tage`` and ``cu_pred_update`` (the ring of recent
+training results), so those two units were not mapped again after it. The
+parts were started with the same script one at a time
 (``SYNTH_MODE=part scripts/synth.sh <part>``) rather than in one
-``make synth-units``, so that the small units could run while the mapping
-of the micro-op cache was held, and at most four ran at once.
+``make synth-units``, at most four at once on a shared machine. The micro-op
+cache (``cu_uc``) was the slowest: a first mapping was stopped after about
+60 minutes of CPU time, and a second one finished after about 82 minutes of
+abc on one core. The ``joined`` part then timed the whole design.
 
 Every unit is timed inside only, with an ideal clock and no wires, at both
 corners. All figures below come from ``make synth-units``. Slack is in ps and
 area in um², including the macros' LEF footprint.
 
-================  =======  ======  ======  ======  ========  ========  =========  ===================================================
-Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold (BC)  Worst path inside the unit (WC)
-================  =======  ======  ======  ======  ========  ========  =========  ===================================================
-``cu_ftq``        251,492  28,549  0       29,742  +1,229    +2,005    +17        update buffer entry to the training register
-``cu_uopq``       354,213  13,151  0       37,885  +1,689    +2,226    +17        head pointer to the next pointer
-``cu_icache``     216,991  29,067  16      53,251  +1,423    +2,100    +17        MSHR fill select to the demand data
-``cu_uc_fill``    151,279  9,865   0       16,548  +188      +1,511    +23        collector lane to the queue's dead bits
-``cu_pred``       135,965  19,614  20      45,793  +496      +1,650    +14        update buffer tail to the indirect table's counters
-``cu_tage``       178,609  19,471  40      28,880  +1,838    +2,194    +15        tagged table macro to ``p3_taken_o``
-``cu_decode``     55,061   3,596   0       6,488   +786      +1,803    +33        ring head to ``count_q``
-``cu_itlb``       49,894   4,887   0       6,701   +1,233    +2,018    +17        page VPN to the held answer
-``cu_predecode``  42,469   1,532   0       4,806   +704      +1,764    +27        fill register to ``prev_end_q``
-``cu_ras``        22,027   3,591   0       3,011   +1,196    +1,980    +22        allocation pointer to ``top_addr_o``
-``cu_csr``        12,336   2,118   0       1,750   +2,011    +2,395    +19        event counter carry
-``cu_prefetch``   10,915   1,197   0       1,477   +1,868    +2,324    +17        candidate line to the queue
-``cu_recovery``   1,181    8       0       112     +1,972    +2,372    +42        continuity register to itself
-``cu_early_arb``  200      0       0       20      none      none      none       no register inside
-top (``cu_ifu``)  952      239     0       150                                    timed only in a join
-``cu_uc``                                                                         mapping stopped, not timed
-================  =======  ======  ======  ======  ========  ========  =========  ===================================================
+================  =======  ======  ======  =======  ========  ========  =========  ===================================================
+Unit              Cells    Flops   Macros  Area     Setup WC  Setup BC  Hold (BC)  Worst path inside the unit (WC)
+================  =======  ======  ======  =======  ========  ========  =========  ===================================================
+``cu_ftq``        251,492  28,549  0       29,742   +1,229    +2,005    +17        update buffer entry to the training register
+``cu_uopq``       354,213  13,151  0       37,885   +1,689    +2,226    +17        head pointer to the next pointer
+``cu_icache``     216,991  29,067  16      53,251   +1,423    +2,100    +17        MSHR fill select to the demand data
+``cu_uc_fill``    151,279  9,865   0       16,548   +188      +1,511    +23        collector lane to the queue's dead bits
+``cu_pred``       135,965  19,614  20      45,793   +496      +1,650    +14        update buffer tail to the indirect table's counters
+``cu_tage``       178,609  19,471  40      28,880   +1,838    +2,194    +15        tagged table macro to ``p3_taken_o``
+``cu_decode``     55,061   3,596   0       6,488    +786      +1,803    +33        ring head to ``count_q``
+``cu_itlb``       49,894   4,887   0       6,701    +1,233    +2,018    +17        page VPN to the held answer
+``cu_predecode``  42,469   1,532   0       4,806    +704      +1,764    +27        fill register to ``prev_end_q``
+``cu_ras``        22,027   3,591   0       3,011    +1,196    +1,980    +22        allocation pointer to ``top_addr_o``
+``cu_csr``        12,336   2,118   0       1,750    +2,011    +2,395    +19        event counter carry
+``cu_prefetch``   10,915   1,197   0       1,477    +1,868    +2,324    +17        candidate line to the queue
+``cu_recovery``   1,181    8       0       112      +1,972    +2,372    +42        continuity register to itself
+``cu_early_arb``  200      0       0       20       none      none      none       no register inside
+top (``cu_ifu``)  952      239     0       150                                     timed only in a join
+``cu_uc``         496,478  47,446  64      158,871  +91       +1,462    +13        read row register to the lane slot base
+================  =======  ======  ======  =======  ========  ========  =========  ===================================================
 
 The worst hold slack of every unit is at the BC corner, and no unit has a
 negative setup or hold slack inside. Total negative slack is zero in every
-unit. Without the micro-op cache, the finished parts add up to 1,483,584
-cells, 136,885 flops and 76 macros in 236,614 um². The slowest units to map
-were the fill unit (1 hour 45 minutes), the instruction cache (1 hour
-11 minutes), the TAGE predictor (1 hour 7 minutes) and the micro-op queue
-(54 minutes), each on one core of a shared machine.
+unit. The slowest units to map were the micro-op cache, the fill unit
+(1 hour 45 minutes), the instruction cache (1 hour 11 minutes), the TAGE
+predictor (1 hour 7 minutes) and the micro-op queue (54 minutes), each on
+one core of a shared machine.
 
 Note that a unit run says nothing about the paths that cross a unit boundary,
 such as the restart of the return stack from recovery or the provisional
@@ -200,63 +197,53 @@ dispatch through the ITLB, the FTQ and the cache. These are timed only in the
 joined netlist, and they were the worst paths of the earlier hierarchical
 run.
 
-Partial join
-^^^^^^^^^^^^
+Joined netlist
+^^^^^^^^^^^^^^
 
-To see the paths between units, the top and the 14 finished unit netlists
-were also joined with an empty ``cu_uc`` module (its ports only) and timed
-with ``syn/timing.tcl``. This is the ``joined`` part of ``syn/units.mk``
-with ``FLOW_VARIANT=partial`` and the netlist list given on the command
-line, run by hand and not by a make target. Every path into or out of the
-micro-op cache is missing from it.
+The top and the 15 unit netlists are joined and timed with
+``syn/timing.tcl`` at both corners (ideal clock, no wires, data pins only).
 
-=============================  ===================================
-Figure (partial join)          Value
-=============================  ===================================
-cells                          1,483,569, of which 136,885 flops
-                               and 76 macros
-area                           236,614 um² (60,010 um² in macros)
-worst setup slack, WC          -2,469 ps
-total negative setup slack,    -1,553,924 ps
-WC
-worst setup slack, BC          +831 ps
-worst hold slack, WC and BC    +54 ps and +14 ps
-=============================  ===================================
+==============================  ===================================
+Figure (joined, default build)  Value
+==============================  ===================================
+cells                           1,980,047, of which 184,331 flops
+                                and 140 macros
+area                            395,484 um² (159,600 um² in macros)
+worst setup slack, WC           -2,991 ps
+total negative setup slack, WC  -165,278,253 ps
+worst setup slack, BC           -26 ps (total -554 ps)
+worst hold slack, WC and BC     +52 ps and +13 ps
+==============================  ===================================
 
 Known timing failures
 ^^^^^^^^^^^^^^^^^^^^^
 
-No path inside a finished unit fails at 360 MHz. The 3,000 worst endpoints
-of the partial join at the WC corner group by the units their paths pass
-through as follows.
+No path inside a unit fails at 360 MHz. The 3,000 worst endpoints of the
+joined netlist at the WC corner all lie on one path between units, which
+the table splits by its end.
 
-=========  ===========  =================================  =====================================
-Endpoints  Worst slack  Units passed                       Worst path
-=========  ===========  =================================  =====================================
-396        -2,469 ps    port, ``cu_csr``                   ``csr_valid_i`` to ``csr_resp_o``
-                                                           through one ``INVx1`` that takes
-                                                           3,416 ps here and 263 ps in the
-                                                           unit run
-769        -361 ps      ``cu_csr``, ``cu_itlb``,           ``satp_o`` through the ITLB answer,
-                        ``cu_pred``, ``cu_ftq``,           the P2 block, the FTQ's steer
-                        ``cu_predecode``, ``cu_icache``,   bypass, the cache request and
-                        ``cu_predecode``, ``cu_uc_fill``   response into the fill unit's
-                                                           collector (``rec_valid_q``)
-651        -241 ps      ``cu_predecode``, ``cu_decode``    ``fill_o`` into the decoders'
-                                                           instruction buffer (``buf_q``)
-1,184      -147 ps      ``cu_pred``, ``cu_ftq``,           update buffer tail through the FTQ
-                        ``cu_ras``                         into the return stack's commit
-                                                           address
-=========  ===========  =================================  =====================================
+=========  ===========  ====================================  =====================================
+Endpoints  Worst slack  Units passed                          Worst path
+=========  ===========  ====================================  =====================================
+577        -2,991 ps    ``cu_ftq``, ``cu_uc``, ``cu_ftq``,    FTQ steer record (``sp_block_o``)
+                        ``cu_uc``, ``cu_uc_fill``             through the micro-op cache's
+                                                              lookup, back into the FTQ's steer
+                                                              and out again into the fill unit's
+                                                              collector (``queue_dead_q``)
+2,423      -2,956 ps    ``cu_ftq``, ``cu_uc``, ``cu_ftq``,    the same loop ending in the cache's
+                        ``cu_uc``                             tag registers
+=========  ===========  ====================================  =====================================
 
-The first group is suspect. Its ``INVx1`` drives the same four loads inside
-``cu_csr`` in both runs, yet it takes 3,416 ps in the join against 263 ps
-alone. The delay calculation of that net in the join must be examined before
-the RTL is changed. The second group is the provisional dispatch that the
-ITLB unit run above warned about, now timed end to end. The other two are
-single-cycle hand-offs between neighbouring units. None of them fails at the
-BC corner. These paths have not been fixed, and paths through the micro-op
-cache are still unknown.
+This is the combinational path from the FTQ's steer stage through the
+micro-op cache's coverage check and tags-ready answer back into the steer
+decision, and on into the cache and the fill unit, in one cycle. It must be
+cut by a register in the RTL. The partial join of an earlier attempt,
+without the micro-op cache, also failed on the provisional dispatch from
+``satp_o`` through the ITLB, the FTQ and the instruction cache into the
+fill unit (-361 ps), on predecode's fill record into the decoders' buffer
+(-241 ps) and on the update buffer into the return stack's commit address
+(-147 ps). Those paths lie beyond the worst 3,000 endpoints here and were
+not listed again. None of these paths has been fixed yet.
 
 Earlier runs
 ------------
@@ -321,7 +308,8 @@ Hierarchical runs of the integrated design did not finish:
   builds.
 * The fifth had mapped 18 modules after two and a half hours on three cores
   of a loaded machine, and the sixth 21 modules after three hours and
-  20 minutes. Neither finished.
+  20 minutes. Neither finished. A seventh, started beside the bottom-up run,
+  was stopped after an hour to give its cores to the bottom-up run.
 
 Unit runs
 ---------

@@ -141,17 +141,17 @@ Every failing test and missed cover point is listed in
   happen, and the known-issues list gives the reason.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing of the whole design is not known. In the bottom-up run
-  (`make synth-units`, `doc/synthesis.rst`) the top and 14 of the 15 units
-  were mapped, and none has a failing path inside at 360 MHz at either
-  corner (worst +188 ps in the fill unit). The micro-op cache's mapping did
-  not finish, so the full join was not timed. A partial join without it
-  fails at the WC corner by 2,469 ps on one suspect net of the CSR unit,
-  by 361 ps on the provisional dispatch from the ITLB through the FTQ and
-  the cache into the fill unit, 241 ps from predecode into the decoders and
-  147 ps from the predictor's update buffer through the FTQ into the return
-  stack. These must be fixed in the RTL before a release. Place and route
-  was not run.
+- The design does not meet 360 MHz yet. In the bottom-up run
+  (`make synth-units`, `doc/synthesis.rst`, on the tree before the last
+  training change) no unit has a failing path inside at either corner, but
+  the joined netlist of 1,980,047 cells misses the clock by 2,991 ps at the
+  WC corner (26 ps at BC). The worst paths run from the FTQ's steer stage
+  through the micro-op cache's coverage check and tags-ready answer back
+  into the steer decision and on into the cache and the fill unit in one
+  cycle. An earlier partial join also showed the provisional dispatch into
+  the fill unit (-361 ps), predecode into the decoders (-241 ps) and the
+  update buffer into the return stack (-147 ps). These must be fixed in the
+  RTL before a release. Place and route was not run.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

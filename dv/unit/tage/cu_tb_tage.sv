@@ -1004,6 +1004,30 @@ module cu_tb_tage;
     end
   endtask
 
+  // predict a block, then commit it with its conditional slots resolved as
+  // predicted
+  task automatic predict_committed(logic [VaddrWidth-1:0] start, train_t shape, output train_t r);
+    stim_t s;
+    s = quiet();
+    s.p1_valid = 1;
+    s.p1_pc = start;
+    s.p1_fire = 1;
+    step(s);
+    s = quiet();
+    s.p2_fire = 1;
+    step(s);
+    r = train_from(p3_pred);
+    r.entry.slots = shape.entry.slots;
+    for (int k = 0; k < NumSlots; k++) r.entry.slots[k].br_type = BrCond;
+    r.entry.taken = 0;
+    for (int k = NumSlots - 1; k >= 0; k--)
+      if (r.entry.slots[k].valid && p3_pred.taken[k]) begin
+        r.entry.taken = 1;
+        r.entry.taken_slot = 1'(k);
+      end
+    r.entry.resolve = '0;
+  endtask
+
   // A block predicted and committed again and again with the predicted
   // outcome must stop changing anything, as a steady loop does
   task automatic case_steady();
@@ -1016,24 +1040,7 @@ module cu_tb_tage;
       train_t shape = rand_train();
       changes = 0;
       for (int i = 0; i < 24; i++) begin
-        s = quiet();
-        s.p1_valid = 1;
-        s.p1_pc = start;
-        s.p1_fire = 1;
-        step(s);
-        s = quiet();
-        s.p2_fire = 1;
-        step(s);
-        r = train_from(p3_pred);
-        r.entry.slots = shape.entry.slots;
-        for (int k = 0; k < NumSlots; k++) r.entry.slots[k].br_type = BrCond;
-        r.entry.taken = 0;
-        for (int k = NumSlots - 1; k >= 0; k--)
-        if (r.entry.slots[k].valid && p3_pred.taken[k]) begin
-          r.entry.taken = 1;
-          r.entry.taken_slot = 1'(k);
-        end
-        r.entry.resolve = '0;
+        predict_committed(start, shape, r);
         p = model_plan(r.entry);
         s = quiet();
         s.chk = r;
@@ -1060,24 +1067,7 @@ module cu_tb_tage;
     for (int n = 0; n < 16; n++) begin
       logic [VaddrWidth-1:0] start = start_pool[n%StartPool];
       train_t shape = rand_train();
-      s = quiet();
-      s.p1_valid = 1;
-      s.p1_pc = start;
-      s.p1_fire = 1;
-      step(s);
-      s = quiet();
-      s.p2_fire = 1;
-      step(s);
-      r = train_from(p3_pred);
-      r.entry.slots = shape.entry.slots;
-      for (int k = 0; k < NumSlots; k++) r.entry.slots[k].br_type = BrCond;
-      r.entry.taken = 0;
-      for (int k = NumSlots - 1; k >= 0; k--)
-      if (r.entry.slots[k].valid && p3_pred.taken[k]) begin
-        r.entry.taken = 1;
-        r.entry.taken_slot = 1'(k);
-      end
-      r.entry.resolve = '0;
+      predict_committed(start, shape, r);
       stored.delete();
       late_changes = 0;
       for (int i = 0; i < 12; i++) begin

@@ -322,6 +322,16 @@ start builds on that update rather than on what it read at prediction.
 Duplicates that still get through are cleared when a lookup finds two ways
 with one tag.
 
+The training stage holds one block. It takes the next one from the FTQ when
+it is empty or the buffer has room. A block spends one cycle in the stage
+while its record is checked and leaves at the end of it, pushing the record
+if it changes anything. While the buffer is full the block waits, even when
+its record would change nothing. ``train_ready_o`` therefore depends only on
+the stage's valid flop and the buffer count. This matters for timing, because
+the FTQ moves its train pointer and forms the return stack's commit record
+from the handshake in the same cycle. The wait is short, because a full
+buffer steals a prediction cycle (see the next section).
+
 Write arbitration
 ~~~~~~~~~~~~~~~~~
 

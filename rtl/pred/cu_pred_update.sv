@@ -99,6 +99,9 @@ module cu_pred_update
     end
   end
 
+  // The ready must come from flops, because the FTQ walks training and the
+  // return stack's commit off it in the same cycle. The stage therefore
+  // waits while the buffer is full even when its record would change nothing.
   assign train_ready_o = !t1_valid_q || t1_leave;
   assign tage_chk_o    = t1_q;
 
@@ -391,7 +394,7 @@ module cu_pred_update
     push_ind.entry.target = ind_exit_target;
   end
 
-  assign t1_leave = !(btb_change || tage_chk_change_i || ind_write) || !buf_full;
+  assign t1_leave = !buf_full;
   assign t1_push = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
   assign tage_chk_push_o = t1_push;
 
@@ -489,6 +492,7 @@ module cu_pred_update
   // ---------------------------------------------------------------------------
   `CU_ASSERT_STABLE_HS(TrainStable, train_valid_i, train_ready_o, train_i)
   `CU_ASSERT_KNOWN(TrainReadyKnown, train_ready_o)
+  `CU_ASSERT(TrainWaitsOnlyWhenFull, (t1_valid_q && !train_ready_o) |-> buf_full)
   `CU_ASSERT(UpdCountRange, count_q <= UpdCountWidth'(UpdEntries))
   `CU_ASSERT(UpdNoPushWhenFull, buf_full |-> !t1_push)
   `CU_ASSERT(UpdGrantHasWork, grant_o |-> (head_btb.we || head_tage.we || head_ind.we))
@@ -501,6 +505,8 @@ module cu_pred_update
   `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
   `CU_COVER(UpdStarved, grant_o && starved && !p1_idle_i)
   `CU_COVER(UpdFull, buf_full && t1_valid_q)
+  `CU_COVER(UpdFullWaitsUnchanged,
+            buf_full && t1_valid_q && !(btb_change || tage_chk_change_i || ind_write))
   `CU_COVER(UpdForward, t1_push && fwd_hit)
   `CU_COVER(UpdIndWrite, ind_wr_valid_o)
   `CU_COVER(UpdIndWithBtb, ind_wr_valid_o && btb_wr_valid_o)

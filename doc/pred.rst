@@ -184,6 +184,8 @@ Register            Bits   Meaning
 ``top_addr_q``      48     address on top of the speculative stack
 ``commit_base_q``   5      base of the committed stack
 ``commit_depth_q``  6      committed depth, 0 to 32
+``commit_*_q``      51     registered commit record (valid, operation, return
+                           address)
 ``restart_*_q``     113    registered restart record and its valid bit
 ==================  =====  ===================================================
 
@@ -202,8 +204,32 @@ address at depth 0 is zero.
 
 Commit applies the committed call or return to the committed stack. A committed
 call also advances ``free_q`` by one, since the oldest live entry is always the
-one that call allocated. ``full_o`` is high when 32 entries are live, and the
-predictor then holds a pushing block in P3.
+one that call allocated. The commit record is registered on arrival and applied
+in the next cycle, because the FTQ forms it late in its cycle from the training
+handshake, the entry read and a 48-bit add. A call whose record arrives in
+cycle ``C`` therefore still counts as live in ``C + 1``, and its entry is free
+from ``C + 2``. ``full_o`` is high when 32 entries are live, and the predictor
+then holds a pushing block in P3.
+
+The delay changes nothing that P3 or a restart can see, so the repair below
+stays exact:
+
+* While a committed call waits in the register, its entry is still the oldest
+  live one, at the position where the committed stack will write the same
+  address. A pop at that position finds the address in the store until the
+  clock edge that applies the commit, and in the committed stack after it.
+  Both change at that one edge.
+* A committed return changes only the committed depth, which no lookup or
+  restart reads.
+* A restart takes the committed base only when the entry its checkpoint names
+  is already free. A waiting call is older than the restarted block, so its
+  entry is still live and at or below the named one, which is then live too.
+  The committed base is therefore never read while a call waits.
+
+So a restart in the cycle of a commit record or in the cycle after it, and a
+pop below the uncommitted pushes in either cycle, see the same stack as if
+the commit had been applied at once. The assertions ``CommitWaitsInStore``
+and ``RestartBaseSettled`` check the first and third points in every test.
 
 Checkpoint and restart
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -252,8 +278,8 @@ Restart in cycle ``R``                        Stack state visible to P3
 ============================================  ==================================
 no push, or a push with a free entry          from ``R + 2`` (``hold_o`` high
                                               in ``R + 1``)
-push into a full store, first commit of a     from ``C + 2`` (``hold_o`` high
-call older than the block in cycle ``C``      from ``R + 1`` to ``C + 1``)
+push into a full store, first commit of a     from ``C + 3`` (``hold_o`` high
+call older than the block in cycle ``C``      from ``R + 1`` to ``C + 2``)
 ============================================  ==================================
 
 For example, a block X has its checkpoint taken at depth 6 with allocation 100
@@ -278,9 +304,9 @@ into ``g`` has committed, so ``R`` sits at position 3 of the committed stack.
 * The leaf's return is predicted from the top address. Its pop looks for the
   youngest live entry at position 3, finds none, and reads ``R`` from the
   committed stack. The depth goes back to 3 with ``R`` on top.
-* When the call commits, the committed stack writes the leaf's return address
-  at position 4 and ``free_q`` passes allocation ``n``. When the return
-  commits, the committed depth goes back to 3.
+* A cycle after the call commits, the committed stack writes the leaf's
+  return address at position 4 and ``free_q`` passes allocation ``n``. A
+  cycle after the return commits, the committed depth goes back to 3.
 
 After 40 calls the store has been allocated 40 times, wrapping its 32 entries,
 but every entry written was freed before it was reused, and position 3 of the

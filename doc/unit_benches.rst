@@ -33,13 +33,13 @@ uncommitted block on the current path, its operation, the checkpoint that
 ``ckpt_o`` gave for it and a copy of the stack before it. A restart truncates
 the path after the named block, restores that copy and applies the restart's
 operation, so the expected stack after any restart is exact. Live store
-entries are the uncommitted pushes on the path, which gives the expected
-``full_o``.
+entries are the uncommitted pushes on the path, plus a committed push for the
+cycle after its commit, which gives the expected ``full_o``.
 
 A restart is applied in the cycle after it is driven, so the model marks it
 pending and expects ``hold_o`` high from then on. A pending push waits while
-the uncommitted pushes before its block number 32, and each commit of one of
-them counts down. The model clears the restart in the first cycle that
+the live entries before its block number 32, and each commit of one of them
+counts down one cycle after it is driven. The model clears the restart in the first cycle that
 starts with room, and ``hold_o`` must fall in the cycle after. Outputs other
 than ``hold_o`` are compared only while no restart is pending.
 
@@ -53,7 +53,10 @@ pushed into a full store. Directed cases cover a restart push into a full
 store that waits five cycles for a commit, and a wrong path that overflows
 past depth 32, pushes from a restart into the full store and is then
 repaired to an older block, after which every pop down to the committed stack
-is checked.
+is checked. A further case pops the entry of a call whose commit is still
+registered, and restarts in the same cycle as a commit and in the cycle
+after one. The bench holds a pushing P3 block while ``full_o`` is high, as
+the predictor does.
 
 Micro-op queue
 --------------

@@ -7,6 +7,7 @@
 // position below the top, or the committed stack there when no uncommitted push
 // wrote it. A restart is registered and applied a cycle later, or later still
 // when it pushes into a full store, and P3 is held until it has been applied.
+// Commits are registered too and reach the committed stack a cycle later.
 module cu_ras
   import cu_pkg::*;
 (
@@ -66,6 +67,11 @@ module cu_ras
   logic      [    RasEntries-1:0][VaddrWidth-1:0] commit_addr_q;
   ras_pos_t                                       commit_base_q;
   logic      [ RasDepthWidth-1:0]                 commit_depth_q;
+
+  // Registered commit
+  logic                                           commit_valid_q;
+  ras_op_e                                        commit_op_q;
+  logic      [    VaddrWidth-1:0]                 commit_push_addr_q;
 
   // Registered restart
   logic                                           restart_valid_q;
@@ -212,15 +218,39 @@ module cu_ras
     end
   end
 
+  // The commit record comes from the FTQ's training walk late in its cycle,
+  // so it is registered and applied one cycle later. Until then the call's own
+  // store entry stays live with the same address and position, and a pop or a
+  // restart reads the same stack as if the commit had been applied.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      commit_op_q    <= RasNop;
+    end else begin
+      commit_valid_q <= commit_valid_i;
+      if (commit_valid_i) begin
+        commit_op_q <= commit_op_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      commit_push_addr_q <= commit_push_addr_i;
+    end
+  end
+
   // Commit. A committed call frees the oldest live entry, which is always the
   // one that call allocated.
   logic                         commit_push;
   logic                         commit_pop;
   logic     [RasDepthWidth-1:0] commit_depth_d;
   ras_pos_t                     commit_base_d;
+  ras_pos_t                     commit_pos;
+  logic     [ SpecIdxWidth-1:0] oldest_idx;
 
-  assign commit_push = commit_valid_i && (commit_op_i == RasPush);
-  assign commit_pop  = commit_valid_i && (commit_op_i == RasPop);
+  assign commit_push = commit_valid_q && (commit_op_q == RasPush);
+  assign commit_pop  = commit_valid_q && (commit_op_q == RasPop);
   assign free_d      = (commit_push && (alloc_d != free_q)) ? free_q + 1'b1 : free_q;
 
   always_comb begin
@@ -236,6 +266,9 @@ module cu_ras
       commit_depth_d = commit_depth_q - 1'b1;
     end
   end
+
+  assign commit_pos = commit_base_d + PosWidth'(commit_depth_d);
+  assign oldest_idx = free_q[SpecIdxWidth-1:0];
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,7 +299,7 @@ module cu_ras
       entry_base_q[src_alloc[SpecIdxWidth-1:0]] <= push_base;
     end
     if (commit_push) begin
-      commit_addr_q[commit_base_d+PosWidth'(commit_depth_d)] <= commit_push_addr_i;
+      commit_addr_q[commit_pos] <= commit_push_addr_q;
     end
   end
 
@@ -295,6 +328,15 @@ module cu_ras
   // a checkpoint never lies ahead of the allocations or behind the live ones
   `CU_ASSERT(RestartPtrInRange, restart_valid_q |-> (ras_ptr_t'(alloc_q - restart_alloc) <= in_use))
   `CU_ASSERT(CommitPushHasEntry, commit_push |-> (alloc_d != free_q))
+  // A waiting commit changes no lookup: its call's entry is the oldest live
+  // one and matches what the committed stack takes, and a restart that falls
+  // back on the committed base never meets a waiting call.
+  `CU_ASSERT(
+      CommitWaitsInStore,
+      commit_push |-> ((in_use != '0) && (entry_pos_q[oldest_idx] == commit_pos) && (entry_addr_q[oldest_idx] == commit_push_addr_q)))
+  `CU_ASSERT(RestartBaseSettled, (restart_apply && !restart_newest_live) |-> !commit_push)
+  `CU_ASSERT(CommitAppliedNext, commit_valid_i |=> (commit_valid_q && (commit_op_q == $past
+                                (commit_op_i))))
   `CU_ASSERT(RestartExact, (restart_apply && (restart_op_q == RasNop)) |=> ((depth_q == $past
                            (restart_ckpt_q.depth)) && (top_addr_q == $past(restart_ckpt_q.top_addr)
                            ) && (alloc_q == $past(restart_alloc))))
@@ -309,5 +351,8 @@ module cu_ras
   `CU_COVER(CoverRestartWaitEnds, restart_valid_q && !restart_room && commit_push)
   `CU_COVER(CoverRestartBehindWait, restart_valid_i && restart_valid_q && !restart_room)
   `CU_COVER(CoverFull, full_o)
+  `CU_COVER(CoverCommitBesideRestart, commit_push && restart_apply)
+  `CU_COVER(CoverPopOfWaitingCommit,
+            (src_op == RasPop) && pop_found && (pop_idx == oldest_idx) && commit_push)
 
 endmodule

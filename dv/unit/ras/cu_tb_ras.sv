@@ -49,12 +49,18 @@ module cu_tb_ras;
     bit pending_push;
     int pending_live;
     bit apply_now;
+    // A committed push frees its store entry at the second edge after it is
+    // driven, so it counts as live for one more cycle.
+    bit commit_now;
+    bit commit_waiting;
 
     function void reset();
       stack.delete();
       path.delete();
       top_ptr_known = 0;
       pending = 0;
+      commit_now = 0;
+      commit_waiting = 0;
     endfunction
 
     function void apply(ras_op_e op, addr_t addr);
@@ -83,11 +89,18 @@ module cu_tb_ras;
       apply_now = pending && !arriving && !(pending_push && pending_live == RasSpecEntries);
     endfunction
 
+    // store entries of committed pushes that are not yet free
+    function int unfreed();
+      return int'(commit_waiting) + int'(commit_now);
+    endfunction
+
     // called after each rising edge
-    function void end_cycle(bit committed_push);
+    function void end_cycle();
       if (apply_now) pending = 0;
       arriving = 0;
-      if (committed_push) pending_live--;
+      if (commit_waiting) pending_live--;
+      commit_waiting = commit_now;
+      commit_now = 0;
     endfunction
 
     function void p3(ras_op_e op, addr_t addr, ras_ckpt_t ckpt);
@@ -110,7 +123,7 @@ module cu_tb_ras;
       pending = 1;
       arriving = 1;
       pending_push = op == RasPush;
-      pending_live = live(index);
+      pending_live = live(index) + unfreed();
       apply(op, addr);
       top_ptr = b.ckpt.top_ptr + RasPtrWidth'(op == RasPush);
     endfunction
@@ -124,7 +137,6 @@ module cu_tb_ras;
   int unsigned seen_restarts = 0;
   int unsigned seen_waits = 0;
   int unsigned wait_cycles = 0;
-  bit committed_push = 0;
 
   // Watchdog
   always @(posedge clk_i) begin
@@ -184,9 +196,15 @@ module cu_tb_ras;
           model.stack.size(),
           cycle
       );
-    if (full_o !== (model.live() == RasSpecEntries))
+    if (full_o !== (model.live() + model.unfreed() == RasSpecEntries))
       $fatal(
-          1, "%s: full %b with %0d live entries (cycle %0d)", where, full_o, model.live(), cycle
+          1,
+          "%s: full %b with %0d live entries and %0d committed (cycle %0d)",
+          where,
+          full_o,
+          model.live(),
+          model.unfreed(),
+          cycle
       );
     if (model.top_ptr_known && ckpt_o.top_ptr != model.top_ptr)
       $fatal(
@@ -203,8 +221,7 @@ module cu_tb_ras;
     model.begin_cycle();
     wait_cycles += model.pending && !model.arriving && !model.apply_now;
     @(posedge clk_i);
-    model.end_cycle(committed_push);
-    committed_push = 0;
+    model.end_cycle();
     @(negedge clk_i);
   endtask
 
@@ -229,6 +246,12 @@ module cu_tb_ras;
 
   // Single-operation helpers: each checks, drives one cycle and updates the model
   task automatic p3(ras_op_e op, addr_t addr = '0, string where = "p3");
+    // the predictor holds a pushing block while the store is full
+    while (op == RasPush && full_o) begin
+      check({where, ", held on a full store"});
+      idle();
+      step();
+    end
     check(where);
     idle();
     p3_valid_i = 1'b1;
@@ -248,7 +271,7 @@ module cu_tb_ras;
       commit_valid_i = 1'b1;
       commit_op_i = b.op;
       commit_push_addr_i = b.addr;
-      committed_push = b.op == RasPush;
+      model.commit_now = b.op == RasPush;
     end
     step();
     idle();
@@ -435,6 +458,53 @@ module cu_tb_ras;
     check("drained");
   endtask
 
+  // Commits reach the committed stack a cycle late. A pop, a restart in the
+  // same cycle as a commit and a restart in the cycle after one must still
+  // see the committed entries.
+  task automatic case_commit_meets_restart();
+    addr_t addr_a = 48'h0000_7000_0a00;
+    cu_ras_block b;
+    do_reset();
+    @(negedge clk_i);
+    p3(RasPush, addr_a, "call A");
+    p3(RasPush, 48'h0000_7000_0b00, "call B");
+    commit_oldest("commit of call A");
+    p3(RasPop, '0, "return from B while the commit of A waits");
+    if (top_addr_o != addr_a) $fatal(1, "top %h after the return from B, expected A", top_addr_o);
+    p3(RasPop, '0, "return from A as its commit lands");
+    p3(RasPush, 48'h0000_7000_0c00, "wrong-path call C");
+
+    // commit of call B and a restart to the return from B in one cycle
+    check("before the commit beside a restart");
+    idle();
+    b = model.path.pop_front();
+    commit_valid_i = 1'b1;
+    commit_op_i = b.op;
+    commit_push_addr_i = b.addr;
+    model.commit_now = b.op == RasPush;
+    restart_valid_i = 1'b1;
+    restart_ckpt_i = model.path[0].ckpt;
+    restart_op_i = RasPop;
+    restart_push_addr_i = '0;
+    model.restart(0, RasPop, '0);
+    step();
+    idle();
+    settle("restart beside a commit, applying");
+    check("after the restart beside a commit");
+    if (top_addr_o != addr_a) $fatal(1, "top %h after the repair, expected A", top_addr_o);
+
+    // a restart in the cycle after a committed return
+    p3(RasPush, 48'h0000_7000_0e00, "call E");
+    commit_oldest("commit of the return from B");
+    restart(0, RasPush, 48'h0000_7000_0f00, "restart to call E right after a commit");
+    check("after the restart behind a commit");
+    p3(RasPop, '0, "return from F");
+    p3(RasPop, '0, "return from A");
+    check("empty after the returns");
+    while (model.path.size() > 0) commit_oldest();
+    check("drained");
+  endtask
+
   // Random traffic with commits, restarts and a reset in the middle
   task automatic random_traffic();
     int unsigned reset_at = RandomCycles / 2 + ($urandom() % 1000);
@@ -486,7 +556,7 @@ module cu_tb_ras;
           commit_valid_i = 1'b1;
           commit_op_i = b.op;
           commit_push_addr_i = b.addr;
-          committed_push = b.op == RasPush;
+          model.commit_now = b.op == RasPush;
         end
       end
 
@@ -501,7 +571,7 @@ module cu_tb_ras;
       end
 
       if (do_restart) begin
-        seen_waits += op == RasPush && model.live(index) >= RasSpecEntries;
+        seen_waits += op == RasPush && model.live(index) + model.unfreed() >= RasSpecEntries;
         restart_valid_i = 1'b1;
         restart_ckpt_i = model.path[index].ckpt;
         restart_op_i = op;
@@ -536,6 +606,7 @@ module cu_tb_ras;
     case_restart_ops();
     case_restart_into_full();
     case_overflow_then_repair();
+    case_commit_meets_restart();
     random_traffic();
     $display(
         "checks %0d, random cycles full %0d, at depth 32 %0d, restarts %0d, restart pushes into a full store %0d, cycles waited %0d",

@@ -99,9 +99,6 @@ module cu_pred_update
     end
   end
 
-  // The ready must come from flops, because the FTQ walks training and the
-  // return stack's commit off it in the same cycle. The stage therefore
-  // waits while the buffer is full even when its record would change nothing.
   assign train_ready_o = !t1_valid_q || t1_leave;
   assign tage_chk_o    = t1_q;
 
@@ -394,6 +391,9 @@ module cu_pred_update
     push_ind.entry.target = ind_exit_target;
   end
 
+  // The stage waits while the buffer is full even when its record would change
+  // nothing, so that the ready comes from flops. The FTQ walks training and
+  // the return stack's commit off that ready in the same cycle.
   assign t1_leave = !buf_full;
   assign t1_push = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
   assign tage_chk_push_o = t1_push;

@@ -274,9 +274,13 @@ only the source multiplexer and at most two fold steps whose leaving bits come
 from the checkpoint itself (see the history section). The training check
 starts from the registered training stage, compares the bimodal index and the
 provider's index and tag with the eight ring entries and takes the youngest
-match before the counter step. The write starts from registers in the update
-buffer. The ring adds 395 flops (eight entries of 48 bits, their valid bits
-and the pointer). The timing of the new logic has not been synthesized yet.
+match before the counter step. ``chk_change_o`` ends in the update buffer
+and in the ring, because it only decides whether the record is pushed. The
+training handshake with the FTQ does not wait for it (see the next-fetch
+predictor document, section "Training"). The write starts from registers in
+the update buffer. The ring adds 395 flops (eight entries of 48 bits, their
+valid bits and the pointer). The timing of the new logic has not been
+synthesized yet.
 
 Direction-accuracy bounds
 -------------------------

@@ -229,7 +229,7 @@ stays exact:
 So a restart in the cycle of a commit record or in the cycle after it, and a
 pop below the uncommitted pushes in either cycle, see the same stack as if
 the commit had been applied at once. The assertions ``CommitWaitsInStore``
-and ``RestartBaseSettled`` check the first and third points in every test.
+and ``RestartBaseSettled`` check the first and third points.
 
 Checkpoint and restart
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -57,10 +57,18 @@ Lookup and walk
 ---------------
 
 The predictor presents ``req_valid_i`` and ``req_i`` in the cycle the block
-moves into P2. We register the request together with the next page number
-(start VPN plus one) and the canonical checks of both pages, and search the
-registered request at P2. Searching at P2 needs no invalidation of a result
-registered before an install, sfence.vma or ``satp`` write. The timing of a
+moves from P1 into P2. We search the block while it is in P1, from
+``req_i`` (the start page, the next page as start VPN plus one, and the
+canonical checks of both), run the PMP checks on the result and register the
+whole answer. At P2 the answer leaves from these registers, so nothing
+between the ``satp`` and PMP shadows and the FTQ's enqueue is combinational.
+The search key is chosen from registers: while the held request still waits
+for its answer it is searched again, and otherwise the block presented on
+``req_i``. A search is dropped, and made again in the next cycle, when it ran
+in a cycle with a walker response or an ``sfence.vma``, because it may miss
+an entry being installed or hit one being removed. It is also dropped when
+its key was the held request and a new request or ``flush_i`` arrived, or
+when its key was ``req_i`` and ``req_valid_i`` stayed low. The timing of a
 unit run on ASAP7 is given in :doc:`synthesis` (Unit runs).
 
 On a hit of every needed page, ``resp_valid_o`` is high in the cycle after
@@ -69,7 +77,7 @@ the request, as in this example.
 =====  ===============================  =========================================
 Cycle  Input                            Output
 =====  ===============================  =========================================
-0      ``req_valid_i``, start 0x4000F0
+0      ``req_valid_i``, start 0x4000F0  (search of 0x4000F0 registered)
 1      next request may be presented    ``resp_valid_o``, ``ppn0`` of page 0x400
 =====  ===============================  =========================================
 
@@ -86,14 +94,16 @@ with a stable payload until ``ptw_req_ready_i``. It carries the page's VPN and
 ``satp.MODE`` and ``satp.ASID`` at the time of the miss. Only one walk is in
 flight. The walker may answer in the handshake cycle or any later cycle.
 
-A leaf response is installed at the end of the response cycle, and the held
-request finds it in its next search. A crossing block that misses both pages
-therefore takes two walks, the second one starting after the first is
-installed. A walker fault is not installed. It is recorded for the page of
-the held request and answered in the next cycle, provided the walk was made
-for that request and ``satp`` has not changed since. A walk whose request was
-flushed still completes and installs, so a request that misses while another
-walk is in flight waits for it and then searches again.
+A leaf response is installed at the end of the response cycle. The search of
+that cycle is dropped, so the held request finds the new entry in the search
+of the next cycle and is answered two cycles after the response. A crossing
+block that misses both pages therefore takes two walks, the second one
+starting after the first is installed. A walker fault is not installed. It
+is recorded for the page of the held request and answered two cycles after
+the response, provided the walk was made for that request and ``satp`` has
+not changed since. A walk whose request was flushed still completes and
+installs, so a request that misses while another walk is in flight waits for
+it and then searches again.
 
 A 512 GiB Sv48 leaf (``level`` 3) is installed as the 1 GiB page that holds
 the walked address. Its PPN takes VA bits 38:30 in bits 26:18, and
@@ -136,15 +146,17 @@ that the slow path does not fetch from it. For example, a block at
 ``FaultNone``, the PPN of page 0x300, and ``fault1`` ``FaultPage``.
 
 ``satp_i`` and ``priv_i`` are read in every search, so a change applies to
-the next search of the held request and to every later request.
+every search from the cycle it is seen, and to the answers of the cycle
+after. An answer given in the cycle of a change still comes from the
+search before it.
 
 Physical memory protection
 --------------------------
 
-PMP is checked on the physical address of every answer, in the same cycle as
-the search at P2, so the bits enter the FTQ with the translation. ``cu_pmp``
-checks one 64-byte line against the 16 entries, and the ITLB uses two
-copies.
+PMP is checked on the physical address of every search, in the same cycle,
+and the result is registered with the translation, so the bits enter the FTQ
+with it at P2. ``cu_pmp`` checks one 64-byte line against the 16 entries,
+and the ITLB uses two copies.
 
 =============  ==============================================================
 Bit            Line checked
@@ -193,14 +205,15 @@ the other half of the 8 KiB region is allowed in every mode by entry 5.
 
 ``cfg`` and ``pmpaddr`` come straight from the register shadows and
 ``priv_i`` from the privilege register, and all three are read in every
-search. A PMP write therefore applies to the next search of a held request
-and to every later one. ``ev_pmp_deny_o`` pulses in the cycle of the first
-complete answer to a request whose start line is denied.
+search. A PMP write therefore applies to the searches from the cycle it is
+seen, and so to the answers of the cycle after. ``ev_pmp_deny_o`` pulses in
+the cycle of the first complete answer to a request whose start line is
+denied.
 
 The check adds two 50-bit comparisons per entry and a 16-way priority select
-behind the PPN mux of the search, in the cycle that already holds the search,
-which makes the PMP bits the latest outputs of the ITLB (see :doc:`synthesis`,
-Unit runs).
+behind the PPN mux of the search. Both run in P1 and end in the answer
+registers, so the PMP bits are the latest inputs of those registers (see
+:doc:`synthesis`, Unit runs).
 
 sfence.vma
 ----------

@@ -100,9 +100,10 @@ Cycle  Stage           Work
 A      port register   redirect and commit registered
 A+1    recovery, P0    arbitration, FTQ read, squash, next-PC mux: restart,
                        override, micro-BTB target, sequential
-A+2    P1              micro-BTB lookup, BTB, TAGE and indirect RAM read, ITLB search,
+A+2    P1              micro-BTB lookup, BTB, TAGE and indirect RAM read, ITLB search
+                       and PMP check into the ITLB's answer registers,
                        speculative history update from the micro-BTB's guess
-A+3    P2              BTB data, translation, FTQ enqueue, provisional dispatch
+A+3    P2              BTB data, registered translation, FTQ enqueue, provisional dispatch
                        to the slow path and instruction cache RAM read issued
 A+4    P3 and S1       final prediction and override; cache tag compare, way
                        select and align

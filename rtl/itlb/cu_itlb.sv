@@ -1,13 +1,12 @@
 `include "cu_assert.svh"
 
-// Instruction TLB: 48 fully associative entries in flops. The request of the
-// block entering P2 is registered and searched at P2 for its start page and,
-// when the block crosses, the next page. A miss holds the request, walks one
-// page at a time through the walker port, installs the leaf and searches again.
-// The first complete answer is latched and held until the predictor replaces or
-// flushes the request. The PMP check of the start line and of the next line,
-// when a block from that start can reach it, runs on the searched physical
-// pages in the same cycle.
+// Instruction TLB: 48 fully associative entries in flops. The block in P1 is
+// searched for its start page and, when it crosses, the next page, and the PMP
+// check of its start line and next line runs on the searched pages in the same
+// cycle. The result is registered and answers the request at P2, so the answer
+// leaves from flops. A request that misses is held and searched again every
+// cycle while one walk at a time goes through the walker port; the first
+// complete answer is latched until the predictor replaces or flushes it.
 module cu_itlb
   import cu_pkg::*;
 (
@@ -158,6 +157,54 @@ module cu_itlb
   end
 
   // ---------------------------------------------------------------------------
+  // Search key
+  // ---------------------------------------------------------------------------
+  // The held request is searched again while it waits for its answer, and
+  // otherwise the block in P1, which becomes the request when P1 fires. The
+  // choice comes from registers only, because req_valid_i arrives late.
+  logic                                       search_valid_q;
+  logic                                       search_valid_d;
+  logic                                       search_ready_q;
+  logic   [    NumPages-1:0]                  search_miss_q;
+  logic   [    NumPages-1:0][ItlbEntries-1:0] search_hit_q;
+  logic                                       search_second_q;
+  trans_t                                     search_trans_q;
+
+  logic                                       answer_ready;
+  logic                                       key_held;
+  logic                                       walk_resp;
+  logic   [    NumPages-1:0][   VpnWidth-1:0] key_vpn;
+  logic   [    NumPages-1:0]                  key_noncanon;
+  logic   [    NumPages-1:0]                  key_sv39_bad;
+  fault_e [    NumPages-1:0]                  key_walk_fault;
+  logic                                       key_crosses;
+  logic   [LineIdxWidth-1:0]                  key_line_idx;
+  logic                                       key_upper_half;
+
+  assign answer_ready = search_valid_q && search_ready_q;
+  assign key_held = req_valid_q && !done_q && !answer_ready;
+
+  always_comb begin
+    if (key_held) begin
+      key_vpn        = page_vpn_q;
+      key_noncanon   = page_noncanon_q;
+      key_sv39_bad   = page_sv39_bad_q;
+      key_walk_fault = walk_fault_q;
+      key_crosses    = req_crosses_q;
+      key_line_idx   = req_line_idx_q;
+      key_upper_half = req_upper_half_q;
+    end else begin
+      key_vpn        = page_vpn_d;
+      key_noncanon   = page_noncanon_d;
+      key_sv39_bad   = page_sv39_bad_d;
+      key_walk_fault = {NumPages{FaultNone}};
+      key_crosses    = req_i.crosses;
+      key_line_idx   = req_i.start[PageOffsetWidth-1:LineOffsetWidth];
+      key_upper_half = req_i.start[LineOffsetWidth-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Search of both pages
   // ---------------------------------------------------------------------------
   logic bare;
@@ -180,10 +227,9 @@ module cu_itlb
   always_comb begin
     for (int p = 0; p < NumPages; p++) begin
       for (int i = 0; i < ItlbEntries; i++) begin
-        page_hit[p][i] = entry_valid_q[i] &&
-            vpn_match(entry_vpn_q[i], page_vpn_q[p], entry_level_q[i]) &&
-            (entry_global_q[i] || (entry_asid_q[i] == satp_i.asid));
-        page_entry_ppn[p][i] = ppn_merge(entry_ppn_q[i], page_vpn_q[p], entry_level_q[i]);
+        page_hit[p][i] = entry_valid_q[i] && vpn_match(entry_vpn_q[i], key_vpn[p], entry_level_q[i])
+            && (entry_global_q[i] || (entry_asid_q[i] == satp_i.asid));
+        page_entry_ppn[p][i] = ppn_merge(entry_ppn_q[i], key_vpn[p], entry_level_q[i]);
       end
     end
   end
@@ -208,14 +254,14 @@ module cu_itlb
       page_fault[p] = FaultNone;
       page_ppn[p]   = hit_ppn[p];
       if (bare) begin
-        page_ppn[p] = page_vpn_q[p];
-        if (page_vpn_q[p][VpnTopBit] || page_noncanon_q[p]) begin
+        page_ppn[p] = key_vpn[p];
+        if (key_vpn[p][VpnTopBit] || key_noncanon[p]) begin
           page_fault[p] = FaultAccess;
         end
-      end else if (page_noncanon_q[p] || (sv39 && page_sv39_bad_q[p])) begin
+      end else if (key_noncanon[p] || (sv39 && key_sv39_bad[p])) begin
         page_fault[p] = FaultPage;
-      end else if (walk_fault_q[p] != FaultNone) begin
-        page_fault[p] = walk_fault_q[p];
+      end else if (key_walk_fault[p] != FaultNone) begin
+        page_fault[p] = key_walk_fault[p];
       end else if (|page_hit[p]) begin
         if (!page_exec[p] || !page_accessed[p] ||
             ((priv_i == PrivS) && page_user[p]) ||
@@ -232,21 +278,20 @@ module cu_itlb
   end
 
   // ---------------------------------------------------------------------------
-  // Answer
+  // Search result
   // ---------------------------------------------------------------------------
   logic   second_needed;
-  logic   answer_ready;
+  logic   search_ready;
   logic   answer;
-  trans_t answer_trans;
+  trans_t search_trans;
 
   // a faulting start page ends the block at its first instruction, so the next
   // page is not translated and carries the same fault to keep it from being fetched
-  assign second_needed = req_crosses_q && (page_fault[0] == FaultNone);
-  assign answer_ready = page_ready[0] && (!second_needed || page_ready[1]);
-  assign answer = req_valid_q && !done_q && answer_ready;
+  assign second_needed = key_crosses && (page_fault[0] == FaultNone);
+  assign search_ready  = page_ready[0] && (!second_needed || page_ready[1]);
 
-  assign page_miss[0] = !page_ready[0];
-  assign page_miss[1] = page_ready[0] && second_needed && !page_ready[1];
+  assign page_miss[0]  = !page_ready[0];
+  assign page_miss[1]  = page_ready[0] && second_needed && !page_ready[1];
 
   // PMP on the start line and the line after it, which may be on the second page
   logic [LineAddrWidth-1:0] pmp_line0;
@@ -256,13 +301,13 @@ module cu_itlb
   logic                     next_line_in_page;
   logic                     next_line_checked;
 
-  assign next_line_in_page = ~&req_line_idx_q;
-  assign pmp_line0 = {page_ppn[0], req_line_idx_q};
-  assign pmp_line1 = next_line_in_page ? {page_ppn[0], req_line_idx_q + LineIdxWidth'(1)} :
+  assign next_line_in_page = ~&key_line_idx;
+  assign pmp_line0 = {page_ppn[0], key_line_idx};
+  assign pmp_line1 = next_line_in_page ? {page_ppn[0], key_line_idx + LineIdxWidth'(1)} :
                                          {page_ppn[1], LineIdxWidth'(0)};
   // A block of 32 bytes and a straddling last parcel reaches the next line
   // only from the upper half of its start line.
-  assign next_line_checked = (page_fault[0] == FaultNone) && req_upper_half_q &&
+  assign next_line_checked = (page_fault[0] == FaultNone) && key_upper_half &&
       (next_line_in_page || (second_needed && (page_fault[1] == FaultNone)));
 
   cu_pmp u_pmp_line0 (
@@ -286,23 +331,63 @@ module cu_itlb
   );
 
   always_comb begin
-    answer_trans.ppn0    = page_ppn[0];
-    answer_trans.fault0  = page_fault[0];
-    answer_trans.crosses = req_crosses_q;
-    answer_trans.ppn1    = second_needed ? page_ppn[1] : '0;
-    answer_trans.fault1  = FaultNone;
-    answer_trans.pmp_deny0 = (page_fault[0] == FaultNone) && pmp_deny_line0;
-    answer_trans.pmp_deny1 = next_line_checked && pmp_deny_line1;
-    if (req_crosses_q) begin
-      answer_trans.fault1 = second_needed ? page_fault[1] : page_fault[0];
+    search_trans.ppn0    = page_ppn[0];
+    search_trans.fault0  = page_fault[0];
+    search_trans.crosses = key_crosses;
+    search_trans.ppn1    = second_needed ? page_ppn[1] : '0;
+    search_trans.fault1  = FaultNone;
+    search_trans.pmp_deny0 = (page_fault[0] == FaultNone) && pmp_deny_line0;
+    search_trans.pmp_deny1 = next_line_checked && pmp_deny_line1;
+    if (key_crosses) begin
+      search_trans.fault1 = second_needed ? page_fault[1] : page_fault[0];
     end
   end
 
-  assign resp_valid_o = req_valid_q && (done_q || answer_ready);
-  assign resp_o = done_q ? held_q : answer_trans;
+  // ---------------------------------------------------------------------------
+  // Answer
+  // ---------------------------------------------------------------------------
+  logic [NumPages-1:0] held_miss;
 
-  assign ev_miss_o = req_valid_q && !done_q && !answer_ready && !missed_q;
-  assign ev_pmp_deny_o = answer && answer_trans.pmp_deny0;
+  // A result belongs to the request of the next cycle when the key was the
+  // block that entered, or the held request that stayed. A result taken while
+  // the entries or a walk fault change is dropped and the search repeats,
+  // because it may miss an entry that is being installed or hit one being
+  // removed.
+  always_comb begin
+    if (key_held) begin
+      search_valid_d = !req_valid_i && !flush_i;
+    end else begin
+      search_valid_d = req_valid_i;
+    end
+    if (walk_resp || sfence_valid_i) begin
+      search_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_valid_q <= 1'b0;
+    end else begin
+      search_valid_q <= search_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    search_ready_q  <= search_ready;
+    search_miss_q   <= page_miss;
+    search_hit_q    <= page_hit;
+    search_second_q <= second_needed;
+    search_trans_q  <= search_trans;
+  end
+
+  assign answer = req_valid_q && !done_q && answer_ready;
+  assign held_miss = search_miss_q & {NumPages{req_valid_q && !done_q && search_valid_q}};
+
+  assign resp_valid_o = req_valid_q && (done_q || answer_ready);
+  assign resp_o = done_q ? held_q : search_trans_q;
+
+  assign ev_miss_o = (|held_miss) && !missed_q;
+  assign ev_pmp_deny_o = answer && search_trans_q.pmp_deny0;
 
   // ---------------------------------------------------------------------------
   // Walker port
@@ -319,7 +404,6 @@ module cu_itlb
   logic     walk_idle;
   logic     walk_issue;
   logic     walk_outstanding;
-  logic     walk_resp;
   logic     walk_page_sel;
   logic     install;
   logic     walk_fault_keep;
@@ -327,8 +411,8 @@ module cu_itlb
   ptw_req_t walk_q;
 
   assign walk_idle = !walk_req_q && !walk_wait_q;
-  assign walk_issue = walk_idle && req_valid_q && !done_q && (|page_miss) && !flush_i;
-  assign walk_page_sel = !page_miss[0];
+  assign walk_issue = walk_idle && (|held_miss) && !flush_i;
+  assign walk_page_sel = !held_miss[0];
   assign walk_outstanding = walk_wait_q || (walk_req_q && ptw_req_ready_i);
   assign walk_resp = ptw_resp_valid_i && walk_outstanding;
   assign request_drop = req_valid_i || flush_i;
@@ -447,9 +531,9 @@ module cu_itlb
   always_comb begin
     used_set = '0;
     if (answer) begin
-      used_set |= page_hit[0];
-      if (second_needed) begin
-        used_set |= page_hit[1];
+      used_set |= search_hit_q[0];
+      if (search_second_q) begin
+        used_set |= search_hit_q[1];
       end
     end
     if (install) begin
@@ -533,7 +617,7 @@ module cu_itlb
       page_sv39_bad_q  <= page_sv39_bad_d;
     end
     if (answer) begin
-      held_q <= answer_trans;
+      held_q <= search_trans_q;
     end
   end
 
@@ -548,7 +632,8 @@ module cu_itlb
   `CU_ASSERT(PtwRespOnlyOutstanding, ptw_resp_valid_i |-> walk_outstanding)
   `CU_ASSERT(SfenceKillsWalk, (sfence_valid_i && !walk_idle && !walk_resp) |=> walk_killed_q)
   `CU_ASSERT(NoInstallAfterSfence, install |-> !walk_killed_q && !sfence_valid_i)
-  `CU_ASSERT(MissMeansNoAnswer, req_valid_q |-> ((|page_miss) == !answer_ready))
+  `CU_ASSERT(MissMeansNoAnswer,
+             (req_valid_q && search_valid_q) |-> ((|search_miss_q) == !search_ready_q))
   `CU_ASSERT(VictimWhenFull, (&entry_valid_q) |-> !(&entry_used_q))
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
   `CU_ASSERT_ONEHOT0(Page0HitOnehot, page_hit[0])
@@ -564,13 +649,15 @@ module cu_itlb
   `CU_COVER(CoverMiss, ev_miss_o)
   `CU_COVER(CoverWalkFault, walk_fault_keep)
   `CU_COVER(CoverSfenceDuringWalk, sfence_valid_i && walk_wait_q)
-  `CU_COVER(CoverSecondPageFault, answer && second_needed && (page_fault[1] != FaultNone))
+  `CU_COVER(CoverSecondPageFault, answer && search_second_q && (search_trans_q.fault1 != FaultNone))
   `CU_COVER(CoverHugeInstall, install && new_huge)
   `CU_COVER(CoverOverlapDrop, install && (|overlap))
   `CU_COVER(CoverFullReplace, install && (&entry_valid_q))
-  `CU_COVER(CoverPmpDenyFirst, answer && answer_trans.pmp_deny0)
+  `CU_COVER(CoverPmpDenyFirst, answer && search_trans_q.pmp_deny0)
   `CU_ASSERT(PmpNextLineFromUpperHalf, (resp_valid_o && resp_o.pmp_deny1) |-> req_upper_half_q)
-  `CU_COVER(CoverPmpDenySecondPage,
-            answer && !next_line_in_page && answer_trans.pmp_deny1 && !answer_trans.pmp_deny0)
+  `CU_COVER(
+      CoverPmpDenySecondPage,
+      search_valid_d && !next_line_in_page && search_trans.pmp_deny1 && !search_trans.pmp_deny0)
+  `CU_COVER(CoverSearchRepeat, req_valid_q && !done_q && !search_valid_q)
 
 endmodule

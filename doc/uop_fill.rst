@@ -155,9 +155,17 @@ stops at once, and the lines it already wrote are cleared by the cache's own
 handling of the same kill. A write granted in the cycle of the kill is
 beaten by the kill in the cache.
 
-Our check starts in the cycle a record arrives. A kill that hits a block's
-lines between its cache read and its record is handled by predecode, which
-then marks the record not cacheable.
+A kill that hits a block's lines between its cache read and the cycle
+before its record is handled by predecode, which then marks the record not
+cacheable. The kills of the record's own cycle are registered here and
+checked against every record in the next cycle, together with that cycle's
+kills. We take the record without them because the eviction kill comes
+from the cache's fill arbitration, which waits for the slow path's request
+of the same cycle. The block's first micro-op reaches the registered lanes
+two cycles after its record at the earliest (allocation in cycle ``r``,
+ring write at the end of ``r``, decode in ``r + 1``, registered lane in
+``r + 2``), so no lane uses the record before the late check, and an
+assertion (``MicroOpsAfterRecordCheck``) holds the unit to it.
 
 Fence.i and ``enable_i`` at 0 drop every record, the open window, the queue
 and the writer's windows. A write already requested is withdrawn in the next
@@ -187,7 +195,7 @@ Timing
 Cycle       Work
 ==========  ================================================================
 ``t``       decoder writes arrive (the block's record came at least a cycle
-            earlier)
+            earlier, and its late kill check is done in this cycle)
 ``t + 1``   registered lanes: record match, scan, ring write, window close
 ``t + 2``   window at the head of the queue moves into the request register
 ``t + 3``   tag read requested

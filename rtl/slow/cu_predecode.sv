@@ -275,7 +275,9 @@ module cu_predecode
   assign fill_o.way_lo = s2_way_lo_q;
   assign fill_o.way_hi = s2_way_hi_q;
   assign fill_o.hi_used = s2_hi_used_q;
-  assign fill_o.cacheable = !s2_killed_q && !s2_kill_now && (s2_fault_lo_q == FaultNone) && (s2_fault_hi_q == FaultNone) &&
+  // The kills of the allocation cycle itself are left to the fill unit, which
+  // registers them, so this record does not wait for the cache's fill choice.
+  assign fill_o.cacheable = !s2_killed_q && (s2_fault_lo_q == FaultNone) && (s2_fault_hi_q == FaultNone) &&
       (s2_blk_q.trans.fault0 == FaultNone) && (s2_blk_q.trans.fault1 == FaultNone) &&
       !s2_blk_q.trans.pmp_deny0 && !s2_blk_q.trans.pmp_deny1 &&
       (exit_reach <= (PageOffsetWidth + 1)'(1 << PageOffsetWidth));

@@ -78,20 +78,45 @@ module cu_uc_fill_collect
 
   // Records and micro-ops are taken whole; each use reads only its fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic rec_killed(fill_rec_t rec);
+  function automatic logic rec_killed(fill_rec_t rec, logic [FillKills-1:0] kill_valid,
+                                      logic [FillKills-1:0][IcacheSetWidth-1:0] kill_set,
+                                      logic [FillKills-1:0][IcacheWayWidth-1:0] kill_way);
     logic hit;
     hit = 1'b0;
     for (int k = 0; k < FillKills; k++) begin
-      if (kill_valid_i[k] && ((window_set(
+      if (kill_valid[k] && ((window_set(
               rec.w0
-          ) == kill_set_i[k] && rec.way_lo == kill_way_i[k]) || (rec.hi_used && window_set(
+          ) == kill_set[k] && rec.way_lo == kill_way[k]) || (rec.hi_used && window_set(
               rec.w1
-          ) == kill_set_i[k] && rec.way_hi == kill_way_i[k]))) begin
+          ) == kill_set[k] && rec.way_hi == kill_way[k]))) begin
         hit = 1'b1;
       end
     end
     return hit;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A record is taken without looking at the kills of its own cycle, because
+  // those come late from the cache's fill arbitration. We check it against
+  // them one cycle later, from these registers. Its micro-ops reach the lanes
+  // two cycles after the record at the earliest, so none of them sees the
+  // record before the check.
+  logic [FillKills-1:0]                     kill_valid_q;
+  logic [FillKills-1:0][IcacheSetWidth-1:0] kill_set_q;
+  logic [FillKills-1:0][IcacheWayWidth-1:0] kill_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_valid_q <= '0;
+    end else begin
+      kill_valid_q <= kill_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    kill_set_q <= kill_set_i;
+    kill_way_q <= kill_way_i;
+  end
 
   // ---------------------------------------------------------------------------
   // Decoder writes, registered
@@ -99,6 +124,7 @@ module cu_uc_fill_collect
   logic       [Lanes-1:0] lane_valid_q;
   fill_lane_t [Lanes-1:0] lane_q;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic fill_lane_t to_lane(uop_t uop);
     fill_lane_t lane;
     lane                = '0;
@@ -410,7 +436,11 @@ module cu_uc_fill_collect
     end
 
     for (int k = 0; k < FillRecords; k++) begin
-      if (rec_killed(rec_q[k])) rec_d[k].cacheable = 1'b0;
+      logic killed_now;
+      logic killed_last;
+      killed_now  = rec_killed(rec_q[k], kill_valid_i, kill_set_i, kill_way_i);
+      killed_last = rec_killed(rec_q[k], kill_valid_q, kill_set_q, kill_way_q);
+      if (killed_now || killed_last) rec_d[k].cacheable = 1'b0;
     end
     for (int k = 0; k < FillRecords; k++) begin
       if (k + pops < FillRecords) begin
@@ -438,9 +468,8 @@ module cu_uc_fill_collect
       if (rec_valid_d[k]) n = k + 1;
     end
     // Blocks that own no micro-op, or can never be cached, need no record.
-    if (pd_fill_valid_i && pd_fill_i.cacheable && pd_fill_i.count != '0 && !rec_killed(
-            rec_in
-        ) && n < FillRecords && !flush_i) begin
+    if (pd_fill_valid_i && pd_fill_i.cacheable && pd_fill_i.count != '0 && n < FillRecords &&
+        !flush_i) begin
       rec_d[n] = rec_in;
       rec_valid_d[n] = 1'b1;
       if (n < FillRecReach) rec_used_d[n] = '0;
@@ -508,6 +537,31 @@ module cu_uc_fill_collect
       !window_valid_o || (window_o.count != '0 && window_o.count <= WindowUopCntWidth'(MaxBlockUops)))
   `CU_ASSERT(QueueInOrder, !queue_valid_q[1] || queue_valid_q[0])
   `CU_ASSERT(RecordsInOrder, !rec_valid_q[1] || rec_valid_q[0])
+
+  // the kill check of a new record lands before its first micro-op
+  logic                 offered_q;
+  ftq_ptr_t             offered_ptr_q;
+  logic     [Lanes-1:0] lane_on_offered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= pd_fill_valid_i && pd_fill_i.cacheable && (pd_fill_i.count != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offered_ptr_q <= pd_fill_i.ptr;
+  end
+
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      lane_on_offered[i] = lane_valid_q[i] && (lane_q[i].ptr == offered_ptr_q);
+    end
+  end
+
+  `CU_ASSERT(MicroOpsAfterRecordCheck, offered_q |-> !(|lane_on_offered))
   `CU_ASSERT(NothingAfterFlush, flush_i |=> !window_valid_o && !open_valid_q)
 
 endmodule

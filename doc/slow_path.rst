@@ -247,7 +247,19 @@ Instruction hand-off
 
 Instructions that survive the cut are packed into ``insn_o`` from lane 0 in
 address order. Each carries its first placeholder (``slot``), which is
-``alloc_slot_i`` plus the micro-ops of the instructions before it. An AMO
+``alloc_slot_i`` plus the micro-ops of the instructions before it.
+
+We pick each lane's data by the rank of its instruction among the owned
+starts, and not among the surviving ones, so the lane data and the write
+into the decoders' ring do not wait for the prediction check. The surviving
+instructions are always the first owned ones, so both ranks agree wherever
+a lane is valid, and ``insn_valid_o`` alone says where the cut is. A lane
+past the cut may therefore carry the data of an owned instruction that was
+cut off. The starts are also chained from both entry parcels at once, and
+the entry compare only picks one chain at the end. For example, a block
+whose third instruction is a ``jal`` that was not predicted taken has its
+first three owned instructions in lanes 0 to 2 with valid bits set, and its
+fourth owned instruction in lane 3 with the valid bit clear. An AMO
 other than ``lr`` and ``sc`` (``funct3`` W or D and a defined ``funct5``)
 takes two placeholders, and every other instruction takes one. The count is
 at most 17 (15 compressed instructions and an AMO in the last parcel).

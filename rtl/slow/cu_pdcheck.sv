@@ -42,7 +42,6 @@ module cu_pdcheck
   localparam int unsigned LowWidth = LineOffsetWidth;
   localparam int unsigned HalfParcels = HalfLineBytes / ParcelBytes;
   localparam int unsigned ShiftWidth = $clog2(HalfParcels);
-  localparam int unsigned RankWidth = $clog2(MaxBlockInsns);
 
   localparam logic [6:0] OpJal = 7'b1101111;
   localparam logic [6:0] OpJalr = 7'b1100111;
@@ -192,20 +191,19 @@ module cu_pdcheck
   assign taken_valid = blk_i.taken && blk_i.slots[blk_i.taken_slot].valid;
   assign taken_off   = blk_i.slots[blk_i.taken_slot].offset;
 
+  // The starts are chained from both possible entry parcels at once, so the
+  // entry compare of the previous block's end does not delay the chain.
+  logic [1:0][BlockParcels-1:0] chain_mark;
+
   always_comb begin
-    logic mark_prev;
-    logic mark_prev2;
-    logic mark;
-    start_mark[0] = !entry_i;
-    start_mark[1] = entry_i || (!is32[0] && !entry_i);
-    mark_prev2 = !entry_i;
-    mark_prev = start_mark[1];
-    for (int k = 2; k < BlockParcels; k++) begin
-      mark = (mark_prev && !is32[k-1]) || (mark_prev2 && is32[k-2]);
-      start_mark[k] = mark;
-      mark_prev2 = mark_prev;
-      mark_prev = mark;
+    for (int e = 0; e < 2; e++) begin
+      chain_mark[e][0] = (e == 0);
+      chain_mark[e][1] = (e == 1) || !is32[0];
+      for (int k = 2; k < BlockParcels; k++) begin
+        chain_mark[e][k] = (chain_mark[e][k-1] && !is32[k-1]) || (chain_mark[e][k-2] && is32[k-2]);
+      end
     end
+    start_mark = chain_mark[entry_i];
 
     for (int k = 0; k < BlockParcels; k++) begin
       logic in_block;
@@ -346,34 +344,48 @@ module cu_pdcheck
   // ---------------------------------------------------------------------------
   // Micro-op count and decoder lanes
   // ---------------------------------------------------------------------------
+  // Lanes and placeholders are counted over the owned starts, not the
+  // delivered ones. The delivered starts are a prefix of the owned starts, so
+  // both counts agree wherever an instruction is delivered, and the lane data
+  // does not wait for the prediction check.
   logic     [BlockParcels-1:0][BlockUopCntWidth-1:0] uop_before;
-  logic     [BlockParcels-1:0][         RankWidth:0] rank;
+  logic     [BlockParcels-1:0][   MaxBlockInsns-1:0] rank;
   logic     [BlockParcels-1:0]                       last_insn;
+  logic     [BlockParcels-1:0][   MaxBlockInsns-1:0] lane_pick;
   pd_insn_t [BlockParcels-1:0]                       rec;
 
   always_comb begin
     logic [BlockUopCntWidth-1:0] uops;
-    logic [         RankWidth:0] insns;
+    logic [BlockUopCntWidth-1:0] uops_owned;
+    logic [   MaxBlockInsns-1:0] rank_next;
     logic                        later;
-    uops  = '0;
-    insns = '0;
+    uops       = '0;
+    uops_owned = '0;
+    rank_next  = MaxBlockInsns'(1);
     for (int k = 0; k < BlockParcels; k++) begin
-      uop_before[k] = uops;
-      rank[k] = insns;
+      uop_before[k] = uops_owned;
+      rank[k] = rank_next;
+      if (owned[k]) begin
+        uops_owned = uops_owned +
+            ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
+        rank_next = rank_next << 1;
+      end
       if (deliver[k]) begin
-        uops  = uops + ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
-        insns = insns + 1'b1;
+        uops = uops + ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
       end
     end
     count_o = uops;
 
+    // A delivered instruction is the last one when it is the cut point or no
+    // owned start follows it, which keeps the cut chain out of this bit.
     later   = 1'b0;
     for (int k = BlockParcels - 1; k >= 0; k--) begin
-      last_insn[k] = deliver[k] && !later;
-      later = later || deliver[k];
+      last_insn[k] = deliver[k] && (point_sel[k] || !later);
+      later = later || owned[k];
     end
 
     for (int k = 0; k < BlockParcels; k++) begin
+      lane_pick[k] = rank[k] & {MaxBlockInsns{owned[k]}};
       rec[k].pc = pc[k];
       rec[k].ftq = blk_i.ptr;
       rec[k].offset = BlockOffsetWidth'(k);
@@ -388,22 +400,30 @@ module cu_pdcheck
     end
   end
 
-  // Lane n takes the instruction of rank n. Every lane carries the block's
-  // pointer straight from the register, so the decoders' squash check does not
-  // wait for the lane selection.
+  // Lane n takes the owned instruction of rank n, and is valid when that
+  // instruction is delivered. Lanes past the delivered ones may carry data.
+  // Every lane carries the block's pointer straight from the register, so the
+  // decoders' squash check does not wait for the lane selection.
   always_comb begin
     for (int n = 0; n < MaxBlockInsns; n++) begin
       insn_valid_o[n] = 1'b0;
       insn_o[n] = '0;
       for (int k = n; k < BlockParcels; k++) begin
-        if (deliver[k] && (rank[k] == (RankWidth + 1)'(n))) begin
-          insn_valid_o[n] = valid_i;
+        if (lane_pick[k][n]) begin
+          insn_valid_o[n] = valid_i && deliver[k];
           insn_o[n] = insn_o[n] | rec[k];
         end
       end
       insn_o[n].ftq = blk_i.ptr;
     end
   end
+
+  // lowest owned start that is not delivered
+  logic [BlockParcels-1:0] cut;
+  logic [BlockParcels-1:0] first_cut;
+
+  assign cut = owned & ~deliver;
+  assign first_cut = cut & (~cut + 1'b1);
 
   logic unused_blk;
   assign unused_blk = ^{blk_i.provisional, blk_i.trans, blk_i.start[0]};
@@ -414,6 +434,8 @@ module cu_pdcheck
   `CU_ASSERT(CountWithinBlock, valid_i |-> count_o <= BlockUopCntWidth'(MaxBlockUops))
   `CU_ASSERT(LanesContiguous, valid_i |-> $onehot0(insn_valid_o + 1'b1))
   `CU_ASSERT_ONEHOT0(OnePoint, {pre_point, point_sel})
+  `CU_ASSERT(DeliveredOwned, valid_i |-> (deliver & ~owned) == '0)
+  `CU_ASSERT(DeliveredArePrefix, valid_i |-> (deliver & ~(first_cut - 1'b1)) == '0)
   `CU_ASSERT(ParcelAligned, valid_i |-> !blk_i.start[0])
   `CU_ASSERT(LenNonZero, valid_i |-> blk_i.len != '0 && blk_i.len <= BlockLenWidth'(BlockParcels))
   `CU_COVER(FullBlockUops, valid_i && count_o == BlockUopCntWidth'(MaxBlockUops))

@@ -241,8 +241,10 @@ clears:
   straddles into the next line held in way ``w``.
 
 A slow-path block whose lines are killed between its cache read and its
-allocation is marked not cacheable in its fill record, so the fill unit never
-writes micro-ops read from a line that has left the cache.
+allocation is marked not cacheable, so the fill unit never writes micro-ops
+read from a line that has left the cache. Predecode marks the fill record
+for kills before the allocation cycle, and the fill unit marks it for the
+kills of that cycle (see :doc:`uop_fill`, Inclusion, flushes and squashes).
 
 fence.i clears every valid bit in the cycle of the back-end redirect. A block
 already dispatched to the fast path is squashed by the same redirect. When a

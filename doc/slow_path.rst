@@ -255,8 +255,9 @@ into the decoders' ring do not wait for the prediction check. The surviving
 instructions are always the first owned ones, so both ranks agree wherever
 a lane is valid, and ``insn_valid_o`` alone says where the cut is. A lane
 past the cut may therefore carry the data of an owned instruction that was
-cut off. The starts are also chained from both entry parcels at once, and
-the entry compare only picks one chain at the end. For example, a block
+cut off. The starts, the ranks and the placeholder counts are also chained
+from both entry parcels at once, and the entry compare only picks one chain
+at the end. For example, a block
 whose third instruction is a ``jal`` that was not predicted taken has its
 first three owned instructions in lanes 0 to 2 with valid bits set, and its
 fourth owned instruction in lane 3 with the valid bit clear. An AMO

@@ -347,29 +347,42 @@ module cu_pdcheck
   // Lanes and placeholders are counted over the owned starts, not the
   // delivered ones. The delivered starts are a prefix of the owned starts, so
   // both counts agree wherever an instruction is delivered, and the lane data
-  // does not wait for the prediction check.
-  logic     [BlockParcels-1:0][BlockUopCntWidth-1:0] uop_before;
-  logic     [BlockParcels-1:0][   MaxBlockInsns-1:0] rank;
-  logic     [BlockParcels-1:0]                       last_insn;
-  logic     [BlockParcels-1:0][   MaxBlockInsns-1:0] lane_pick;
-  pd_insn_t [BlockParcels-1:0]                       rec;
+  // does not wait for the prediction check. We count along both start chains
+  // and let the entry compare pick one at the end, as for the starts.
+  logic     [             1:0][    BlockParcels-1:0][   MaxBlockInsns-1:0] chain_pick;
+  logic     [             1:0][    BlockParcels-1:0][BlockUopCntWidth-1:0] chain_uops;
+  logic     [BlockParcels-1:0][BlockUopCntWidth-1:0]                       uop_before;
+  logic     [BlockParcels-1:0]                                             last_insn;
+  logic     [BlockParcels-1:0][   MaxBlockInsns-1:0]                       lane_pick;
+  pd_insn_t [BlockParcels-1:0]                                             rec;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      logic [   MaxBlockInsns-1:0] rank_next;
+      logic [BlockUopCntWidth-1:0] uops_next;
+      rank_next = MaxBlockInsns'(1);
+      uops_next = '0;
+      for (int k = 0; k < BlockParcels; k++) begin
+        logic owned_here;
+        owned_here = chain_mark[e][k] && (BlockLenWidth'(k) < blk_i.len);
+        chain_pick[e][k] = rank_next & {MaxBlockInsns{owned_here}};
+        chain_uops[e][k] = uops_next;
+        if (owned_here) begin
+          rank_next = rank_next << 1;
+          uops_next = uops_next +
+              ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
+        end
+      end
+    end
+    lane_pick  = chain_pick[entry_i];
+    uop_before = chain_uops[entry_i];
+  end
 
   always_comb begin
     logic [BlockUopCntWidth-1:0] uops;
-    logic [BlockUopCntWidth-1:0] uops_owned;
-    logic [   MaxBlockInsns-1:0] rank_next;
     logic                        later;
-    uops       = '0;
-    uops_owned = '0;
-    rank_next  = MaxBlockInsns'(1);
+    uops = '0;
     for (int k = 0; k < BlockParcels; k++) begin
-      uop_before[k] = uops_owned;
-      rank[k] = rank_next;
-      if (owned[k]) begin
-        uops_owned = uops_owned +
-            ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
-        rank_next = rank_next << 1;
-      end
       if (deliver[k]) begin
         uops = uops + ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
       end
@@ -385,7 +398,6 @@ module cu_pdcheck
     end
 
     for (int k = 0; k < BlockParcels; k++) begin
-      lane_pick[k] = rank[k] & {MaxBlockInsns{owned[k]}};
       rec[k].pc = pc[k];
       rec[k].ftq = blk_i.ptr;
       rec[k].offset = BlockOffsetWidth'(k);

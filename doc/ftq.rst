@@ -93,13 +93,43 @@ again in the next cycle.
 Path choice
 ~~~~~~~~~~~
 
-In the cycle before the steer cycle the queue names the block that will be
-offered next (``uc_lookup_start_o``): the entry at the next steer pointer,
-the block enqueued in this cycle, or the block in P1 (``p1_start_i``) when
-the queue will be empty. The micro-op cache reads that block's tags and
-answers in the steer cycle with ``uc_hit_first_i`` (the first instruction is
-cached) and ``uc_hit_full_i`` (the whole range is). The block goes to the
-fast path when
+In every cycle the queue names the block whose tags the micro-op cache should
+hold in the next cycle (``uc_lookup_valid_o``, ``uc_lookup_start_o``). The
+choice comes from the pointers, ``enq_valid_i``, P1 and ``uc_tags_ready_i``,
+and never from ``sp_ready_i``, ``fast_ready_i`` or whether a block is steered
+in this cycle. A lookup that followed the steer handshake would close a loop
+within one cycle from the steer pointer through the tag compare, the path
+choice and the lookup address into the tag arrays and the fill unit's grants.
+
+When a block is offered and either its tags are ready or it is forced to the
+slow path, the lookup moves on to the block after it:
+
+=====================================  =========================================
+Offered block                          Lookup names
+=====================================  =========================================
+the block enqueued in this cycle       the block in P1 (``p1_valid_i``,
+(steer pointer equals the tail)        ``p1_start_i``)
+the youngest queued entry (steer       the block in P2 (``enq_i.start``) when
+pointer plus one equals the tail)      ``enq_valid_i`` is high, otherwise the
+                                       block in P1
+any other queued entry                 the entry at the steer pointer plus one
+=====================================  =========================================
+
+Otherwise the lookup names the block that the steer stage will offer next if
+nothing fires. That is the offered block itself, or, when nothing is offered
+(the steer pointer equals the tail and nothing is enqueued), the block in P2
+when ``enq_valid_i`` is high and the block in P1 otherwise. The rule is the
+same in a squash cycle. The named block may then be one that the squash
+drops, which costs nothing because the rows are read again later.
+
+For example, while block A waits in the steer stage with its tags ready
+because the slow path is busy, the lookup already reads the rows of the block
+B behind it. B then has its tags in the cycle after A is taken. A block whose
+rows were lost waits with ``uc_tags_ready_i`` low and is named again.
+
+The micro-op cache answers in the steer cycle with ``uc_hit_first_i`` (the
+first instruction is cached) and ``uc_hit_full_i`` (the whole range is). The
+block goes to the fast path when
 
 * it is provisional and ``uc_hit_first_i`` is set, or it is final and
   ``uc_hit_full_i`` is set, and
@@ -117,10 +147,11 @@ or cancels the slow path's copy once the P3 record shows whether its final
 range is covered (see :doc:`uop_cache`).
 
 A block that is not forced to the slow path waits while ``uc_tags_ready_i``
-is low, which means the micro-op cache lost the tag read of its rows to a fill
-access. It is then offered to neither path, and the lookup reads its rows
-again for the next cycle. Without the wait the block would take the slow path
-and start a fill of lines that are already there.
+is low, which means the micro-op cache does not hold the tags of its rows (the
+read was lost to a fill access, or the lookup named another block). It is then
+offered to neither path, and the lookup reads its rows again for the next
+cycle. Without the wait the block would take the slow path and start a fill
+of lines that are already there.
 
 Squash
 ------
@@ -222,5 +253,6 @@ The queue checks its occupancy, the order of its pointers, that no block is
 enqueued while full, that resolve and redirect read pointers name live
 entries, that no final record names the block being enqueued, that a squash keeps every committed entry, that commits move forward
 and only past steered blocks, and that the steer and training outputs hold
-while they wait. Recovery checks that one source wins per cycle and that the
+while they wait. It also checks that a block waiting without its tags is the
+block the lookup names. Recovery checks that one source wins per cycle and that the
 resolving offset lies inside the block.

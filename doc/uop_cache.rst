@@ -27,6 +27,7 @@ tags                   2 banks x 8 ways, 32 x 78 bits   ``cu_ram_1p``, flops
 data                   2 banks x 8 ways, 32 x 888 bits  ``cu_ram_1p``, SRAM
                                                         macros
 valid, owner ways      2 x 32 x 8 entries               flops
+tag hold copies        2 banks x 8 ways, 1 x 78 bits    flops
 =====================  ===============================  ====================
 
 A tag (``uc_tag_t``) holds the physical address bits 47:11 of the window and
@@ -65,24 +66,64 @@ in a flop too. A kill therefore needs no array access.
 Lookup
 ------
 
-The FTQ names the block it will steer in the next cycle
-(``uc_lookup_start_o``): the entry at the next steer pointer, the block being
-enqueued, or the block in P1. Both banks' tags of the two windows after that
-start are read one cycle ahead of the steer cycle. In the steer cycle the
-tags are compared with the physical windows of the block, which come from the
-block's translation (``ppn0``, and ``ppn1`` for a second window in the next
-page). A way hits when its valid bit is set and the tag matches.
+In every cycle the FTQ names the block whose tags the cache should hold in
+the next cycle (``lookup_start_i``, see :doc:`ftq`, "Path choice"). Its
+two rows, one in each bank, are read from the tag arrays one cycle ahead of
+the steer cycle. In the steer cycle the tags are compared with the physical
+windows of the block, which come from the block's translation (``ppn0``, and
+``ppn1`` for a second window in the next page). A way hits when its valid bit
+is set and the tag matches.
 
-The tags of a bank stay in the array's output register until the next access
-of that bank, so a block that waits in the steer stage is not read again. When
-the rows in the output registers are not both the rows of the offered block
-(the read was lost to a fill access, or it named another block),
-``tags_ready_o`` is low and the steer stage holds the block for a cycle while
-the lookup reads its rows again. A fault block and a disabled cache never
-wait. We hold the block rather than send it down the slow path because a
-slow-path block of a resident window starts a fill, whose tag read would then
-push the next block out of the cache too. In a loop kernel this used to repeat
-every few blocks.
+A bank can supply the tags of two rows without reading them again:
+
+* the read row, which is the row of the last lookup read. Its tags stay in
+  the array's output register and are usable until a fill reads or writes
+  that bank's tags.
+* the hold copy, a flop copy of the tags of one row. In every cycle in which
+  a block is offered (``steer_valid_i``) and the bank's usable read row is
+  that block's row in the bank, the copy takes the read data and the row.
+
+A row is held in a bank when it is the usable read row or the usable hold row.
+The compare and the coverage take each bank's tags from the read data when
+the read row is the block's row, and from the hold copy otherwise. A fill
+write into the row that a hold copy holds, or captures in the same cycle,
+leaves that copy unusable from the next cycle on. In the write cycle itself
+the copy is still correct, because the written way was free and its valid bit
+is only set by the write. Valid bits are flops read live, so kills,
+invalidations and fence.i act at once whatever copy the tags come from.
+
+``tags_ready_o`` is high when no block is offered, the cache is disabled, the
+block has a fault, or the block's rows are held in both banks. Otherwise the
+steer stage holds the block for a cycle and the lookup reads its rows again.
+
+We hold the block rather than send it down the slow path because a slow-path
+block of a resident window starts a fill, whose tag read would then push the
+next block out of the cache too. In a loop kernel this used to repeat every
+few blocks.
+
+The hold copy is needed because the FTQ moves the lookup on to the next block
+as soon as the offered block has its tags, whether or not that block is taken
+in the same cycle. For example, block A is offered with its rows in the output
+registers while the slow path is busy. The lookup reads the rows of the next
+block B, and A's tags go into the hold copies in the same cycle. A stays
+ready while it waits, even when a fill takes a bank, and B is ready in the
+cycle after A is taken unless a fill took one of B's banks.
+
+A lookup reads the tag arrays unless both of its rows are held. A hold copy
+that captures in the same cycle does not count for the lookup, because it
+will hold the offered block's row in the next cycle and not the row it holds
+now. Its new row is the read row, which counts anyway. Without this exception
+a loop of two blocks A and B with different rows would lose every other
+cycle: while A is offered, the lookup finds B's rows in the hold copy and
+skips the read, A's capture replaces them, and B waits a cycle to read them
+again. Loop kernels such as the one of ``uc_k_copy`` then deliver about half
+their rate.
+
+The compare, slot selection and coverage run separately in each bank, once on
+the read data and once on the hold copy. The row match then picks one result
+per bank and the window parity swaps the two results into window order. We do
+it this way because selecting the tags themselves, by row match or by parity,
+would drive over a thousand multiplexer inputs early in the steer cycle.
 
 Coverage
 --------
@@ -258,18 +299,31 @@ Fill access
 -----------
 
 The fill unit reads the tags of one bank row, invalidates ways (valid bits
-only, always accepted) and writes lines (tag, eight micro-ops and owner
-ways). Tag reads and line writes are granted in cycles when the lookup does
-not use the arrays. The lookup needs no array access when both rows it names
-are already in the output registers and no fill access of their banks came
-since, so a fill may be granted in such a cycle too. The hit outputs of that
-cycle still come from the held rows. From the next cycle the bank that the
-fill used no longer holds a lookup row, so the block offered then waits with
-``tags_ready_o`` low while its rows are read again. The other bank keeps its
-rows. A request that has waited seven cycles is granted in the
-next one, and the lookup of that cycle is lost (its block waits a cycle in
-the steer stage). A line write is never granted while F1 holds read data that it has not
-used yet.
+only, always accepted) and writes lines (tag, eight micro-ops and owner ways).
+Tag reads and line writes are granted in cycles when the lookup does not use
+the arrays. The lookup reads the arrays unless both rows it names are already
+held (in the output registers or in the hold copies, see "Lookup"), so a fill
+may be granted in such a cycle too. The hit outputs of that cycle still come
+from the held rows. From the next cycle the bank that the fill used no longer
+holds its read row, and a block offered then whose row was only there waits
+with ``tags_ready_o`` low while its rows are read again. The hold copies and
+the other bank keep their rows. A request that has waited seven cycles is
+granted in the next one, and the lookup of that cycle is lost (its block waits
+a cycle in the steer stage). A line write is never granted while F1 holds read
+data that it has not used yet.
+
+A line write also waits while a block is offered that F1 could take and that
+hits in the bank of the write, because the hit lines of that block are read in
+that cycle whether or not the FTQ dispatches it. The dispatch itself does not
+hold a write back, so a line can be written into one bank while a fast block
+reads the other, and the grant never waits for the FTQ's path choice. A steal
+after seven cycles is not held back by an offered block (``fast_ready_o`` is
+low in that cycle).
+
+``touch_o`` names the hit ways of each fast dispatch in the cycle after the
+dispatch, for the fill unit's replacement ages. The register keeps the steer
+handshake out of the age flops, and a touch a cycle late only changes which
+other way of the row is least recently used.
 
 The two cycles after a squash with ``all`` are the tag read and the line read
 of the redirected block, and its latency has no cycle to spare. In them the
@@ -302,13 +356,13 @@ Ports of ``cu_uc``
 Port                       Dir   Meaning
 =========================  ====  ==============================================
 ``enable_i``               in    ``UOP_CACHE_EN`` and ``ctrl.uop_cache_en``
-``lookup_valid_i``,        in    tag read for the block steered next cycle
+``lookup_valid_i``,        in    block whose tags are wanted next cycle
 ``lookup_start_i``
 ``steer_valid_i``,         in    block offered by the steer stage, either path
 ``steer_block_i``
 ``steer_fire_i``           in    the steer stage handed a block to a path
-``tags_ready_o``           out   the tags of the offered block's rows are read,
-                                 so the two hit outputs are meaningful
+``tags_ready_o``           out   the offered block's rows are held, so the
+                                 two hit outputs are meaningful
 ``hit_first_o``            out   first instruction of the offered block covered
 ``hit_full_o``             out   whole range of the offered block covered
 ``fast_valid_i``,          in,   dispatch to the fast path
@@ -341,7 +395,9 @@ Assertions
 The cache checks that no block with a fault is dispatched to the fast path,
 that a fast dispatch always has its first instruction covered, that a window
 has at most three hit lines and that they are disjoint, that fill grants
-exclude each other and the lookup, that a write goes into a free way, that
+exclude each other and the lookup, that a line write granted with a fast
+dispatch goes to a bank the dispatch does not read, that a write goes into a
+free way, that
 fill requests hold while they wait, and that fence.i and the enable bit leave
 every valid bit clear. The read stages check that only final blocks move to
 F2, that every lane below the count is filled, and that an early redirect

@@ -298,19 +298,46 @@ module cu_ftq
     end
   end
 
-  // Tag read for the block steered next cycle: the entry at the next steer
-  // pointer, the block enqueued now, or the block in P1.
+  // Tag read for the next cycle. The lookup moves on to the block after the
+  // offered one once that block has its tags or is forced slow, and otherwise
+  // names the block offered next if nothing fires. It must not follow
+  // steer_fire, as that would close a loop through the cache's hit outputs
+  // into its own tag address.
+  logic                  lookup_next;
+  logic                  next_valid;
+  logic [VaddrWidth-1:0] next_start;
+  logic                  wait_valid;
+  logic [VaddrWidth-1:0] wait_start;
+
+  assign lookup_next = steer_valid && (uc_tags_ready_i || force_slow);
+
+  // block after the offered one
   always_comb begin
-    uc_lookup_valid_o = 1'b1;
-    if (steer_ptr_d == tail_ptr_d) begin
-      uc_lookup_valid_o = p1_valid_i;
-      uc_lookup_start_o = p1_start_i;
-    end else if (steer_ptr_d == tail_ptr_q) begin
-      uc_lookup_start_o = enq_i.start;
-    end else begin
-      uc_lookup_start_o = entries_q[steer_ptr_d.idx].start;
+    ftq_ptr_t after_ptr;
+    after_ptr  = ftq_inc(steer_ptr_q);
+    next_valid = 1'b1;
+    next_start = entries_q[after_ptr.idx].start;
+    if (steer_ptr_q == tail_ptr_q) begin
+      next_valid = p1_valid_i;
+      next_start = p1_start_i;
+    end else if (after_ptr == tail_ptr_q) begin
+      next_valid = enq_valid_i || p1_valid_i;
+      next_start = enq_valid_i ? enq_i.start : p1_start_i;
     end
   end
+
+  // block offered next if nothing fires
+  always_comb begin
+    wait_valid = 1'b1;
+    wait_start = sp_block_o.start;
+    if (!steer_valid) begin
+      wait_valid = enq_valid_i || p1_valid_i;
+      wait_start = enq_valid_i ? enq_i.start : p1_start_i;
+    end
+  end
+
+  assign uc_lookup_valid_o = lookup_next ? next_valid : wait_valid;
+  assign uc_lookup_start_o = lookup_next ? next_start : wait_start;
 
   // Redirect read port
   always_comb begin
@@ -448,7 +475,12 @@ module cu_ftq
       NoFastFault,
       fast_valid_o |-> (sp_block_o.trans.fault0 == FaultNone) && (sp_block_o.trans.fault1 == FaultNone) && !sp_block_o.trans.pmp_deny0 && !sp_block_o.trans.pmp_deny1)
 
+  `CU_ASSERT(
+      LookupWaitingBlock,
+      (steer_valid && !lookup_next) |-> (uc_lookup_valid_o && (uc_lookup_start_o == sp_block_o.start)))
+
   `CU_COVER(CoverFull, full)
+  `CU_COVER(CoverLookupAhead, lookup_next && !steer_fire)
   `CU_COVER(CoverDual, steer_fire && dual)
   `CU_COVER(CoverDualWaitsSlow, steer_valid && dual && fast_ready_i && !sp_ready_i)
   `CU_COVER(CoverTagsWait, steer_valid && tags_wait)

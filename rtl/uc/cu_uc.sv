@@ -141,13 +141,18 @@ module cu_uc
   logic                                 read_hold;
   logic                                 read_ready;
   logic [  UcBanks-1:0][UcRowWidth-1:0] lookup_row;
+  logic [  UcBanks-1:0]                 lookup_held;
+  logic [  UcBanks-1:0]                 capture;
   logic [  UcBanks-1:0]                 read_ok_q;
   logic [  UcBanks-1:0][UcRowWidth-1:0] read_row_q;
+  logic [  UcBanks-1:0]                 hold_ok_q;
+  logic [  UcBanks-1:0][UcRowWidth-1:0] hold_row_q;
   logic [WaitWidth-1:0]                 tag_wait_q;
   logic [WaitWidth-1:0]                 wr_wait_q;
   logic                                 tag_steal;
   logic                                 wr_steal;
   logic                                 wr_blocked;
+  logic                                 bank_busy;
   logic [          1:0]                 redirect_q;
   logic                                 quiet;
 
@@ -160,14 +165,13 @@ module cu_uc
   // that cycle is lost and its block waits a cycle in the steer stage.
   assign tag_steal = fill_tag_req_valid_i && (&tag_wait_q) && !quiet;
   assign wr_steal = fill_wr_valid_i && (&wr_wait_q) && !read_hold && !quiet;
-  // The tag read data stays in the arrays' output registers, so a row that is
-  // already there is not read again. This leaves the tags to the fill unit
-  // while the steer stage waits on one block.
+  // A row already in a bank's output register or hold copy is not read again,
+  // which leaves the tags to the fill unit while the steer stage waits.
   assign lookup_read = lookup_valid_i && enable_i && !tag_steal && !wr_steal &&
-      (quiet || !((&read_ok_q) && (read_row_q == lookup_row)));
+      (quiet || !(&lookup_held));
 
   assign fill_tag_grant = fill_tag_req_valid_i && !lookup_read && !wr_steal && !quiet;
-  assign wr_blocked = lookup_read || fast_fire || read_hold || fill_tag_grant;
+  assign wr_blocked = lookup_read || read_hold || fill_tag_grant || (bank_busy && !wr_steal);
   assign fill_wr_grant = fill_wr_valid_i && enable_i && !wr_blocked && !quiet;
   assign fill_tag_req_ready_o = fill_tag_grant;
   assign fill_wr_ready_o = fill_wr_grant;
@@ -208,7 +212,32 @@ module cu_uc
     return rows;
   endfunction
 
+  // Whether a start's row in a bank is a stored row. The bank 0 row of an odd
+  // window is one higher, so the stored row is decremented instead, which
+  // keeps the adder off the start's path into tags_ready_o and lookup_read.
+  function automatic logic is_row(logic [VaddrWidth-1:0] start, int unsigned bank,
+                                  logic [UcRowWidth-1:0] stored);
+    logic [UcRowWidth-1:0] row;
+    row = start[UcTagLow-1:UcIndexLow+1];
+    if (bank == 0) begin
+      return start[UcIndexLow] ? (row == stored - 1'b1) : (row == stored);
+    end
+    return row == stored;
+  endfunction
+
   assign lookup_row = bank_rows(lookup_start_i);
+
+  // A hold copy that captures another row in this cycle no longer counts. If
+  // it did, a loop of two blocks whose rows alternate would find each block's
+  // rows "held" by the copy that the other block is just replacing, and every
+  // block would wait a cycle. A capture only ever takes the read row, which is
+  // checked on its own.
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      lookup_held[b] = (read_ok_q[b] && is_row(lookup_start_i, b, read_row_q[b])) ||
+          (!capture[b] && hold_ok_q[b] && is_row(lookup_start_i, b, hold_row_q[b]));
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
@@ -268,31 +297,53 @@ module cu_uc
   // ---------------------------------------------------------------------------
   // Compare in the steer cycle
   // ---------------------------------------------------------------------------
-  logic     [    UcBanks-1:0][      UcRowWidth-1:0]                     need_row;
-  logic     [            1:0][      PaddrWidth-1:0]                     window_paddr;
-  logic     [            1:0]                                           window_ok;
-  logic     [            1:0][          UcWays-1:0]                     hit_way;
-  logic     [    UcBanks-1:0][          UcWays-1:0]                     bank_hit;
-  logic     [            1:0][UcMaxWindowLines-1:0]                     slot_valid;
-  logic     [            1:0][UcMaxWindowLines-1:0][    UcWayWidth-1:0] slot_way;
-  logic     [            1:0][UcMaxWindowLines-1:0][ UcParcelWidth-1:0] slot_first;
-  logic     [            1:0][UcMaxWindowLines-1:0][UcLineCntWidth-1:0] slot_count;
-  logic     [            1:0][UcMaxWindowLines-1:0][     LaneWidth-1:0] slot_base;
-  logic     [            1:0][          UcWays-1:0]                     extra_hit;
-  logic     [  SpanParcels:0]                                           span_cover;
-  logic     [SpanParcels-1:0]                                           starts;
-  logic     [SpanParcels-1:0]                                           cracks;
-  logic     [            1:0][   UcWindowParcels:0]                     window_cover;
-  logic     [            1:0][ UcWindowParcels-1:0]                     window_starts;
-  logic     [            1:0][ UcWindowParcels-1:0]                     window_cracks;
-  logic     [            1:0][UcMaxWindowLines-1:0][ UcWindowParcels:0] slot_range;
-  logic                                                                 blocked_fault;
-  logic                                                                 prev_known_q;
-  ftq_ptr_t                                                             prev_ptr_q;
-  logic                                                                 prev_taken_q;
-  logic                                                                 prev_taken;
-  logic                                                                 entry_guess;
-  logic                                                                 full_cover;
+  // Hit lines of one bank row, before they are put in window order
+  typedef struct packed {
+    logic [UcWays-1:0]                               hit;
+    logic [UcWays-1:0]                               extra;
+    logic [UcMaxWindowLines-1:0]                     slot_valid;
+    logic [UcMaxWindowLines-1:0][UcWayWidth-1:0]     slot_way;
+    logic [UcMaxWindowLines-1:0][UcParcelWidth-1:0]  slot_first;
+    logic [UcMaxWindowLines-1:0][UcLineCntWidth-1:0] slot_count;
+    logic [UcMaxWindowLines-1:0][UcWindowParcels:0]  slot_range;
+    logic [UcWindowParcels:0]                        cover_mask;
+    logic [UcWindowParcels-1:0]                      starts;
+    logic [UcWindowParcels-1:0]                      cracks;
+  } bank_view_t;
+
+  logic       [    UcBanks-1:0][      UcRowWidth-1:0]                     need_row;
+  logic       [            1:0][      PaddrWidth-1:0]                     window_paddr;
+  logic       [            1:0]                                           window_ok;
+  logic       [            1:0][          UcWays-1:0]                     hit_way;
+  logic       [    UcBanks-1:0][          UcWays-1:0]                     bank_hit;
+  logic       [            1:0][UcMaxWindowLines-1:0]                     slot_valid;
+  logic       [            1:0][UcMaxWindowLines-1:0][    UcWayWidth-1:0] slot_way;
+  logic       [            1:0][UcMaxWindowLines-1:0][ UcParcelWidth-1:0] slot_first;
+  logic       [            1:0][UcMaxWindowLines-1:0][UcLineCntWidth-1:0] slot_count;
+  logic       [            1:0][UcMaxWindowLines-1:0][     LaneWidth-1:0] slot_base;
+  logic       [            1:0][          UcWays-1:0]                     extra_hit;
+  logic       [    UcBanks-1:0]                                           read_match;
+  logic       [    UcBanks-1:0]                                           hold_match;
+  logic       [    UcBanks-1:0]                                           hold_ok_d;
+  logic       [    UcBanks-1:0][      UcRowWidth-1:0]                     hold_row_d;
+  uc_tag_t    [    UcBanks-1:0][          UcWays-1:0]                     hold_tags_q;
+  bank_view_t [    UcBanks-1:0]                                           read_view;
+  bank_view_t [    UcBanks-1:0]                                           hold_view;
+  bank_view_t [    UcBanks-1:0]                                           view;
+  logic       [  SpanParcels:0]                                           span_cover;
+  logic       [SpanParcels-1:0]                                           starts;
+  logic       [SpanParcels-1:0]                                           cracks;
+  logic       [            1:0][   UcWindowParcels:0]                     window_cover;
+  logic       [            1:0][ UcWindowParcels-1:0]                     window_starts;
+  logic       [            1:0][ UcWindowParcels-1:0]                     window_cracks;
+  logic       [            1:0][UcMaxWindowLines-1:0][ UcWindowParcels:0] slot_range;
+  logic                                                                   blocked_fault;
+  logic                                                                   prev_known_q;
+  ftq_ptr_t                                                               prev_ptr_q;
+  logic                                                                   prev_taken_q;
+  logic                                                                   prev_taken;
+  logic                                                                   entry_guess;
+  logic                                                                   full_cover;
 
 
   // Cached micro-ops that start before a parcel of the two-window span
@@ -334,58 +385,134 @@ module cu_uc
       (steer_block_i.trans.fault1 != FaultNone) || steer_block_i.trans.pmp_deny0 ||
       steer_block_i.trans.pmp_deny1;
 
+  // Rows of the offered block
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      logic bank;
-      bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
-      for (int w = 0; w < UcWays; w++) begin
-        hit_way[i][w] = enable_i && window_ok[i] && read_ok_q[bank] &&
-            (read_row_q[bank] == need_row[bank]) && valid_q[bank][need_row[bank]][w] &&
-            (tag_rdata[bank][w].ptag == uc_ptag(window_paddr[i]));
-      end
-    end
     for (int b = 0; b < UcBanks; b++) begin
-      bank_hit[b] = hit_way[1'(b)^steer_block_i.start[UcIndexLow]];
+      read_match[b] = read_ok_q[b] && is_row(steer_block_i.start, b, read_row_q[b]);
+      hold_match[b] = hold_ok_q[b] && is_row(steer_block_i.start, b, hold_row_q[b]);
     end
   end
 
-  // Up to three hit lines of each window, lowest way first
+  // Hold copies. A fill write to the row a copy will hold leaves it unusable,
+  // because the written way turns valid while the copy keeps its old tag.
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      capture[b] = steer_valid_i && read_match[b];
+      hold_row_d[b] = capture[b] ? need_row[b] : hold_row_q[b];
+      hold_ok_d[b]  = (capture[b] || hold_ok_q[b]) &&
+          !(fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
+            (fill_wr_i.index.row == hold_row_d[b]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_ok_q  <= '0;
+      hold_row_q <= '0;
+    end else begin
+      hold_ok_q  <= hold_ok_d;
+      hold_row_q <= hold_row_d;
+    end
+  end
+
+  // hold tags are only read under hold_ok_q
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < UcBanks; b++) begin
+      if (capture[b]) begin
+        hold_tags_q[b] <= tag_rdata[b];
+      end
+    end
+  end
+
+  // The compare and slot selection run per bank, once on the read data and
+  // once on the hold copy, and only the results are selected and swapped into
+  // window order. The row match and the window parity then each drive a few
+  // hundred multiplexer inputs late in the path instead of every tag bit early.
+  function automatic bank_view_t bank_view(uc_tag_t [UcWays-1:0] tags, logic [UcWays-1:0] live,
+                                           logic [UcTagWidth-1:0] ptag);
+    bank_view_t              result;
+    logic       [UcWays-1:0] left;
+    for (int w = 0; w < UcWays; w++) begin
+      result.hit[w] = live[w] && (tags[w].ptag == ptag);
+    end
+
+    // up to three hit lines, lowest way first
+    left = result.hit;
+    result.cover_mask = '0;
+    result.starts = '0;
+    result.cracks = '0;
+    for (int j = 0; j < UcMaxWindowLines; j++) begin
+      result.slot_valid[j] = 1'b0;
+      result.slot_way[j]   = '0;
+      for (int w = UcWays - 1; w >= 0; w--) begin
+        if (left[w]) begin
+          result.slot_valid[j] = 1'b1;
+          result.slot_way[j]   = UcWayWidth'(w);
+        end
+      end
+      if (result.slot_valid[j]) begin
+        left[result.slot_way[j]] = 1'b0;
+      end
+    end
+    result.extra = left;
+
+    for (int j = 0; j < UcMaxWindowLines; j++) begin
+      logic [UcParcelWidth-1:0] first;
+      logic [UcEndWidth-1:0] last_end;
+      logic [UcWindowParcels-1:0] line_starts;
+      logic [UcWindowParcels-1:0] line_cracks;
+      first = tags[result.slot_way[j]].first;
+      last_end = tags[result.slot_way[j]].last_end;
+      line_starts = tags[result.slot_way[j]].starts;
+      line_cracks = tags[result.slot_way[j]].cracks;
+      result.slot_first[j] = first;
+      result.slot_count[j] = UcLineCntWidth'($countones(line_starts) + $countones(line_cracks));
+      result.slot_range[j] = uc_range(first, last_end);
+      if (result.slot_valid[j]) begin
+        result.cover_mask = result.cover_mask | result.slot_range[j];
+        result.starts = result.starts | line_starts;
+        result.cracks = result.cracks | line_cracks;
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      logic              window;
+      logic [UcWays-1:0] live;
+      window = steer_block_i.start[UcIndexLow] ^ 1'(b);
+      for (int w = 0; w < UcWays; w++) begin
+        live[w] = enable_i && window_ok[window] && valid_q[b][need_row[b]][w];
+      end
+      read_view[b] = bank_view(tag_rdata[b], live, uc_ptag(window_paddr[window]));
+      hold_view[b] = bank_view(hold_tags_q[b], live, uc_ptag(window_paddr[window]));
+      if (read_match[b]) begin
+        view[b] = read_view[b];
+      end else if (hold_match[b]) begin
+        view[b] = hold_view[b];
+      end else begin
+        view[b] = '0;
+      end
+      bank_hit[b] = view[b].hit;
+    end
+  end
+
+  // Window order
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      logic    [UcWays-1:0] left;
-      logic    bank;
-      bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
-      left = hit_way[i];
-      window_cover[i] = '0;
-      window_starts[i] = '0;
-      window_cracks[i] = '0;
-      for (int j = 0; j < UcMaxWindowLines; j++) begin
-        slot_valid[i][j] = 1'b0;
-        slot_way[i][j]   = '0;
-        for (int w = UcWays - 1; w >= 0; w--) begin
-          if (left[w]) begin
-            slot_valid[i][j] = 1'b1;
-            slot_way[i][j]   = UcWayWidth'(w);
-          end
-        end
-        if (slot_valid[i][j]) begin
-          left[slot_way[i][j]] = 1'b0;
-        end
-      end
-      extra_hit[i] = left;
-      for (int j = 0; j < UcMaxWindowLines; j++) begin
-        logic [UcWayWidth-1:0] way;
-        way = slot_way[i][j];
-        slot_first[i][j] = tag_rdata[bank][way].first;
-        slot_count[i][j] = UcLineCntWidth
-            '($countones(tag_rdata[bank][way].starts) + $countones(tag_rdata[bank][way].cracks));
-        slot_range[i][j] = uc_range(tag_rdata[bank][way].first, tag_rdata[bank][way].last_end);
-        if (slot_valid[i][j]) begin
-          window_cover[i]  = window_cover[i] | slot_range[i][j];
-          window_starts[i] = window_starts[i] | tag_rdata[bank][way].starts;
-          window_cracks[i] = window_cracks[i] | tag_rdata[bank][way].cracks;
-        end
-      end
+      logic bank;
+      bank             = steer_block_i.start[UcIndexLow] ^ 1'(i);
+      hit_way[i]       = view[bank].hit;
+      extra_hit[i]     = view[bank].extra;
+      slot_valid[i]    = view[bank].slot_valid;
+      slot_way[i]      = view[bank].slot_way;
+      slot_first[i]    = view[bank].slot_first;
+      slot_count[i]    = view[bank].slot_count;
+      slot_range[i]    = view[bank].slot_range;
+      window_cover[i]  = view[bank].cover_mask;
+      window_starts[i] = view[bank].starts;
+      window_cracks[i] = view[bank].cracks;
     end
   end
 
@@ -410,7 +537,7 @@ module cu_uc
   // instead would start a fill of lines that are already there, and that fill's
   // tag read would push the next block out too.
   assign tags_ready_o = !steer_valid_i || !enable_i || blocked_fault ||
-      ((&read_ok_q) && (read_row_q == need_row));
+      (&(read_match | hold_match));
 
   assign hit_first_o = steer_valid_i && !blocked_fault &&
       starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+UcPosWidth'(entry_guess)];
@@ -438,9 +565,14 @@ module cu_uc
     end
   end
 
-  // Data read of the hit lines
+  // Data read of the hit lines. The hit ways are read whenever F1 could take
+  // the offered block, and a line write waits while that block hits in the
+  // write's bank. Neither waits for the FTQ's path choice, which keeps the
+  // steer handshake out of the array enables and the fill unit's grant.
   assign fast_ready_o = read_ready && !wr_steal;
   assign fast_fire = fast_valid_i && fast_ready_o;
+  assign bank_busy = steer_valid_i && !blocked_fault && read_ready &&
+      (|bank_hit[fill_wr_i.index.bank]);
 
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
@@ -448,21 +580,38 @@ module cu_uc
         logic write_here;
         write_here = fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
             (fill_wr_i.way == UcWayWidth'(w));
-        data_req[b][w] = (fast_fire && bank_hit[b][w]) || write_here;
+        data_req[b][w] = (steer_valid_i && !blocked_fault && fast_ready_o && bank_hit[b][w]) ||
+            write_here;
         data_we[b][w] = write_here;
         data_addr[b][w] = write_here ? fill_wr_i.index.row : need_row[b];
       end
     end
   end
 
+  // Replacement touches go out a cycle after the dispatch, which keeps the
+  // steer handshake out of the fill unit's age flops. A late touch only
+  // changes which other way is least recently used.
+  uc_touch_t [1:0] touch_d;
+  uc_touch_t [1:0] touch_q;
+
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      touch_o[i].valid = fast_fire && (|hit_way[i]);
-      touch_o[i].index.bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
-      touch_o[i].index.row = need_row[steer_block_i.start[UcIndexLow]^1'(i)];
-      touch_o[i].ways = hit_way[i];
+      touch_d[i].valid = fast_fire && (|hit_way[i]);
+      touch_d[i].index.bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
+      touch_d[i].index.row = need_row[steer_block_i.start[UcIndexLow]^1'(i)];
+      touch_d[i].ways = hit_way[i];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_q <= '0;
+    end else begin
+      touch_q <= touch_d;
+    end
+  end
+
+  assign touch_o = touch_q;
 
   // Previous steered block, for the entry parcel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -605,7 +754,8 @@ module cu_uc
   `CU_ASSERT(NoFastFault, fast_fire |-> !blocked_fault)
   `CU_ASSERT(FullImpliesFirst, hit_full_o |-> hit_first_o)
   `CU_ASSERT(AtMostThreeLines, steer_valid_i |-> (extra_hit == '0))
-  `CU_ASSERT(GrantsExclusive, !(fill_wr_grant && (fill_tag_grant || lookup_read || fast_fire)))
+  `CU_ASSERT(GrantsExclusive, !(fill_wr_grant && (fill_tag_grant || lookup_read)))
+  `CU_ASSERT(WriteOffReadBank, (fill_wr_grant && fast_fire) |-> !(|bank_hit[fill_wr_i.index.bank]))
   `CU_ASSERT(
       WriteIntoFreeWay,
       fill_wr_grant && !(fill_inv_valid_i && (fill_inv_i.index == fill_wr_i.index) && fill_inv_i.ways[fill_wr_i.way]) |-> !valid_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way])
@@ -633,6 +783,12 @@ module cu_uc
   `CU_COVER(CoverHitFull, fast_fire && hit_full_o)
   `CU_COVER(CoverHitTwoWindows, fast_fire && (|hit_way[0]) && (|hit_way[1]))
   `CU_COVER(CoverEntryParcel, fast_fire && entry_guess)
+  `CU_COVER(CoverHoldHit, fast_fire && (|(hold_match & ~read_match)))
+  `CU_COVER(CoverHoldReadyWithFill,
+            steer_valid_i && tags_ready_o && fill_tag_grant && (|(hold_match & ~read_match)))
+  `CU_COVER(
+      CoverHoldWritten,
+      fill_wr_grant && hold_ok_q[fill_wr_i.index.bank] && (hold_row_q[fill_wr_i.index.bank] == fill_wr_i.index.row))
   `CU_COVER(CoverTagSteal, tag_steal)
   `CU_COVER(CoverWriteSteal, wr_steal && fill_wr_grant)
   `CU_COVER(CoverKill, (|kill_valid_i) && (valid_q != valid_d))

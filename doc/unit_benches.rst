@@ -80,6 +80,26 @@ pointer names the redirected entry, which for the continuity case is the
 block after ``keep_ptr``. Commits name any steered block whose final record
 is in and often repeat the last one after it has been trained.
 
+The bench never reports a hit, so every block goes to the slow path. It
+drops ``uc_tags_ready_i`` in a random share of the cycles (20 % in the
+directed part and 0 to 49 % per random phase). A block then waits and is
+offered to neither path, unless it was offered to the slow path before and
+not taken, or it is the refetch of a block that the continuity check
+refused, in which case it is offered all the same. A squash that keeps the
+entry before the oldest uncommitted one, when that one was steered, comes
+with such a refusal (``cont_valid_i``) half of the time. ``p1_valid_i`` and
+``p1_start_i`` are random in every cycle. In every cycle, squash cycles
+included, the bench checks ``uc_lookup_valid_o`` and ``uc_lookup_start_o``
+against the lookup rule of :doc:`ftq` ("Path choice"). It counts the blocks
+that wait for their tags, the stuck and the refetched blocks offered while
+the tags are low, the ready blocks that wait for the slow path and each case
+of the rule (the next queued entry, the P2 block, the P1 block, the waiting
+block, an empty steer stage and a squash cycle), and fails unless every
+count is above zero. Predictor stage P2 never offers a block while the queue
+is full, so the bench never drives ``enq_valid_i`` against a full queue, and
+the rule's case of a P2 block named while nothing is offered is left to the
+proof.
+
 Instruction cache
 -----------------
 
@@ -487,16 +507,36 @@ write of the same cycle. It checks:
   seven cycles of waiting, that a request is granted within seven cycles
   and at once in a free cycle, that no request is granted in the two cycles
   after a squash with ``all``, and that ``touch_o`` names the ways a block
-  read,
+  read (a line write may also wait in a cycle where a block is offered,
+  ``fast_ready_o`` is high and a valid way of the write's bank matches the
+  block's window in a held row, even for a block with a fault, so that the
+  write grant need not wait for the fast-path handshake),
 * that every valid output is low during reset (ready outputs are free there,
   as the interface specification allows inside the block).
 
-The arrays hold the rows of the last read, so a lookup of the same rows
-needs no read and a fill may be granted in that cycle. The bench tracks the
-rows each bank holds and expects ``tags_ready_o`` low for a block whose rows
-are not both held. Such a block waits in the steer stage and is looked up
-again. Where the specification leaves the read open (lookups while the cache
-is disabled) the bench accepts either answer. Random traffic runs 24,000 cycles on seed 1: provisional blocks with
+The arrays hold the rows of the last read, and each bank keeps a hold copy
+of one row, so a lookup of held rows needs no read and a fill may be granted
+in that cycle. The bench tracks per bank the read row, which a fill access of
+the bank ends, and the hold row. A hold copy takes the read row of the
+offered block in every cycle with a block offered, and a fill write of its
+row ends it from the next cycle, even in the cycle of a capture. A lookup
+counts a hold copy as holding its row only when the copy does not capture in
+the same cycle, because the capture replaces the copy by the read row, which
+counts on its own. The bench expects ``tags_ready_o`` low for a block whose rows are not held in both
+banks, and the hits of a ready block are checked against the lines of its
+rows whichever copy holds them. Such a block waits in the steer stage and is
+looked up again. Where the specification leaves the read open (lookups while
+the cache is disabled, or the other bank of a lookup lost to a grant) the
+bench keeps, per bank, the set of rows that the read registers may hold, and
+likewise for the hold copy after a capture from such a bank. It accepts
+either answer for a row in such a set until the bank is read or taken by the
+fill port again, and a ready block tells it that both rows are held.
+
+Lookups follow the FTQ's rule (:doc:`ftq`, "Path choice"): while a block
+with ready tags waits, the lookup names the block after it. A quarter of the
+random phases name the waiting block again instead, a sequence that the
+cache must serve too, and a third of them keep the slow path busy (ready in
+40 % of the cycles), so that ready blocks wait. Random traffic runs 24,000 cycles on seed 1: provisional blocks with
 late or overriding P3 records, lookups of other rows, faults, kills aimed at
 owner and straddle lines, fence.i and squashes with and without ``all``,
 enable drops, clears in the cycle of a write grant, back-pressure phases and
@@ -507,9 +547,23 @@ at every parcel offset of a window with and without a second window, the
 17-micro-op window, an appended line, a covered fill, a clash, two chains
 and the gap between them, the least recently used chain evicted for a
 fourth line, owner and straddle kills, each kind of clear meeting a write,
-a fill under continuous lookups, and the entry parcel after a squash. The
-bench counts mismatches, stops after ten, and fails unless it reached each
-of its cover points.
+a fill under continuous lookups, and the entry parcel after a squash. Three
+directed cases cover the hold copies, with the slow path held busy:
+
+* a provisional block with ready tags waits while the lookup reads the next
+  block's rows, then goes to the fast path as a final block from its hold
+  copies, and its allocation is checked lane by lane,
+* a final block that is only partly cached waits while a fill reads the tags
+  of its row and must stay ready, then the fill writes a line into that row,
+  and ``tags_ready_o`` must fall, the block is looked up again and must hit
+  the new line in full,
+* two blocks in a row in the same window pair, where the lookup of the
+  second needs no read and a waiting tag read must be granted.
+
+The bench counts mismatches, stops after ten, and fails unless it reached each
+of its cover points, among them a ready block and a hit served from a hold
+copy, a hold copy kept over a tag read, one lost to a write, a write in the
+cycle of a capture and a grant in a lookup of the same window pair.
 
 .. list-table::
    :header-rows: 1
@@ -547,7 +601,11 @@ of its cover points.
        stale final records dropped; the read port against the model entry;
        resolve writes; cumulative and repeated commits; the training record
        and the return-stack commit port from the resolve record or the
-       predicted taken slot, with training back-pressure
+       predicted taken slot, with training back-pressure; blocks that wait
+       while ``uc_tags_ready_i`` is low, and blocks kept on the slow path or
+       fetched again after a continuity refusal that do not;
+       ``uc_lookup_valid_o`` and ``uc_lookup_start_o`` in every cycle
+       against the lookup rule, with a random P1 block
    * - ``unit_icache``
      - AR format, unique ids and lines, at most 16 outstanding; ``rready``
        and ``inval_ready_o`` high after reset; response data and error flags;
@@ -644,5 +702,9 @@ of its cover points.
        recently used chains as the fill unit places them; owner and straddle
        kills, fence.i and the enable bit, each against a write of the same
        cycle; tag read answers, grant exclusion, the seven-cycle limit and
-       lookups lost to a grant; ``touch_o``; reset under traffic with
-       lookups of window 0 and of an all-ones tag in the first cycle after it
+       lookups lost to a grant; ``tags_ready_o`` from the read rows and the
+       hold copies, with a waiting block ready and hit from its hold copies,
+       a hold copy kept over a tag read and lost to a write of its row, and
+       no read for a lookup of the same window pair; ``touch_o``; reset
+       under traffic with lookups of window 0 and of an all-ones tag in the
+       first cycle after it

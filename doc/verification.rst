@@ -1087,8 +1087,14 @@ Property               Rule
 ``TagsHold``           in the next cycle, unless a squash comes, the same block
                        is at the steer stage, now from the queue, with the same
                        start and, when it was final, the same range
-``LookupHeld``         a block that stays at the steer stage is named again on
-                       ``uc_lookup_start_o``, so its tags are read again
+``LookupAfter``        when a block is offered and its tags are ready or it is
+                       forced to the slow path, the lookup names the block after
+                       it: the P1 block when it was enqueued in this cycle, the
+                       P2 block (or the P1 block without ``enq_valid_i``) when it
+                       is the youngest entry, and the next entry otherwise
+``LookupNext``         otherwise the lookup names the offered block, or with
+                       nothing offered the P2 block, or the P1 block without
+                       ``enq_valid_i``
 ``TrainValid``         ``train_valid_o`` exactly while committed entries wait
 ``TrainInOrder``       training takes the entries in order
 =====================  ============================================================
@@ -1103,7 +1109,14 @@ live entries, the continuity one a steered entry. The micro-op cache reports
 no hit for a block with a fault status. ``uc_tags_ready_i`` is free, and
 the model follows which block is forced to the slow path, by the continuity
 check or by an earlier offer to the slow path alone, because only such a
-block ignores the tags.
+block ignores the tags. ``p1_valid_i`` and ``p1_start_i`` are free.
+
+The two lookup properties compare ``uc_lookup_valid_o`` and, when it is set,
+the start tag, in every cycle including squash cycles. A block counts as
+offered when it is queued at the steer pointer or, with the steer pointer at
+the tail, when it is enqueued in this cycle (``enq_valid_i`` with
+``enq_ready_o``). ``enq_valid_i`` is free in the proof, so it may also be
+high against a full queue, which P2 never does.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1126,28 +1139,32 @@ Cover point                 Reached when
 ``TagsLostThenFast``        a block whose tag read was lost is taken by the fast
                             path in the next cycle
 ``TagsLostThenSlow``        the same, taken by the slow path alone
+``ReadyBlockWaits``         a block with ready tags waits for the slow path while
+                            the lookup names another block
+``LookupOfP2``              the youngest entry is offered and the lookup names the
+                            P2 block
 ==========================  ========================================================
 
 Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run on an eight-core machine
-with a load of about 13 from other jobs, 229 s in all. Each task
+with a load of about 8 from other jobs, 211 s in all. Each task
 ran on one core, all six side by side.
 
 =======================  ==================================================  ==========
 Task                     Result                                              Time
 =======================  ==================================================  ==========
-``ftq`` ``prove``        all 21 properties proved, unbounded                 171 s
-``ftq`` ``cover``        all seven cover points reached, the deepest         26 s
+``ftq`` ``prove``        all 22 properties proved, unbounded                 62 s
+``ftq`` ``cover``        all nine cover points reached, the deepest          20 s
                          (``TailWraps``) at depth 8
-``uopq`` ``bmc``         no counterexample to depth 4 at 32 entries for      224 s
+``uopq`` ``bmc``         no counterexample to depth 4 at 32 entries for      128 s
                          any of the 16 properties
-``uopq`` ``cover``       all six cover points reached at 32 entries, the     212 s
+``uopq`` ``cover``       all six cover points reached at 32 entries, the     116 s
                          deepest (``HeadWraps``) at depth 6
-``uopq`` ``bmc8``        no counterexample to depth 5 at 8 entries for any   227 s
+``uopq`` ``bmc8``        no counterexample to depth 5 at 8 entries for any   209 s
                          of the 16 properties
-``uopq`` ``cover8``      all six cover points reached at 8 entries, the      37 s
+``uopq`` ``cover8``      all six cover points reached at 8 entries, the      24 s
                          deepest (``HeadWraps``) at depth 4
 =======================  ==================================================  ==========
 
@@ -1164,8 +1181,11 @@ expected an offer in the wait cycle. Both now allow the wait, which
 ``TagsWait`` and ``TagsHold`` describe, and the input is free. Two planted
 faults in a copy of ``cu_ftq`` showed that the new properties bite: a steer
 stage that ignores the tags fails ``TagsWait`` at depth 1, and one that
-skips a waiting block fails ``TagsHold``, ``LookupHeld`` and
-``SteerPointer``.
+skips a waiting block fails ``TagsHold`` and ``SteerPointer`` (and the
+lookup property of that time, which the two of the lookup rule replaced).
+Against the queue from before the lookup rule, which named a block that
+waited with its tags ready again, ``LookupAfter`` and ``LookupNext`` fail
+at depth 1 and ``ReadyBlockWaits`` is not reached.
 
 Two checks showed that the proofs are not vacuous. An early version of the
 queue harness truncated ``FtqDepth`` to a zero-width comparison, so no block
@@ -1201,11 +1221,12 @@ What the proofs leave out
   A wrapped head is inside the bound only at 8 entries, where blocks hold at
   most 8 micro-ops.
 * The unit benches never drive the fast path of ``cu_uopq`` or a hit into
-  ``cu_ftq``, and ``unit_ftq`` holds ``uc_tags_ready_i`` high, so
-  ``FastInOrder``, ``FastProgress`` and the hold properties of the steer
-  stage run in simulation only on the slow path, and ``TagsWait`` and
-  ``TagsHold`` never see a lost tag read there. The top-level testbench does
-  not bind the property modules.
+  ``cu_ftq``, so ``FastInOrder``, ``FastProgress`` and the hold properties
+  of the steer stage run in simulation only on the slow path. ``unit_ftq``
+  drops ``uc_tags_ready_i`` at random, so ``TagsWait``, ``TagsHold`` and
+  both lookup properties see lost tag reads there, but only for blocks
+  without a hit and never with ``enq_valid_i`` against a full queue. The
+  top-level testbench does not bind the property modules.
 * The recovery arbitration, the slow path and the micro-op cache are not
   proved.
 

@@ -127,6 +127,8 @@ module cu_ftq_formal
       .sp_block_o       (sp_block_o),
       .fast_valid_o     (fast_valid_o),
       .fast_ready_i     (fast_ready_i),
+      .p1_valid_i       (p1_valid_i),
+      .p1_start_i       (p1_start_i),
       .uc_lookup_valid_o(uc_lookup_valid_o),
       .uc_lookup_start_o(uc_lookup_start_o),
       .uc_tags_ready_i  (uc_tags_ready_i),
@@ -159,10 +161,12 @@ module cu_ftq_formal
   int unsigned steer_age;
   int unsigned tail_age;
   ftq_ptr_t    keep_next;
+  ftq_ptr_t    steer_after_ptr;
   assign commit_age = ftq_dist(commit_ptr, train_ptr);
-  assign steer_age  = ftq_dist(steer_ptr, train_ptr);
-  assign tail_age   = ftq_dist(tail_ptr, train_ptr);
-  assign keep_next  = ftq_inc(squash_i.keep_ptr);
+  assign steer_age = ftq_dist(steer_ptr, train_ptr);
+  assign tail_age = ftq_dist(tail_ptr, train_ptr);
+  assign keep_next = ftq_inc(squash_i.keep_ptr);
+  assign steer_after_ptr = ftq_inc(steer_ptr);
 
   // ---------------------------------------------------------------------------
   // Pending final record
@@ -265,6 +269,13 @@ module cu_ftq_formal
       TailWraps : cover (tail_ptr.wrap && train_ptr.wrap && commit_age != 0);
       TagsLostThenFast : cover (tags_lost_q && fast_valid_o && fast_ready_i);
       TagsLostThenSlow : cover (tags_lost_q && sp_valid_o && sp_ready_i && !fast_valid_o);
+      ReadyBlockWaits :
+      cover (sp_valid_o && !sp_ready_i && !fast_valid_o && uc_tags_ready_i && uc_lookup_valid_o &&
+             uc_lookup_start_o[TagBits-1:0] != sp_block_o.start[TagBits-1:0]);
+      LookupOfP2 :
+      cover (sp_valid_o && steer_after_ptr == tail_ptr && enq_valid_i && uc_lookup_valid_o &&
+             uc_lookup_start_o[TagBits-1:0] == enq_i.start[TagBits-1:0] &&
+             enq_i.start[TagBits-1:0] != sp_block_o.start[TagBits-1:0]);
     end
   end
 

@@ -13,6 +13,8 @@ bind cu_ftq cu_ftq_props props (
     .sp_block_o       (sp_block_o),
     .fast_valid_o     (fast_valid_o),
     .fast_ready_i     (fast_ready_i),
+    .p1_valid_i       (p1_valid_i),
+    .p1_start_i       (p1_start_i),
     .uc_lookup_valid_o(uc_lookup_valid_o),
     .uc_lookup_start_o(uc_lookup_start_o),
     .uc_tags_ready_i  (uc_tags_ready_i),

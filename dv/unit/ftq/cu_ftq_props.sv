@@ -28,6 +28,8 @@ module cu_ftq_props
     input logic         fast_valid_o,
     input logic         fast_ready_i,
 
+    input logic                            p1_valid_i,
+    input logic           [VaddrWidth-1:0] p1_start_i,
     input logic                            uc_lookup_valid_o,
     input logic           [VaddrWidth-1:0] uc_lookup_start_o,
     input logic                            uc_tags_ready_i,
@@ -302,17 +304,61 @@ module cu_ftq_props
   // lost tag read
   logic same_lost;
   logic lost_held;
-  logic block_waits;
-  logic lookup_same;
   assign same_lost = sp_block_o.ptr == lost_ptr_q;
   assign lost_held = !bypass && same_lost && sp_block_o.start[TagWidth-1:0] == lost_tag_q &&
       (lost_provisional_q || (!sp_block_o.provisional && sp_block_o.len == lost_len_q));
-  assign block_waits = block_present && !steer_any && !squash_i.valid;
-  assign lookup_same = uc_lookup_valid_o && uc_lookup_start_o[TagWidth-1:0] == block_tag;
 
   `CU_FTQ_PROP(TagsWait, !tags_wait || !(sp_valid_o || fast_valid_o))
   `CU_FTQ_PROP(TagsHold, !lost_valid_q || squash_i.valid || lost_held)
-  `CU_FTQ_PROP(LookupHeld, !block_waits || lookup_same)
+
+  // Lookup choice. A block at the steer stage that may go this cycle has the block
+  // after it looked up, and one that must wait, or an empty stage, has the block
+  // that the stage will offer next. Neither depends on a handshake of the cycle.
+  logic     offered_ready;
+  ftq_ptr_t steer_after;
+  logic     after_valid;
+  tag_t     after_tag;
+  logic     next_valid;
+  tag_t     next_tag;
+  logic     after_named;
+  logic     next_named;
+  assign offered_ready = block_present && (uc_tags_ready_i || slow_forced);
+  assign steer_after   = ftq_inc(steer_q);
+
+  always_comb begin
+    if (bypass) begin
+      after_valid = p1_valid_i;
+      after_tag   = p1_start_i[TagWidth-1:0];
+    end else if (steer_after == tail_q && enq_valid_i) begin
+      after_valid = 1'b1;
+      after_tag   = enq_i.start[TagWidth-1:0];
+    end else if (steer_after == tail_q) begin
+      after_valid = p1_valid_i;
+      after_tag   = p1_start_i[TagWidth-1:0];
+    end else begin
+      after_valid = 1'b1;
+      after_tag   = tag_q[steer_after.idx];
+    end
+
+    if (block_present) begin
+      next_valid = 1'b1;
+      next_tag   = block_tag;
+    end else if (enq_valid_i) begin
+      next_valid = 1'b1;
+      next_tag   = enq_i.start[TagWidth-1:0];
+    end else begin
+      next_valid = p1_valid_i;
+      next_tag   = p1_start_i[TagWidth-1:0];
+    end
+  end
+
+  assign after_named = uc_lookup_valid_o == after_valid &&
+      (!after_valid || uc_lookup_start_o[TagWidth-1:0] == after_tag);
+  assign next_named = uc_lookup_valid_o == next_valid &&
+      (!next_valid || uc_lookup_start_o[TagWidth-1:0] == next_tag);
+
+  `CU_FTQ_PROP(LookupAfter, !offered_ready || after_named)
+  `CU_FTQ_PROP(LookupNext, offered_ready || next_named)
 
   // training walk
   `CU_FTQ_PROP(TrainValid, train_valid_o == (commit_age != 0))

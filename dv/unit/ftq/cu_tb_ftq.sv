@@ -47,15 +47,15 @@ module cu_tb_ftq;
   logic fast_ready_i = 1'b0;
   logic steer_valid_o;
   logic steer_fire_o;
-  logic p1_valid_i = 1'b0;
-  addr_t p1_start_i = '0;
+  logic p1_valid_i;
+  addr_t p1_start_i;
   logic uc_lookup_valid_o;
   addr_t uc_lookup_start_o;
-  logic uc_tags_ready_i = 1'b1;
+  logic uc_tags_ready_i;
   logic uc_hit_first_i = 1'b0;
   logic uc_hit_full_i = 1'b0;
-  logic cont_valid_i = 1'b0;
-  cont_redirect_t cont_i = '0;
+  logic cont_valid_i;
+  cont_redirect_t cont_i;
 
   cu_ftq dut (.*);
 
@@ -69,14 +69,25 @@ module cu_tb_ftq;
   int unsigned quiet_after_squash;
   // keep pointer as an offset from the newest committed entry, -1 for a random one
   int forced_keep = -1;
+  // the block at the steer pointer was offered to the slow path and not taken, so
+  // it stays there whatever the tags say
+  bit stuck;
+  // the block refused by the continuity check, which is fetched again on the slow path
+  bit forced;
+  int unsigned forced_n;
 
   // Knobs
   int unsigned enq_pct = 70, sp_ready_pct = 70, train_ready_pct = 70;
   int unsigned commit_pct = 30, squash_permille = 15, resolve_pct = 10, late_final_pct = 5;
+  int unsigned tags_low_pct = 20, p1_valid_pct = 60;
 
   int unsigned cycle = 0;
   int unsigned seen_full = 0, seen_provisional = 0, seen_bypass = 0, seen_ras = 0;
   int unsigned seen_squash = 0, seen_trained = 0;
+  int unsigned seen_tags_wait = 0, seen_tags_stuck = 0, seen_ready_waits = 0, seen_tags_forced = 0;
+  int unsigned seen_lookup_queue = 0, seen_lookup_p2 = 0, seen_lookup_p1 = 0;
+  int unsigned seen_lookup_offered = 0, seen_lookup_empty = 0, seen_lookup_squash = 0;
+  int unsigned lookup_errors = 0;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -215,6 +226,11 @@ module cu_tb_ftq;
     commit_valid_i = 1'b0;
     commit_i = '0;
     train_ready_i = 1'b0;
+    p1_valid_i = 1'b0;
+    p1_start_i = '0;
+    uc_tags_ready_i = 1'b1;
+    cont_valid_i = 1'b0;
+    cont_i = '0;
   endtask
 
   task automatic do_reset(int unsigned cycles = 3);
@@ -227,9 +243,76 @@ module cu_tb_ftq;
     tail_n = 0;
     pending_final = -1;
     quiet_after_squash = 0;
+    stuck = 0;
+    forced = 0;
     repeat (cycles) @(negedge clk_i);
     rst_ni = 1'b1;
   endtask
+
+  // The lookup names the block after a block that may go this cycle, and otherwise
+  // the block that the steer stage offers next if nothing fires.
+  function automatic void check_lookup(bit enq, bit sq);
+    bit offered = steer_n < tail_n || enq;
+    bit after = offered && (uc_tags_ready_i || stuck || (forced && forced_n == steer_n));
+    bit want_valid;
+    addr_t want_start;
+    string rule;
+    if (after && steer_n == tail_n) begin
+      want_valid = p1_valid_i;
+      want_start = p1_start_i;
+      rule = "P1 after the bypassed block";
+      seen_lookup_p1 += p1_valid_i;
+    end else if (after && steer_n + 1 == tail_n && enq_valid_i) begin
+      want_valid = 1;
+      want_start = enq_i.start;
+      rule = "P2 after the last queued block";
+      seen_lookup_p2++;
+    end else if (after && steer_n + 1 == tail_n) begin
+      want_valid = p1_valid_i;
+      want_start = p1_start_i;
+      rule = "P1 after the last queued block";
+      seen_lookup_p1 += p1_valid_i;
+    end else if (after) begin
+      want_valid = 1;
+      want_start = entry[slot(steer_n+1)].start;
+      rule = "queued block after the offered one";
+      seen_lookup_queue++;
+    end else if (offered) begin
+      want_valid = 1;
+      want_start = steer_n < tail_n ? entry[slot(steer_n)].start : enq_i.start;
+      rule = "offered block, which waits";
+      seen_lookup_offered++;
+    end else if (enq_valid_i) begin
+      want_valid = 1;
+      want_start = enq_i.start;
+      rule = "P2 with nothing offered";
+    end else begin
+      want_valid = p1_valid_i;
+      want_start = p1_start_i;
+      rule = "P1 with nothing offered";
+      seen_lookup_empty++;
+    end
+    seen_lookup_squash += sq;
+    if (uc_lookup_valid_o !== want_valid || (want_valid && uc_lookup_start_o !== want_start)) begin
+      lookup_errors++;
+      if (lookup_errors <= 10)
+        $display(
+            "ERROR cycle %0d: lookup %b %h, expected %b %h (%s; steer %0d tail %0d, tags %b stuck %b forced %b squash %b)",
+            cycle,
+            uc_lookup_valid_o,
+            uc_lookup_start_o,
+            want_valid,
+            want_start,
+            rule,
+            steer_n,
+            tail_n,
+            uc_tags_ready_i,
+            stuck,
+            forced && forced_n == steer_n,
+            sq
+        );
+    end
+  endfunction
 
   // One cycle of random stimulus from the knobs, checked and applied to the model
   task automatic cycle_once();
@@ -277,6 +360,9 @@ module cu_tb_ftq;
 
     sp_ready_i = ($urandom() % 100) < sp_ready_pct;
     train_ready_i = ($urandom() % 100) < train_ready_pct;
+    uc_tags_ready_i = ($urandom() % 100) >= tags_low_pct;
+    p1_valid_i = ($urandom() % 100) < p1_valid_pct;
+    p1_start_i = {$urandom(), $urandom()};
 
     // squash keeps any entry from the one before the oldest uncommitted to the newest
     sq = ($urandom() % 1000) < squash_permille;
@@ -293,6 +379,11 @@ module cu_tb_ftq;
         squash_i.all = $urandom() % 2;
         squash_i.keep_ptr = to_ptr(keep_n);
         rd_n = named_n;
+        // a continuity refusal names a steered block, which is dropped and fetched again
+        if (named_n == keep_n + 1 && named_n < steer_n && $urandom() % 2) begin
+          cont_valid_i = 1'b1;
+          cont_i.ptr   = to_ptr(named_n);
+        end
       end
     end
 
@@ -389,8 +480,19 @@ module cu_tb_ftq;
       want_sp.trans = enq_i.trans;
       seen_provisional++;
     end
+    // a block that is neither stuck on the slow path nor fetched again waits for its tags
+    if (want_sp_valid && !uc_tags_ready_i) begin
+      if (forced && forced_n == steer_n) seen_tags_forced++;
+      else if (stuck) seen_tags_stuck++;
+      else begin
+        want_sp_valid = 0;
+        seen_tags_wait++;
+      end
+    end
     // nothing is offered in a squash cycle
     if (sq) want_sp_valid = 0;
+    if (want_sp_valid && !sp_ready_i) seen_ready_waits++;
+    check_lookup(enq, sq);
     if (sp_valid_o !== want_sp_valid)
       $fatal(
           1,
@@ -519,13 +621,19 @@ module cu_tb_ftq;
       tail_n++;
     end
     if (res) entry[slot(res_n)].resolve = resolve_i;
+    if (sp_take && forced && forced_n == steer_n) forced = 0;
     if (sp_take) steer_n++;
+    stuck = want_sp_valid && !sp_take && !sq;
     if (com && com_n + 1 > commit_n) commit_n = com_n + 1;
     if (train_take) begin
       train_n++;
       seen_trained++;
     end
     if (quiet_after_squash > 0) quiet_after_squash--;
+    if (cont_valid_i) begin
+      forced   = 1;
+      forced_n = rd_n;
+    end
     if (sq) begin
       seen_squash++;
       tail_n = keep_n + 1;
@@ -600,12 +708,26 @@ module cu_tb_ftq;
                 5 + $urandom() % 60, $urandom() % 40);
       resolve_pct = $urandom() % 30;
       late_final_pct = $urandom() % 30;
+      tags_low_pct = $urandom() % 50;
       if (phase == RandomCycles / 1000) do_reset(1 + $urandom() % 3);
       run(500);
     end
 
     $display("full %0d, provisional %0d, bypass %0d, squashes %0d, trained %0d, ras commits %0d",
              seen_full, seen_provisional, seen_bypass, seen_squash, seen_trained, seen_ras);
+    $display(
+        "tags waits %0d, stuck and refetched blocks past low tags %0d %0d, ready blocks that wait %0d",
+        seen_tags_wait, seen_tags_stuck, seen_tags_forced, seen_ready_waits);
+    $display(
+        "lookups: next queued %0d, P2 %0d, P1 %0d, waiting block %0d, empty stage %0d, squash %0d",
+        seen_lookup_queue, seen_lookup_p2, seen_lookup_p1, seen_lookup_offered, seen_lookup_empty,
+        seen_lookup_squash);
+    if (seen_tags_wait == 0 || seen_tags_stuck == 0 || seen_tags_forced == 0 || seen_ready_waits == 0)
+      $fatal(1, "tags-wait cases not reached");
+    if (seen_lookup_queue == 0 || seen_lookup_p2 == 0 || seen_lookup_p1 == 0 ||
+        seen_lookup_offered == 0 || seen_lookup_empty == 0 || seen_lookup_squash == 0)
+      $fatal(1, "lookup cases not reached");
+    if (lookup_errors != 0) $fatal(1, "%0d lookup mismatches", lookup_errors);
     $display("TEST PASSED");
     $finish;
   end

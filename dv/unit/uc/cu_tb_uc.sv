@@ -123,6 +123,8 @@ module cu_tb_uc;
   int unsigned cov_lost_lookup, cov_straddle_kill, cov_owner_kill, cov_bounce, cov_cancel;
   int unsigned cov_multi_line_hit, cov_first_cycle, cov_allocs, cov_resets, cov_tag_reads;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
+  int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
+  int unsigned cov_hold_capture_write, cov_same_pair;
 
   function automatic void fail(string msg);
     $display("%0t ERROR cycle %0d: %s", $time, cycle, msg);
@@ -351,17 +353,16 @@ module cu_tb_uc;
     endfunction
   endclass
 
-  // Tag read state of each bank. The rows of a lookup are held by the arrays
-  // until the next access, and a fill access leaves a bank's answer open.
-  typedef enum int {
-    BankNone,
-    BankOk,
-    BankMaybe,
-    BankHeld
-  } bank_state_e;
-
-  bank_state_e bank_state[2];
-  int unsigned bank_row  [2];
+  // Rows of each bank that the read registers and the hold copy may keep. The
+  // rows of a lookup are held by the arrays until the next access of the bank,
+  // and the hold copy takes the read row while an offered block uses it and is
+  // lost to a fill write of its row. Where the specification leaves a read open,
+  // the row joins the set and the set is no longer sure, so the bench accepts
+  // either answer for the rows in it until the bank is read or taken again.
+  bit [UcRows-1:0] read_rows[2];
+  bit              read_sure[2];
+  bit [UcRows-1:0] hold_rows[2];
+  bit              hold_sure[2];
 
   // the previous steered block fell through, so a start at s + 1 may be the entry
   bit     prev_fell;
@@ -384,16 +385,28 @@ module cu_tb_uc;
     row[next[5]] = next[10:6];
   endfunction
 
-  // 0: the window's row was not read for this cycle, 1: it was, 2: either
+  // 0: the bank's read registers do not hold the row for this cycle, 1: they do, 2: either
+  function automatic int unsigned row_read(int unsigned b, int unsigned r);
+    if (!read_rows[b][r]) return 0;
+    return read_sure[b] ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned row_hold(int unsigned b, int unsigned r);
+    if (!hold_rows[b][r]) return 0;
+    return hold_sure[b] ? 1 : 2;
+  endfunction
+
+  // the row is held by the read registers or the hold copy
+  function automatic int unsigned row_held(int unsigned b, int unsigned r);
+    int unsigned read = row_read(b, r);
+    int unsigned hold = row_hold(b, r);
+    if (read == 1 || hold == 1) return 1;
+    if (read == 2 || hold == 2) return 2;
+    return 0;
+  endfunction
+
   function automatic int unsigned window_read(longint unsigned wpa);
-    int unsigned b = wpa[5];
-    int unsigned r = wpa[10:6];
-    case (bank_state[b])
-      BankOk: return bank_row[b] == r;
-      BankMaybe: return 2;
-      BankHeld: return bank_row[b] == r;
-      default: return 0;
-    endcase
+    return row_held(wpa[5], wpa[10:6]);
   endfunction
 
   // hit lines of the block's windows, of those windows in avail
@@ -417,8 +430,9 @@ module cu_tb_uc;
   endfunction
 
   function automatic void dump_view(view_c v);
-    $display("  banks %s row %0d, %s row %0d, prev_fell %b", bank_state[0].name(), bank_row[0],
-             bank_state[1].name(), bank_row[1], prev_fell);
+    $display("  read rows %h %h sure %b%b, hold rows %h %h sure %b%b, prev_fell %b", read_rows[0],
+             read_rows[1], read_sure[0], read_sure[1], hold_rows[0], hold_rows[1], hold_sure[0],
+             hold_sure[1], prev_fell);
     for (int k = 0; k < 2; k++) begin
       uc_index_t idx = uc_index(v.wpa[k]);
       $display("  window %0d pa %h bank %0d row %0d", k, v.wpa[k], idx.bank, idx.row);
@@ -915,10 +929,22 @@ module cu_tb_uc;
   ftq_ptr_t        next_ptr;
   ftq_ptr_t        last_ptr;
   bit              last_valid;
+  // block offered after the current one, chosen a cycle ahead so that the lookup
+  // can name it
+  bit              upcoming_valid;
+  fetch_block_t    upcoming;
+  int unsigned     upcoming_final_len;
+  // lookups as the FTQ makes them, naming the block after one whose tags are ready
+  bit              rule_lookups;
   // last steer result, for the directed cases
   bit              last_hit_first;
   bit              last_hit_full;
   bit              last_fast;
+  bit              fired_full       [vaddr_t];
+  bit              fired_hold       [vaddr_t];
+  // bank of last cycle's tag read, and a write into the hold row of a waiting block
+  int              tag_read_bank;
+  bit              hold_written;
 
   // fill port state
   bit              rsp_due;
@@ -1018,6 +1044,7 @@ module cu_tb_uc;
     fin_q = fins;
     foreach (cancel_q[i]) if (all || ftq_younger(cancel_q[i].ptr, keep)) cancel_q[i].optional = 1;
     offer_valid = 0;
+    upcoming_valid = 0;
     offer_q.delete();
     final_len_q.delete();
     next_ptr = ftq_inc(keep);
@@ -1077,6 +1104,13 @@ module cu_tb_uc;
     bit              exp_full;
     bit              exp_ready;
     bit              hold;
+    bit              hold_used;
+    bit              wr_dropped;
+    bit [1:0]        offer_bank_hit;
+    bit              look_valid;
+    fetch_block_t    look;
+    int unsigned     held_row        [2];
+    int unsigned     offer_row       [2];
     bit              next_valid;
     int unsigned     meet_now;
     fetch_block_t    next;
@@ -1108,6 +1142,8 @@ module cu_tb_uc;
     steer_block_i = '0;
     go_fast = 0;
     hold = 0;
+    hold_used = 0;
+    offer_bank_hit = '0;
     view = null;
     entry = 0;
 
@@ -1163,8 +1199,10 @@ module cu_tb_uc;
       fill_tag_req_valid_i = 1;
       fill_tag_req_i = tag_cur.index;
     end
-    if (wr_cur != null && wr_cur.state == JobDone) wr_cur = null;
-    if (wr_cur == null) begin
+    // a write dropped while it waited is withdrawn for a cycle before the next one
+    wr_dropped = wr_cur != null && wr_cur.state == JobDone;
+    if (wr_dropped) wr_cur = null;
+    if (wr_cur == null && !wr_dropped) begin
       foreach (jobs[i]) begin
         if (wr_cur == null && jobs[i].state == JobWrite) begin
           if (jobs[i].delay != 0) begin
@@ -1222,6 +1260,41 @@ module cu_tb_uc;
                        tags_ready_o, exp_ready));
         dump_view(lookup_view(offer, 2'b11));
       end
+
+      // ready tags mean that both rows are held, also in a bank the bench lost track of
+      if (tags_ready_o === 1'b1 && enable_i && !block_faulty(offer)) begin
+        for (int k = 0; k < 2; k++) if (read[k] == 2) read[k] = 1;
+      end
+
+      // rows that only the hold copies keep
+      lookup_rows(offer.start, offer_row);
+      hold_used = 0;
+      if (exp_ready && enable_i && !block_faulty(offer)) begin
+        for (int b = 0; b < 2; b++) begin
+          if (row_read(b, offer_row[b]) == 0 && row_hold(b, offer_row[b]) == 1) begin
+            hold_used = 1;
+            if (tag_read_bank == b) cov_hold_tag_read++;
+          end
+        end
+      end
+      cov_hold_ready += hold_used;
+      if (hold_written && !exp_ready) cov_hold_write++;
+
+      // Banks where the offered block may hit, whether or not its other bank is
+      // held. Faults are left out, as the write wait may ignore them.
+      begin
+        fetch_block_t clean = offer;
+        view_c held_view;
+        clean.trans.fault0 = FaultNone;
+        clean.trans.fault1 = FaultNone;
+        clean.trans.pmp_deny0 = 0;
+        clean.trans.pmp_deny1 = 0;
+        held_view = lookup_view(clean, {read[1] != 0, read[0] != 0});
+        for (int k = 0; k < 2; k++) begin
+          if (read[k] == 2 || held_view.ways[k] != 0) offer_bank_hit[held_view.wpa[k][5]] = 1;
+        end
+      end
+
       // rows not read: the block waits and its lookup is repeated
       hold = tags_ready_o !== 1'b1;
       if (hold) begin
@@ -1263,6 +1336,7 @@ module cu_tb_uc;
       end
       last_hit_first = exp_first;
       last_hit_full = exp_full;
+      if (hold_used && matched && (exp_first || exp_full)) cov_hold_hit++;
       go_fast = matched && !hold && (offer.provisional ? exp_first : exp_full);
       if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
       fast_valid_i = go_fast && (!offer.provisional || sp_ready);
@@ -1274,7 +1348,35 @@ module cu_tb_uc;
     steer_fire_i = fast_hs || slow_take;
     if (steer_valid_i) last_fast = fast_hs;
 
-    // the block offered next, and its lookup
+    // the block after the offered one
+    if (!upcoming_valid && !do_squash) begin
+      if (offer_q.size() != 0) begin
+        upcoming = offer_q.pop_front();
+        upcoming_final_len = final_len_q.pop_front();
+        upcoming_valid = 1;
+      end else if (rand_steer && $urandom() % 100 < 80) begin
+        upcoming = random_block($urandom() % 100 < prov_pct);
+        upcoming_final_len = upcoming.len;
+        if (upcoming.provisional && $urandom() % 100 < 30) begin
+          upcoming_final_len = 1 + $urandom() % 16;
+          if (upcoming.start[11:5] == 7'h7f && !upcoming.trans.crosses &&
+              upcoming.start[4:1] + upcoming_final_len > 16) begin
+            upcoming_final_len = 16 - upcoming.start[4:1];
+          end
+        end
+        upcoming_valid = 1;
+      end
+    end
+
+    // the FTQ names the block after one that may go, and otherwise the block it offers next
+    look_valid = steer_valid_i || upcoming_valid;
+    look = steer_valid_i ? offer : upcoming;
+    if (steer_valid_i && tags_ready_o === 1'b1 && (rule_lookups || steer_fire_i)) begin
+      look_valid = upcoming_valid;
+      look = upcoming;
+    end
+
+    // the block offered next
     next_valid = 0;
     next = '0;
     if (steer_valid_i && !steer_fire_i) begin
@@ -1286,40 +1388,26 @@ module cu_tb_uc;
         next.len = BlockLenWidth'(offer_final_len);
         next.target = offer.start + vaddr_t'(2 * offer_final_len);
       end
-    end else if (!do_squash) begin
-      int unsigned final_len = 0;
-      if (offer_q.size() != 0) begin
-        next = offer_q.pop_front();
-        final_len = final_len_q.pop_front();
-        next_valid = 1;
-      end else if (rand_steer && $urandom() % 100 < 80) begin
-        next = random_block($urandom() % 100 < prov_pct);
-        final_len = next.len;
-        if (next.provisional && $urandom() % 100 < 30) begin
-          final_len = 1 + $urandom() % 16;
-          if (next.start[11:5] == 7'h7f && !next.trans.crosses && next.start[4:1] + final_len > 16) begin
-            final_len = 16 - next.start[4:1];
-          end
-        end
-        next_valid = 1;
-      end
-      if (next_valid) begin
-        next.ptr = next_ptr;
-        next_ptr = ftq_inc(next_ptr);
-        offer_final_len = final_len;
-        if (next.provisional) begin
-          int unsigned due = cycle + 2;
-          if ($urandom() % 100 < late_final_pct) due += 1 + $urandom() % 3;
-          if (due <= fin_last_due) due = fin_last_due + 1;
-          fin_last_due = due;
-          fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due});
-        end
+    end else if (!do_squash && upcoming_valid) begin
+      int unsigned final_len = upcoming_final_len;
+      next = upcoming;
+      next_valid = 1;
+      upcoming_valid = 0;
+      next.ptr = next_ptr;
+      next_ptr = ftq_inc(next_ptr);
+      offer_final_len = final_len;
+      if (next.provisional) begin
+        int unsigned due = cycle + 2;
+        if ($urandom() % 100 < late_final_pct) due += 1 + $urandom() % 3;
+        if (due <= fin_last_due) due = fin_last_due + 1;
+        fin_last_due = due;
+        fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due});
       end
     end
-    if (next_valid) begin
+    if (look_valid && !(do_squash && !rule_lookups)) begin
       int unsigned r = rand_steer ? $urandom() % 100 : 99;
       lookup_valid_i = r >= 4;
-      lookup_start_i = next.start;
+      lookup_start_i = look.start;
       if (r >= 4 && r < 7) lookup_start_i[10:5] = lookup_start_i[10:5] ^ (6'd1 << ($urandom() % 6));
       else if (r >= 7 && r < 10) lookup_start_i[VaddrWidth-1:11] = $urandom();
     end else if (rand_steer && $urandom() % 100 < 20) begin
@@ -1409,16 +1497,28 @@ module cu_tb_uc;
       fail("tag read answer without a grant");
     end
 
-    // fill grants. A lookup of the rows read in the cycle before, with no
-    // grant in between, is taken to leave the arrays free.
+    // Fill grants. A lookup of rows that both banks hold, in their read registers
+    // or their hold copies, leaves the arrays free. A hold copy that captures in
+    // this cycle is replaced by the read row, so only the read row counts then.
     lookup_rows(lookup_start_i, lookup_row);
-    // a lookup of the rows both banks already hold needs no read
-    need = lookup_valid_i && enable_i &&
-        !((bank_state[0] == BankOk || bank_state[0] == BankHeld) && bank_row[0] == lookup_row[0] &&
-          (bank_state[1] == BankOk || bank_state[1] == BankHeld) && bank_row[1] == lookup_row[1]);
-    // a bank whose rows are open leaves the need for a read open too
-    need_open = need && (bank_state[0] == BankMaybe || bank_state[1] == BankMaybe);
+    for (int b = 0; b < 2; b++) begin
+      int unsigned read = row_read(b, lookup_row[b]);
+      int unsigned kept = row_hold(b, lookup_row[b]);
+      int unsigned capture = steer_valid_i ? row_read(b, offer_row[b]) : 0;
+      if (capture == 1) kept = 0;
+      else if (capture == 2 && kept == 1) kept = 2;
+      if (read == 1 || kept == 1) held_row[b] = 1;
+      else if (read == 2 || kept == 2) held_row[b] = 2;
+      else held_row[b] = 0;
+    end
+    need = lookup_valid_i && enable_i && !(held_row[0] == 1 && held_row[1] == 1);
+    // an open bank leaves the need for a read open too, unless the other bank lacks its row
+    need_open = need && held_row[0] != 0 && held_row[1] != 0;
     busy = need && !need_open;
+    if (lookup_valid_i && steer_valid_i && lookup_row == offer_row && !need &&
+        (tag_grant || wr_grant)) begin
+      cov_same_pair++;
+    end
     if (tag_grant && wr_grant) fail("tag read and line write granted in one cycle");
     redirect_gap = last_all != 0 && cycle <= last_all + 2;
     if (redirect_gap && (tag_grant || wr_grant)) fail("fill grant in the two cycles after a squash with all");
@@ -1447,8 +1547,11 @@ module cu_tb_uc;
                    enable_i && !fencei_i) begin
         fail($sformatf("line write still waiting after %0d cycles", waited));
       end else if (!wr_grant && !wr_fast_busy && !need && !fast_hs && !tag_grant && !redirect_gap && enable_i &&
-                   !fencei_i) begin
-        fail("line write refused in a free cycle");
+                   !fencei_i && !(offer_bank_hit[fill_wr_i.index.bank] && fast_ready_o === 1'b1)) begin
+        // a write may also wait for an offered block that hits in its bank while F1 can take it
+        fail($sformatf("line write of bank %0d row %0d refused in a free cycle (offered %b, hit banks %b)",
+                       fill_wr_i.index.bank, fill_wr_i.index.row, steer_valid_i, offer_bank_hit));
+        if (steer_valid_i) dump_view(lookup_view(offer, 2'b11));
       end
       if (wr_grant && fast_hs && view.ways[fill_wr_i.index.bank != view.wpa[0][5]] != 0) begin
         fail("line write granted while the fast path reads its bank");
@@ -1538,6 +1641,8 @@ module cu_tb_uc;
       fq.push_back(f);
     end
     if (steer_fire_i) begin
+      fired_full[offer.start] = fast_hs && last_hit_full;
+      fired_hold[offer.start] = hold_used;
       prev_fell = !offer.taken;
       last_ptr = offer.ptr;
       if (rand_fill && !fast_hs && jobs.size() < 4 && $urandom() % 100 < 50) fill_from_block(offer);
@@ -1546,21 +1651,52 @@ module cu_tb_uc;
     offer = next;
     if (do_squash) squash_model(squash_i.keep_ptr, squash_i.all);
 
-    // a bank taken by the fill port loses the lookup when it needed the bank
+    // Hold copies take the read rows of the offered block, and a write of the
+    // held row wins over a capture in the same cycle.
+    hold_written = 0;
+    if (steer_valid_i) lookup_rows(steer_block_i.start, offer_row);
+    for (int b = 0; b < 2; b++) begin
+      bit write_bank = wr_grant && fill_wr_i.index.bank == b;
+      if (steer_valid_i) begin
+        int unsigned read = row_read(b, offer_row[b]);
+        if (read == 1 && write_bank && fill_wr_i.index.row == offer_row[b])
+          cov_hold_capture_write++;
+        if (read == 1) begin
+          hold_rows[b] = '0;
+          hold_rows[b][offer_row[b]] = 1;
+          hold_sure[b] = 1;
+        end else if (read == 2 && row_hold(b, offer_row[b]) != 1) begin
+          hold_rows[b][offer_row[b]] = 1;
+          hold_sure[b] = 0;
+        end
+      end
+      if (write_bank && hold_rows[b][fill_wr_i.index.row]) begin
+        if (hold_sure[b] && steer_valid_i && !steer_fire_i && offer_row[b] == fill_wr_i.index.row)
+          hold_written = 1;
+        hold_rows[b][fill_wr_i.index.row] = 0;
+      end
+    end
+    tag_read_bank = tag_grant ? int'(fill_tag_req_i.bank) : -1;
+
+    // A bank taken by the fill port loses the lookup when it needed the bank. A
+    // lookup that needs a read, or any lookup in the two cycles after a squash
+    // with all, reads both rows.
     for (int b = 0; b < 2; b++) begin
       bit fill_bank = (tag_grant && fill_tag_req_i.bank == b) || (wr_grant && fill_wr_i.index.bank == b);
-      if (fill_bank && busy) begin
-        bank_state[b] = BankNone;
-        cov_lost_lookup++;
-      end else if (fill_bank) begin
-        bank_state[b] = BankNone;
+      if (fill_bank) begin
+        read_rows[b] = '0;
+        read_sure[b] = 1;
+        if (busy) cov_lost_lookup++;
       end else if ((need && (tag_grant || wr_grant)) || (lookup_valid_i && !enable_i)) begin
-        bank_state[b] = BankMaybe;
-      end else if (lookup_valid_i && (need || bank_state[b] == BankOk)) begin
-        bank_state[b] = BankOk;
-        bank_row[b] = lookup_row[b];
-      end else if (bank_state[b] == BankOk) begin
-        bank_state[b] = BankHeld;
+        read_rows[b][lookup_row[b]] = 1;
+        read_sure[b] = 0;
+      end else if (lookup_valid_i && (need || redirect_gap) && !need_open) begin
+        read_rows[b] = '0;
+        read_rows[b][lookup_row[b]] = 1;
+        read_sure[b] = 1;
+      end else if (need_open && row_read(b, lookup_row[b]) != 1) begin
+        read_rows[b][lookup_row[b]] = 1;
+        read_sure[b] = 0;
       end
     end
 
@@ -1570,6 +1706,9 @@ module cu_tb_uc;
                fill_wr_valid_i, fill_wr_ready_o, fill_inv_valid_i, steer_valid_i, steer_block_i.start,
                hit_first_o, hit_full_o, fast_valid_i, fast_ready_o, alloc_valid_o, alloc_ready_i,
                kill_valid_i, fencei_i, enable_i, squash_i.valid);
+      $display("%0d:   wr bank %0d row %0d way %0d, read %h %h %b%b, hold %h %h %b%b", cycle,
+               fill_wr_i.index.bank, fill_wr_i.index.row, fill_wr_i.way, read_rows[0], read_rows[1],
+               read_sure[0], read_sure[1], hold_rows[0], hold_rows[1], hold_sure[0], hold_sure[1]);
     end
 
     // drop finished jobs
@@ -1735,7 +1874,13 @@ module cu_tb_uc;
     fin_q.delete();
     fin_last_due = 0;
     offer_valid = 0;
-    bank_state = '{BankNone, BankNone};
+    read_rows = '{'0, '0};
+    read_sure = '{1, 1};
+    hold_rows = '{'0, '0};
+    hold_sure = '{1, 1};
+    upcoming_valid = 0;
+    tag_read_bank = -1;
+    hold_written = 0;
     prev_fell = 0;
     alloc_held = 0;
     disable_left = 0;
@@ -1827,7 +1972,8 @@ module cu_tb_uc;
   task automatic settle();
     int unsigned n = 0;
     while (job_req_q.size() != 0 || jobs.size() != 0 || tag_cur != null || wr_cur != null ||
-           rsp_due || fq.size() != 0 || offer_q.size() != 0 || offer_valid || fin_q.size() != 0 ||
+           rsp_due || fq.size() != 0 || offer_q.size() != 0 || offer_valid || upcoming_valid ||
+           fin_q.size() != 0 ||
            cancel_q.size() != 0) begin
       wait_cycles(1);
       if (++n > 1000) $fatal(1, "bench: traffic does not settle");
@@ -1988,6 +2134,107 @@ module cu_tb_uc;
     look(make_block(3, 8'h41, 0, 16, 0), 0, 1, "fill written under lookups");
   endtask
 
+  task automatic wait_fired(fetch_block_t b, string what);
+    int unsigned n = 0;
+    vaddr_t start = b.start;
+    while (!fired_full.exists(start)) begin
+      wait_cycles(1);
+      if (++n > 80) begin
+        fail($sformatf("directed case %s: block %h never steered", what, b.start));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_until_written();
+    int unsigned n = 0;
+    while (job_req_q.size() != 0 || jobs.size() != 0 || tag_cur != null || wr_cur != null) begin
+      wait_cycles(1);
+      if (++n > 80) $fatal(1, "bench: fill not written");
+    end
+  endtask
+
+  // A block whose tags are ready waits in the steer stage while the lookup reads the
+  // rows of the block after it, so only the hold copies keep its rows.
+  task automatic directed_hold();
+    longint unsigned wa = window_pa(6, 8);
+    longint unsigned wx = window_pa(6, 20);
+    longint unsigned wy = window_pa(6, 24);
+    longint unsigned wc = window_pa(6, 30);
+    fetch_block_t first;
+    fetch_block_t other;
+    fetch_block_t waiting;
+    fetch_block_t second;
+    int unsigned ready_before;
+    int unsigned tag_read_before;
+    int unsigned write_before;
+    int unsigned pair_before;
+    set_layout(wa, 0);
+    set_layout(wx, 0);
+    set_layout(wy, 0);
+    set_layout(wc, 0);
+    fill(wa, 0, 8);
+    fill(wx, 0, 8);
+    fill(wy, 0, 8);
+    rule_lookups = 1;
+    fired_full.delete();
+    fired_hold.delete();
+
+    // a provisional hit waits for the slow path, then goes fast from the hold copies
+    sp_ready_pct = 0;
+    first = make_block(6, 8, 0, 4, 1);
+    other = make_block(6, 20, 0, 8, 0);
+    offer_q.push_back(first);
+    final_len_q.push_back(4);
+    offer_q.push_back(other);
+    final_len_q.push_back(8);
+    wait_fired(first, "hold copy hit");
+    if (!fired_full[first.start] || !fired_hold[first.start]) begin
+      fail("directed case hold copy hit: block not sent fast from the hold copies");
+    end
+    sp_ready_pct = 100;
+    settle();
+
+    // the next block in the same window pair needs no read, so a waiting tag read goes
+    pair_before = cov_same_pair;
+    job_req_q.push_back('{wc, 0, 16});
+    offer_q.push_back(make_block(6, 24, 0, 8, 0));
+    final_len_q.push_back(8);
+    second = make_block(6, 8, 0, 2, 0);
+    offer_q.push_back(second);
+    final_len_q.push_back(2);
+    offer_q.push_back(make_block(6, 8, 2, 2, 0));
+    final_len_q.push_back(2);
+    settle();
+    if (cov_same_pair == pair_before) fail("directed case same window pair: no fill grant");
+
+    // a fill tag read while a block waits keeps it ready, a write of its row does not
+    fired_full.delete();
+    fired_hold.delete();
+    sp_ready_pct = 0;
+    waiting = make_block(6, 8, 0, 16, 0);
+    offer_q.push_back(waiting);
+    final_len_q.push_back(16);
+    offer_q.push_back(make_block(6, 20, 2, 6, 0));
+    final_len_q.push_back(6);
+    ready_before = cov_hold_ready;
+    tag_read_before = cov_hold_tag_read;
+    write_before = cov_hold_write;
+    wait_cycles(6);
+    if (fired_full.exists(waiting.start)) fail("directed case waiting block: block did not wait");
+    if (cov_hold_ready == ready_before)
+      fail("directed case waiting block: not ready from its hold copies");
+    job_req_q.push_back('{wa, 8, 16});
+    wait_until_written();
+    wait_fired(waiting, "write into the held row");
+    if (!fired_full[waiting.start]) fail("directed case write into the held row: new line not hit");
+    if (cov_hold_tag_read == tag_read_before) fail("directed case tag read: block not kept ready");
+    if (cov_hold_write == write_before)
+      fail("directed case write into the held row: tags stayed ready");
+    sp_ready_pct = 100;
+    settle();
+  endtask
+
   // lookups in the first cycle after reset, of physical window 0 and of a tag
   // of all ones, with a tag read in that cycle that must wait for the lookups
   function automatic void first_access();
@@ -2015,6 +2262,9 @@ module cu_tb_uc;
     for (int unsigned c = 0; c < cycles; c += 500) begin
       ready_pct = ($urandom() % 4 == 0) ? 20 : 85;
       if ($urandom() % 8 == 0) meet_kind = 1 + $urandom() % 3;
+      rule_lookups = $urandom() % 4 != 0;
+      // a busy slow path keeps ready blocks waiting, which the hold copies serve
+      sp_ready_pct = ($urandom() % 3 == 0) ? 40 : 85;
       wait_cycles(500);
     end
     rand_steer = 0;
@@ -2023,6 +2273,7 @@ module cu_tb_uc;
     rand_squash = 0;
     rand_enable = 0;
     meet_kind = 0;
+    rule_lookups = 1;
     ready_pct = 85;
     late_final_pct = 0;
     fault_pct = 0;
@@ -2060,6 +2311,7 @@ module cu_tb_uc;
     ready_pct = 100;
     sp_ready_pct = 100;
     prov_pct = 30;
+    rule_lookups = 1;
     enable_i = 1;
     model_reset();
     first_access();
@@ -2074,6 +2326,7 @@ module cu_tb_uc;
     directed_kills();
     directed_meets();
     directed_busy();
+    directed_hold();
     $display("%0t random traffic", $time);
     random_traffic(RandomCycles / 3);
     reset_in_traffic(3);
@@ -2106,6 +2359,12 @@ module cu_tb_uc;
     check_cover("grant after seven cycles", cov_wait_grant);
     check_cover("lookup lost to a grant", cov_lost_lookup);
     check_cover("block waits for its tags", cov_tags_wait);
+    check_cover("ready from a hold copy", cov_hold_ready);
+    check_cover("hit from a hold copy", cov_hold_hit);
+    check_cover("hold copy kept over a tag read", cov_hold_tag_read);
+    check_cover("hold copy lost to a write", cov_hold_write);
+    check_cover("write in a capture cycle", cov_hold_capture_write);
+    check_cover("lookup of the same window pair", cov_same_pair);
     check_cover("owner kill", cov_owner_kill);
     check_cover("straddle kill", cov_straddle_kill);
     check_cover("cancel", cov_cancel);

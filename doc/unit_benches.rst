@@ -507,10 +507,10 @@ write of the same cycle. It checks:
   seven cycles of waiting, that a request is granted within seven cycles
   and at once in a free cycle, that no request is granted in the two cycles
   after a squash with ``all``, and that ``touch_o`` names the ways a block
-  read (a line write may also wait in a cycle where a block is offered,
-  ``fast_ready_o`` is high and a valid way of the write's bank matches the
-  block's window in a held row, even for a block with a fault, so that the
-  write grant need not wait for the fast-path handshake),
+  read (a line write may also wait in a cycle where a block without a
+  fault is offered, ``fast_ready_o`` is high and a valid way of the write's
+  bank matches the block's window in a held row, so that the write grant
+  need not wait for the fast-path handshake),
 * that every valid output is low during reset (ready outputs are free there,
   as the interface specification allows inside the block).
 
@@ -560,10 +560,14 @@ directed cases cover the hold copies, with the slow path held busy:
 * two blocks in a row in the same window pair, where the lookup of the
   second needs no read and a waiting tag read must be granted.
 
-The bench counts mismatches, stops after ten, and fails unless it reached each
-of its cover points, among them a ready block and a hit served from a hold
-copy, a hold copy kept over a tag read, one lost to a write, a write in the
-cycle of a capture and a grant in a lookup of the same window pair.
+The bench counts mismatches, stops after ten, and fails unless it reached
+each of its cover points, among them a ready block and a hit served from a
+hold copy, a hold copy kept over a tag read, one lost to a write, a write in
+the cycle of a capture and a grant in a lookup of the same window pair. The
+bench accepts a write wait for a hit in either window of the offered block,
+even one that the block does not reach, so a write held back by such a
+window is not caught. The test list runs seed 1, and ``+seed=N`` picks
+another. Seeds 2 to 13 were also run by hand with the present RTL and pass.
 
 .. list-table::
    :header-rows: 1

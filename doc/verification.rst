@@ -1149,22 +1149,22 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run on an eight-core machine
-with a load of about 8 from other jobs, 211 s in all. Each task
+with a load of about 17 from other jobs, 221 s in all. Each task
 ran on one core, all six side by side.
 
 =======================  ==================================================  ==========
 Task                     Result                                              Time
 =======================  ==================================================  ==========
-``ftq`` ``prove``        all 22 properties proved, unbounded                 62 s
-``ftq`` ``cover``        all nine cover points reached, the deepest          20 s
+``ftq`` ``prove``        all 22 properties proved, unbounded                 102 s
+``ftq`` ``cover``        all nine cover points reached, the deepest          21 s
                          (``TailWraps``) at depth 8
-``uopq`` ``bmc``         no counterexample to depth 4 at 32 entries for      128 s
+``uopq`` ``bmc``         no counterexample to depth 4 at 32 entries for      142 s
                          any of the 16 properties
-``uopq`` ``cover``       all six cover points reached at 32 entries, the     116 s
+``uopq`` ``cover``       all six cover points reached at 32 entries, the     151 s
                          deepest (``HeadWraps``) at depth 6
-``uopq`` ``bmc8``        no counterexample to depth 5 at 8 entries for any   209 s
+``uopq`` ``bmc8``        no counterexample to depth 5 at 8 entries for any   218 s
                          of the 16 properties
-``uopq`` ``cover8``      all six cover points reached at 8 entries, the      24 s
+``uopq`` ``cover8``      all six cover points reached at 8 entries, the      27 s
                          deepest (``HeadWraps``) at depth 4
 =======================  ==================================================  ==========
 

@@ -1280,16 +1280,9 @@ module cu_tb_uc;
       cov_hold_ready += hold_used;
       if (hold_written && !exp_ready) cov_hold_write++;
 
-      // Banks where the offered block may hit, whether or not its other bank is
-      // held. Faults are left out, as the write wait may ignore them.
+      // banks where the offered block may hit, whether or not its other bank is held
       begin
-        fetch_block_t clean = offer;
-        view_c held_view;
-        clean.trans.fault0 = FaultNone;
-        clean.trans.fault1 = FaultNone;
-        clean.trans.pmp_deny0 = 0;
-        clean.trans.pmp_deny1 = 0;
-        held_view = lookup_view(clean, {read[1] != 0, read[0] != 0});
+        view_c held_view = lookup_view(offer, {read[1] != 0, read[0] != 0});
         for (int k = 0; k < 2; k++) begin
           if (read[k] == 2 || held_view.ways[k] != 0) offer_bank_hit[held_view.wpa[k][5]] = 1;
         end

@@ -130,16 +130,16 @@ is in the known issues (``dv/tests/known_issues.txt``).
        path already checks this.
      - Slow path: ``unit_predecode`` (false slot, slot at a parcel that is
        not an instruction start, slot of the wrong kind). The fast path runs
-       the same check (``cu_pdcheck`` in F2). ``uc_two_spaces`` is in the
-       known issues (not run again after the aligner's cancel fix).
+       the same check (``cu_pdcheck`` in F2), and ``uc_two_spaces`` runs two
+       address spaces at one virtual address.
    * - Second review, case 2. A block of 15 compressed instructions whose
        last parcel starts an AMO holds 17 micro-ops, but the fast path and
        queue write were sized for 16.
      - high
      - Blocks and windows are sized for 17 micro-ops (``MaxBlockUops``).
      - ``amo_17_uops`` and ``unit_predecode`` (the 17-micro-op block),
-       ``unit_uopq``. The fast path reads and writes 17 lanes; ``uc_amo_17``,
-       which wants that block hit in the cache, is in the known issues.
+       ``unit_uopq``. The fast path reads and writes 17 lanes, and
+       ``uc_amo_17`` hits that block in the cache.
    * - Second review, case 3. An Sv48 512 GiB leaf installed as two 1 GiB
        entries; sfence.vma by the address of one leaves the other.
      - high
@@ -157,3 +157,48 @@ is in the known issues (``dv/tests/known_issues.txt``).
        path's copy when P3 confirms coverage. ``uc_switch`` measures the
        switch and ``uc_redirect_latency`` the latency after redirects to such
        blocks.
+
+Timing review
+-------------
+
+The first joined timing of the whole design (``make synth-units``, see
+:doc:`synthesis`) was read in the same way, as cases that break the clock
+rather than the function. The fixes changed no budget of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The lookup of the next block's micro-op cache tags followed the steer
+       handshake. The offered block's tag compare and coverage chose its
+       path, the choice fired the steer stage, and the fired pointer chose
+       the rows that the tag arrays read for the next cycle, all in one cycle
+       through the FTQ, the micro-op cache and the fill unit. The joined
+       netlist missed 2,778 ps by 2,991 ps on this loop.
+     - high
+     - The FTQ names the next lookup before any handshake: the block after
+       the offered one once the offered block has its tags (or is forced to
+       the slow path), and otherwise the offered block again. Each bank of
+       the cache keeps a hold copy of the offered block's tags, so a waiting
+       block stays ready while the next one is read. The compare runs per
+       bank and only its results are put in window order. A line write waits
+       on an offered block's hit in its bank instead of on the fast dispatch.
+     - ``unit_ftq`` and ``unit_uc`` (lookup choice, hold copies, write wait),
+       the FTQ properties ``LookupAfter`` and ``LookupNext`` in
+       ``make formal``, the ``uc_*`` delivery and latency tests, and the
+       second bottom-up run.
+   * - The ITLB translated the block at P2 from ``satp`` and the PMP
+       registers, and a provisional dispatch carried the answer on through
+       the steer bypass, the slow path's request and the cache's fill choice
+       into the fill unit's record in the same cycle (-361 ps).
+     - medium
+     - The ITLB searches and checks PMP at P1, as the plan's stage table
+       has it, and answers P2 from registers. The fill unit checks a record
+       against the kills of its allocation cycle one cycle later. An ITLB
+       miss now costs one cycle more.
+     - ``unit_itlb``, ``unit_uc_fill``, ``satp_write``, the ``paging_*`` and
+       ``pmp_*`` tests, and the second bottom-up run.

@@ -48,11 +48,12 @@ M30  decode  destination of the second half of a cracked AMO              ``amo_
 ===  ======  ===========================================================  ==========================
 
 M17 was proved equivalent with ``scripts/mutants.py prove M17``, which runs
-eqy on the module with and without the change. That proof used a SAT pass,
-then SymbiYosys with yices to depth 20. The script now gives the SAT pass 120
-seconds a partition and hands what it cannot settle to abc pdr, an unbounded
-proof, and M17 was not run again with it. The proof takes about five minutes on eight cores,
-so CI does not repeat it.
+eqy on the module with and without the change. The script gives the SAT pass
+120 seconds a partition and hands what it cannot settle to abc pdr, an
+unbounded proof. After the ITLB moved its search to P1, the proof was run
+again on the new ``cu_itlb`` and proved the row equivalent. It takes about
+five minutes on eight cores and longer on a loaded machine, so CI does not
+repeat it.
 
 One row is waived.
 
@@ -131,3 +132,11 @@ In the run of every CI row on the final tree, M46 (a write enable of the
 indirect table's way RAMs that ignores the way) was no longer caught by
 ``ind_path``, whose dispatch loop now trains too few targets to show it. The
 new bench ``unit_ind`` kills it and is now its test.
+
+The timing work that followed the first joined synthesis rewrote the
+micro-op cache's steer-cycle compare, and the line of M32 (the read-row
+compare of the offered block) was gone, so the row left the table. M33's old
+text now occurs twice and its row was moved by hand to the same statement as
+before. The rows of the changed units (M03, M05, M10, M12, M14, M16, M18,
+M24, M27, M31, M33, M34, M35 and M37) were run again on the new RTL, and all
+14 were killed.

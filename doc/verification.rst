@@ -635,9 +635,10 @@ R% (target 40%)`` as the pseudo-test ``prefetch_benefit``. It fails when
 either figure is missing, either test failed, ``B`` is zero or the reduction
 is below 40 %.
 
-A figure below its target fails the test. The last full run (``make test``
-from ``.ci/run``) measured 7.44 instructions per cycle and a worst redirect
-latency of 7 cycles, mean 6.01, over 186 redirects.
+A figure below its target fails the test. The last full run of the tests
+(``dv/run_tests.sh``, as ``make test`` runs them) measured 7.64 instructions
+per cycle and a worst redirect latency of 6 cycles, mean 6.00, over 177
+redirects.
 
 Fast path and prediction
 ------------------------

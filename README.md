@@ -112,13 +112,13 @@ Each figure comes from one run of `make test` on main, seed as in
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.44 | `make test` (`perf_decode`) |
-| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 7, mean 6.01 over 186 redirects | `make test` (`perf_redirect`) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 184 redirects (`uc_redirect_branchy`) and over 1,972 (`uc_redirect_latency`) | `make test` (`uc_redirect_*`) |
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.64 | `make test` (`perf_decode`) |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 6, mean 6.00 over 177 redirects | `make test` (`perf_redirect`) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 194 redirects (`uc_redirect_branchy`) and over 1,972 (`uc_redirect_latency`) | `make test` (`uc_redirect_*`) |
 | Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 8.00, `uc_k_copy` 7.00, `uc_k_hash` 8.00, `uc_k_mixed` 8.00 and `uc_k_fp` 6.00, all from the cache | `make test` (`uc_k_*`) |
 | Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 6.00 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
-| Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow over 407 switches, 0 slow to fast over 406 | `make test` (`uc_switch`) |
-| Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 98.1% (2,068 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
+| Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow over 407 switches, 0 slow to fast over 407 | `make test` (`uc_switch`) |
+| Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 99.3% (783 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.22, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
 | RTL coverage | 90% of lines and branches, every cover point of the plan | 99.0% of lines, 98.8% of branches, 198 of 199 cover points (1 missed, known issue) | `make coverage` |

@@ -1,13 +1,13 @@
 Unit testbenches
 ================
 
-Twelve units are verified on their own, because their corner cases are hard
+Thirteen units are verified on their own, because their corner cases are hard
 to reach from the top level: the return stack, the micro-op queue, the fetch
 target queue, the instruction cache, the ITLB, the direction predictor, one
 of its tagged tables, the indirect target table, the predecode stages of the
-slow path, the micro-op cache, its fill unit and the predictor's training
-path. Each bench sits in ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module
-``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
+slow path, the micro-op cache, its fill unit, the predictor's training
+path and the early redirect arbiter. Each bench sits in
+``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
 bench starts with directed cases, then runs random traffic on a fixed seed
 with random back-pressure, resets in the middle of that traffic and sends an
@@ -569,6 +569,24 @@ even one that the block does not reach, so a write held back by such a
 window is not caught. The test list runs seed 1, and ``+seed=N`` picks
 another. Seeds 2 to 13 were also run by hand with the present RTL and pass.
 
+Early redirect arbiter
+----------------------
+
+``unit_early_arb`` drives the arbiter between predecode's and the fast
+path's early redirects, which is one line of logic and has no state, so its
+bench has no directed or reset cases. It is
+a bench of its own because the top-level tests seldom raise both redirects
+in one cycle: the fast block must wait a cycle for its allocation while the
+slow block behind it reaches predecode. The earlier full run reached that
+case once, and after the timing changes of the steer stage and the ITLB the
+tests in the list no longer reach it. The bench drives 20,000 random pairs
+of distinct blocks at most 47 entries apart, on either side of a wrap of the
+FTQ index, with each port valid three times in four, and expects the older
+block by FTQ order to win and every field of the winner to pass through. It
+fails unless each of both-valid with the fast block older, both-valid with
+the slow block older, slow only, fast only and pairs across a wrap was
+reached at least 100 times. The seed is not used.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 86
@@ -712,3 +730,6 @@ another. Seeds 2 to 13 were also run by hand with the present RTL and pass.
        no read for a lookup of the same window pair; ``touch_o``; reset
        under traffic with lookups of window 0 and of an all-ones tag in the
        first cycle after it
+   * - ``unit_early_arb``
+     - the winner and its fields against FTQ age for both, either and
+       neither redirect valid, on both sides of an index wrap

@@ -140,3 +140,9 @@ text now occurs twice and its row was moved by hand to the same statement as
 before. The rows of the changed units (M03, M05, M10, M12, M14, M16, M18,
 M24, M27, M31, M33, M34, M35 and M37) were run again on the new RTL, and all
 14 were killed.
+In the run of every CI row that followed, M11 (the history bits of the
+not-taken conditional slots in a restart record, in ``cu_recovery``) was no
+longer caught by ``random_mixed_1``, whose traffic had shifted with the new
+timing. ``random_branchy_5``, ``tage_hist80``, ``tage_loop24`` and
+``uc_redirect_branchy`` each kill it (``scripts/mutants.py run --all --test
+<test> M11``), and ``random_branchy_5`` is now its test.

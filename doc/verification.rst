@@ -536,24 +536,24 @@ Figures
 
 The figures below were measured by ``dv/scripts/coverage.py`` (the script of
 ``make coverage``) on the data of one ``make test`` run of the whole list,
-from ``.ci/run`` on an eight-core machine. All 102 tests with coverage data
+from ``.ci/run`` on an eight-core machine. All 103 tests with coverage data
 passed and are counted.
 
 ===========  ===================  ===================  ============
 Unit         Lines                Branches             Cover points
 ===========  ===================  ===================  ============
-``decode``   95.3 % (471/494)     96.0 % (48/50)       4 of 5
-``ftq``      100 % (243/243)      100 % (54/54)        18 of 18
-``hist``     99.3 % (431/434)     99.3 % (145/146)     17 of 17
+``decode``   96.0 % (474/494)     96.0 % (48/50)       4 of 5
+``ftq``      100 % (253/253)      100 % (66/66)        19 of 19
+``hist``     99.3 % (442/445)     99.3 % (151/152)     19 of 19
 ``icache``   100 % (365/365)      100 % (130/130)      12 of 12
-``itlb``     100 % (301/301)      100 % (106/106)      16 of 16
+``itlb``     100 % (336/336)      100 % (114/114)      17 of 17
 ``mem``      100 % (8/8)          100 % (4/4)          none
-``pred``     98.7 % (551/558)     98.3 % (177/180)     14 of 14
-``slow``     99.6 % (487/489)     98.6 % (146/148)     19 of 19
-``uc``       99.7 % (934/937)     98.2 % (277/282)     12 of 12
+``pred``     98.7 % (551/558)     98.3 % (177/180)     15 of 15
+``slow``     99.6 % (493/495)     98.7 % (148/150)     19 of 19
+``uc``       99.7 % (1017/1020)   98.0 % (292/298)     15 of 15
 top          100 % (45/45)        100 % (22/22)        2 of 2
 testbench                                              84 of 84
-all          99.0 % (3836/3874)   98.8 % (1109/1122)   198 of 199
+all          99.1 % (3984/4019)   98.8 % (1152/1166)   206 of 207
 ===========  ===================  ===================  ============
 
 Line and branch coverage meet the target. The one cover point missed,

@@ -121,7 +121,7 @@ Each figure comes from one run of `make test` on main, seed as in
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 99.3% (783 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.22, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
-| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.0% of lines, 98.8% of branches, 198 of 199 cover points (1 missed, known issue) | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.1% of lines, 98.8% of branches, 206 of 207 cover points (1 missed, known issue) | `make coverage` |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro

@@ -148,102 +148,55 @@ removal checks are left for after placement.
 Results of the bottom-up run
 ----------------------------
 
-The bottom-up run of the default build (``make synth-units``) mapped the top
-and all 15 units and timed the joined netlist. It ran on the tree before the
-training change of ``cu_tage`` and ``cu_pred_update`` (the ring of recent
-training results), so those two units were not mapped again after it. The
-parts were started with the same script one at a time
-(``SYNTH_MODE=part scripts/synth.sh <part>``) rather than in one
-``make synth-units``, at most four at once on a shared machine. The micro-op
-cache (``cu_uc``) was the slowest: a first mapping was stopped after about
-60 minutes of CPU time, and a second one finished after about 82 minutes of
-abc on one core. The ``joined`` part then timed the whole design.
+The latest bottom-up run of the default build maps the design after the
+fixes of the first joined timing (see the timing review in
+:doc:`design_review`). It mapped again, with ``SYNTH_MODE=part
+scripts/synth.sh <part>``, every part whose RTL had changed since the first
+run: ``cu_ftq``, ``cu_uc``, ``cu_uc_fill``, ``cu_itlb``, ``cu_predecode``,
+``cu_pred``, ``cu_ras``, ``cu_tage``, ``cu_uopq`` and the top. The netlists
+of ``cu_icache``, ``cu_decode``, ``cu_prefetch``, ``cu_recovery``, ``cu_csr``
+and ``cu_early_arb`` were taken from the first run, because their RTL has
+not changed since. The ``joined`` part, which times all of them together,
+waits for the micro-op cache (see below). The parts were started by hand, at most five at once on a shared machine, rather
+than in one ``make synth-units``, and ``cu_ras`` was mapped in a separate
+working copy of the same RTL.
 
 Every unit is timed inside only, with an ideal clock and no wires, at both
-corners. All figures below come from ``make synth-units``. Slack is in ps and
-area in um², including the macros' LEF footprint.
+corners. Slack is in ps and area in um², including the macros' LEF
+footprint. The last column names the worst path inside the unit at WC.
 
 ================  =======  ======  ======  =======  ========  ========  =========  ===================================================
 Unit              Cells    Flops   Macros  Area     Setup WC  Setup BC  Hold (BC)  Worst path inside the unit (WC)
 ================  =======  ======  ======  =======  ========  ========  =========  ===================================================
-``cu_ftq``        251,492  28,549  0       29,742   +1,229    +2,005    +17        update buffer entry to the training register
+``cu_ftq``        252,985  28,549  0       29,853   +1,581    +2,179    +17        training register to the steer pointer
 ``cu_uopq``       354,213  13,151  0       37,885   +1,689    +2,226    +17        head pointer to the next pointer
-``cu_icache``     216,991  29,067  16      53,251   +1,423    +2,100    +17        MSHR fill select to the demand data
-``cu_uc_fill``    151,279  9,865   0       16,548   +188      +1,511    +23        collector lane to the queue's dead bits
-``cu_pred``       135,965  19,614  20      45,793   +496      +1,650    +14        update buffer tail to the indirect table's counters
-``cu_tage``       178,609  19,471  40      28,880   +1,838    +2,194    +15        tagged table macro to ``p3_taken_o``
-``cu_decode``     55,061   3,596   0       6,488    +786      +1,803    +33        ring head to ``count_q``
-``cu_itlb``       49,894   4,887   0       6,701    +1,233    +2,018    +17        page VPN to the held answer
-``cu_predecode``  42,469   1,532   0       4,806    +704      +1,764    +27        fill register to ``prev_end_q``
-``cu_ras``        22,027   3,591   0       3,011    +1,196    +1,980    +22        allocation pointer to ``top_addr_o``
-``cu_csr``        12,336   2,118   0       1,750    +2,011    +2,395    +19        event counter carry
-``cu_prefetch``   10,915   1,197   0       1,477    +1,868    +2,324    +17        candidate line to the queue
-``cu_recovery``   1,181    8       0       112      +1,972    +2,372    +42        continuity register to itself
-``cu_early_arb``  200      0       0       20       none      none      none       no register inside
+``cu_icache``     216,991  29,067  16      53,251   +1,423    +2,100    +17        MSHR fill select to the demand data (first run)
+``cu_uc_fill``    155,710  9,885   0       16,829   +168      +1,478    +23        collector record to the window queue
+``cu_pred``       137,059  19,615  20      45,884   +569      +1,692    +15        update buffer tail to itself
+``cu_tage``       201,120  19,866  40      31,534   +1,538    +2,158    +15        ring of recent records, tail to valid bits
+``cu_decode``     55,061   3,596   0       6,488    +786      +1,803    +33        ring head to ``count_q`` (first run)
+``cu_itlb``       59,888   5,067   0       7,621    +960      +1,886    +17        search valid to the registered answer
+``cu_predecode``  43,378   1,532   0       4,891    +789      +1,800    +18        fill register to ``prev_end_q``
+``cu_ras``        22,636   3,642   0       3,068    +1,119    +1,955    +27        allocation pointer to ``top_addr_o``
+``cu_csr``        12,336   2,118   0       1,750    +2,011    +2,395    +19        event counter carry (first run)
+``cu_prefetch``   10,915   1,197   0       1,477    +1,868    +2,324    +17        candidate line to the queue (first run)
+``cu_recovery``   1,181    8       0       112      +1,972    +2,372    +42        continuity register to itself (first run)
+``cu_early_arb``  200      0       0       20       none      none      none       no register inside (first run)
 top (``cu_ifu``)  952      239     0       150                                     timed only in a join
-``cu_uc``         496,478  47,446  64      158,871  +91       +1,462    +13        read row register to the lane slot base
+``cu_uc``         n/a      n/a     64      n/a      n/a       n/a       n/a        new RTL not mapped in time, see below
 ================  =======  ======  ======  =======  ========  ========  =========  ===================================================
 
-The worst hold slack of every unit is at the BC corner, and no unit has a
-negative setup or hold slack inside. Total negative slack is zero in every
-unit. The slowest units to map were the micro-op cache, the fill unit
-(1 hour 45 minutes), the instruction cache (1 hour 11 minutes), the TAGE
-predictor (1 hour 7 minutes) and the micro-op queue (54 minutes), each on
-one core of a shared machine.
+Rows marked "first run" are units whose RTL has not changed since that run,
+and their netlists are the ones the join uses. No unit that was mapped has a
+negative setup or hold slack inside, and total negative slack is zero in
+every one. The worst hold slack of every unit is at the BC corner.
 
-Note that a unit run says nothing about the paths that cross a unit boundary,
-such as the restart of the return stack from recovery or the provisional
-dispatch through the ITLB, the FTQ and the cache. These are timed only in the
-joined netlist, and they were the worst paths of the earlier hierarchical
-run.
-
-Joined netlist
-^^^^^^^^^^^^^^
-
-The top and the 15 unit netlists are joined and timed with
-``syn/timing.tcl`` at both corners (ideal clock, no wires, data pins only).
-
-==============================  ===================================
-Figure (joined, default build)  Value
-==============================  ===================================
-cells                           1,980,047, of which 184,331 flops
-                                and 140 macros
-area                            395,484 um² (159,600 um² in macros)
-worst setup slack, WC           -2,991 ps
-total negative setup slack, WC  -165,278,253 ps
-worst setup slack, BC           -26 ps (total -554 ps)
-worst hold slack, WC and BC     +52 ps and +13 ps
-==============================  ===================================
-
-Known timing failures
-^^^^^^^^^^^^^^^^^^^^^
-
-No path inside a unit fails at 360 MHz. The 3,000 worst endpoints of the
-joined netlist at the WC corner all lie on one path between units, which
-the table splits by its end.
-
-=========  ===========  ====================================  =====================================
-Endpoints  Worst slack  Units passed                          Worst path
-=========  ===========  ====================================  =====================================
-577        -2,991 ps    ``cu_ftq``, ``cu_uc``, ``cu_ftq``,    FTQ steer record (``sp_block_o``)
-                        ``cu_uc``, ``cu_uc_fill``             through the micro-op cache's
-                                                              lookup, back into the FTQ's steer
-                                                              and out again into the fill unit's
-                                                              collector (``queue_dead_q``)
-2,423      -2,956 ps    ``cu_ftq``, ``cu_uc``, ``cu_ftq``,    the same loop ending in the cache's
-                        ``cu_uc``                             tag registers
-=========  ===========  ====================================  =====================================
-
-This is the combinational path from the FTQ's steer stage through the
-micro-op cache's coverage check and tags-ready answer back into the steer
-decision, and on into the cache and the fill unit, in one cycle. It must be
-cut by a register in the RTL. The partial join of an earlier attempt,
-without the micro-op cache, also failed on the provisional dispatch from
-``satp_o`` through the ITLB, the FTQ and the instruction cache into the
-fill unit (-361 ps), on predecode's fill record into the decoders' buffer
-(-241 ps) and on the update buffer into the return stack's commit address
-(-147 ps). Those paths lie beyond the worst 3,000 endpoints here and were
-not listed again. None of these paths has been fixed yet.
+The micro-op cache (``cu_uc``), with the hold copies and the per-bank
+compare, was still in abc after about 100 minutes of CPU time on one core of
+a loaded machine when the run had to stop, so this run has no figure for
+it and the joined netlist was not timed. The paths between units after the
+fixes therefore have no figure yet. Its first mapping, of the RTL before
+the change, had 496,478 cells, 47,446 flops and 64 macros and +91 ps at WC.
 
 Earlier runs
 ------------
@@ -310,6 +263,39 @@ Hierarchical runs of the integrated design did not finish:
   of a loaded machine, and the sixth 21 modules after three hours and
   20 minutes. Neither finished. A seventh, started beside the bottom-up run,
   was stopped after an hour to give its cores to the bottom-up run.
+
+First bottom-up run
+^^^^^^^^^^^^^^^^^^^
+
+The first bottom-up run mapped the top and all 15 units of the tree before
+the training change of ``cu_tage`` and ``cu_pred_update`` and timed the
+joined netlist: 1,980,047 cells, of which 184,331 flops and 140 macros, and
+395,484 um² (159,600 um² in macros). The worst setup slack was -2,991 ps at
+WC (total -165,278,253 ps) and -26 ps at BC, and the worst hold slack +52 ps
+(WC) and +13 ps (BC). No unit failed inside. The 3,000 worst endpoints all
+lay on one loop between units in one cycle: from the FTQ's steer pointer
+through the steer record into the micro-op cache's tag compare and coverage,
+back into the FTQ's path choice and steer handshake, on into the lookup
+address and the cache's tag registers (2,423 endpoints, -2,956 ps) and into
+the fill unit's collector (577 endpoints, -2,991 ps). About 1.8 ns of that
+path was a chain of 36 buffers that abc built on the window-parity bit of
+the steer record, which drove about 1,250 multiplexer selects in the
+compare. A partial join without the micro-op cache also failed on the
+provisional dispatch from ``satp_o`` through the ITLB, the FTQ and the
+instruction cache into the fill unit (-361 ps), on predecode's fill record
+into the decoders' buffer (-241 ps) and on the update buffer into the return
+stack's commit address (-147 ps). It also showed a path from the input
+``csr_valid_i`` to ``csr_resp_o`` at -2,469 ps through an inverter of 3,416
+ps, a cell that took 263 ps in the unit run. Its cause was not found. The
+delay points to a much heavier load on the inverter's output in the joined
+netlist than in the unit run, but this was not checked. The path was not
+among the worst 3,000 of the full join. The timing review in :doc:`design_review` gives the
+fixes, and the results above are the run after them.
+
+A run of ``remove_buffers`` and ``repair_design`` on the joined netlist of
+the first run, as the floorplan step of the flow would do, was stopped after
+50 minutes without a result, so every figure here keeps the buffers that abc
+inserted.
 
 Unit runs
 ---------

@@ -141,17 +141,15 @@ Every failing test and missed cover point is listed in
   happen, and the known-issues list gives the reason.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- The design does not meet 360 MHz yet. In the bottom-up run
-  (`make synth-units`, `doc/synthesis.rst`, on the tree before the last
-  training change) no unit has a failing path inside at either corner, but
-  the joined netlist of 1,980,047 cells misses the clock by 2,991 ps at the
-  WC corner (26 ps at BC). The worst paths run from the FTQ's steer stage
-  through the micro-op cache's coverage check and tags-ready answer back
-  into the steer decision and on into the cache and the fill unit in one
-  cycle. An earlier partial join also showed the provisional dispatch into
-  the fill unit (-361 ps), predecode into the decoders (-241 ps) and the
-  update buffer into the return stack (-147 ps). These must be fixed in the
-  RTL before a release. Place and route was not run.
+- The design has not been shown to meet 360 MHz. The first bottom-up run
+  (`make synth-units`, `doc/synthesis.rst`) missed the clock by 2,991 ps at
+  the WC corner on a loop from the FTQ's steer stage through the micro-op
+  cache's tag compare back into the steer decision and on into the cache's
+  tag registers and the fill unit, and by up to 361 ps on three other paths
+  between units. All four were changed in the RTL since. In the run after
+  the changes every unit that was mapped meets the clock inside at both
+  corners, but the micro-op cache's mapping did not finish in time, so the
+  joined netlist has not been timed again. Place and route was not run.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -157,7 +157,7 @@ run: ``cu_ftq``, ``cu_uc``, ``cu_uc_fill``, ``cu_itlb``, ``cu_predecode``,
 of ``cu_icache``, ``cu_decode``, ``cu_prefetch``, ``cu_recovery``, ``cu_csr``
 and ``cu_early_arb`` were taken from the first run, because their RTL has
 not changed since. The ``joined`` part, which times all of them together,
-waits for the micro-op cache (see below). The parts were started by hand, at most five at once on a shared machine, rather
+had not finished when this was written (see below). The parts were started by hand, at most five at once on a shared machine, rather
 than in one ``make synth-units``, and ``cu_ras`` was mapped in a separate
 working copy of the same RTL.
 
@@ -183,20 +183,19 @@ Unit              Cells    Flops   Macros  Area     Setup WC  Setup BC  Hold (BC
 ``cu_recovery``   1,181    8       0       112      +1,972    +2,372    +42        continuity register to itself (first run)
 ``cu_early_arb``  200      0       0       20       none      none      none       no register inside (first run)
 top (``cu_ifu``)  952      239     0       150                                     timed only in a join
-``cu_uc``         n/a      n/a     64      n/a      n/a       n/a       n/a        new RTL not mapped in time, see below
+``cu_uc``         462,561  48,743  64      157,198  +208      +1,531    +18        line valid bit to the read stage's slot base
 ================  =======  ======  ======  =======  ========  ========  =========  ===================================================
 
 Rows marked "first run" are units whose RTL has not changed since that run,
-and their netlists are the ones the join uses. No unit that was mapped has a
+and their netlists are the ones the join uses. No unit has a
 negative setup or hold slack inside, and total negative slack is zero in
 every one. The worst hold slack of every unit is at the BC corner.
 
 The micro-op cache (``cu_uc``), with the hold copies and the per-bank
-compare, was still in abc after about 100 minutes of CPU time on one core of
-a loaded machine when the run had to stop, so this run has no figure for
-it and the joined netlist was not timed. The paths between units after the
-fixes therefore have no figure yet. Its first mapping, of the RTL before
-the change, had 496,478 cells, 47,446 flops and 64 macros and +91 ps at WC.
+compare, took the longest to map, about 2 hours 35 minutes on one core of a
+loaded machine. The joined
+netlist of this run had not been timed when this was written, so the paths
+between units after the fixes have no figure yet.
 
 Earlier runs
 ------------

@@ -156,8 +156,7 @@ run: ``cu_ftq``, ``cu_uc``, ``cu_uc_fill``, ``cu_itlb``, ``cu_predecode``,
 ``cu_pred``, ``cu_ras``, ``cu_tage``, ``cu_uopq`` and the top. The netlists
 of ``cu_icache``, ``cu_decode``, ``cu_prefetch``, ``cu_recovery``, ``cu_csr``
 and ``cu_early_arb`` were taken from the first run, because their RTL has
-not changed since. The ``joined`` part, which times all of them together,
-had not finished when this was written (see below). The parts were started by hand, at most five at once on a shared machine, rather
+not changed since. The ``joined`` part then timed all of them together. The parts were started by hand, at most five at once on a shared machine, rather
 than in one ``make synth-units``, and ``cu_ras`` was mapped in a separate
 working copy of the same RTL.
 
@@ -193,9 +192,45 @@ every one. The worst hold slack of every unit is at the BC corner.
 
 The micro-op cache (``cu_uc``), with the hold copies and the per-bank
 compare, took the longest to map, about 2 hours 35 minutes on one core of a
-loaded machine. The joined
-netlist of this run had not been timed when this was written, so the paths
-between units after the fixes have no figure yet.
+loaded machine.
+
+Joined netlist
+^^^^^^^^^^^^^^
+
+==============================  ===================================
+Figure (joined, default build)  Value
+==============================  ===================================
+cells                           1,987,171, of which 186,275 flops
+                                and 140 macros
+area                            398,011 um² (159,600 um² in macros)
+worst setup slack, WC           -2,547 ps
+total negative setup slack, WC  -61,685,031 ps
+worst setup slack, BC           +673 ps
+worst hold slack, WC and BC     +54 ps and +15 ps
+==============================  ===================================
+
+The loop through the micro-op cache's lookup is gone: no path of the worst
+3,000 endpoints runs from the FTQ through the cache back into the FTQ and
+the cache again. The worst endpoints at WC group as follows.
+
+=========  ===========  ==========================================  =========================================
+Endpoints  Worst slack  Units passed                                Path
+=========  ===========  ==========================================  =========================================
+396        -2,547 ps    port, ``cu_csr``                            ``csr_valid_i`` to ``csr_resp_o``, through
+                                                                    one inverter of 3,481 ps (cause not found)
+415        -1,577 ps    ``cu_ftq``, ``cu_uc``, ``cu_ftq``,          steer record, tag compare and hit, path
+                        ``cu_predecode``, ``cu_icache``,            choice, the slow path's request and the
+                        ``cu_uc_fill``                              cache's fill choice into the fill unit's
+                                                                    window queue
+512        -1,195 ps    as above, ending in ``cu_uc``               the same chain into the cache's kills of
+                                                                    its valid bits
+1,677      -1,102 ps    as above, ending in ``cu_icache``           the same chain into the cache's LRU state
+=========  ===========  ==========================================  =========================================
+
+The design therefore still misses 360 MHz at WC. What remains is the steer
+decision feeding, in the same cycle, the slow path's request and the
+instruction cache's fill arbitration and LRU update, and the CSR port path.
+These were not changed yet.
 
 Earlier runs
 ------------

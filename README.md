@@ -147,9 +147,12 @@ Every failing test and missed cover point is listed in
   cache's tag compare back into the steer decision and on into the cache's
   tag registers and the fill unit, and by up to 361 ps on three other paths
   between units. All four were changed in the RTL since. In the run after
-  the changes every unit meets the clock inside at both corners (worst
-  +168 ps at WC, in the fill unit), but the joined netlist of that run has
-  not been timed yet. Place and route was not run.
+  the changes every unit meets the clock inside at both corners, the loop
+  is gone and the joined netlist meets the clock at BC (+673 ps), but it
+  misses it by 2,547 ps at WC: a CSR port path through one inverter whose
+  delay is unexplained, and the steer decision running on into the slow
+  path's request and the instruction cache's fill choice and LRU update in
+  the same cycle (-1,577 ps). Place and route was not run.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

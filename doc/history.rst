@@ -157,8 +157,10 @@ no table is free, the useful counter of the indexed entry in every table above
 the provider is decremented from its current value instead.
 
 The provider entry is written back to the RAM only when a counter changed, with
-the recomputed tag, which equals the stored one because the entry hit. The
-useful counter is written only when it changed, and the bimodal word likewise.
+the recomputed tag. That tag equals the stored one because the entry hit,
+unless another block has allocated the entry since the read, in which case the
+write is dropped (see "Entries taken since the read" below). The useful counter
+is written only when it changed, and the bimodal word likewise.
 A record whose only change is a useful counter or the use-alternate counter
 still takes a write cycle in the buffer, but no RAM port.
 
@@ -176,24 +178,32 @@ prediction cycle.
 that entered the update buffer with a change (``chk_push_i`` with
 ``chk_change_o``). The entry holds what the record leaves in the arrays.
 
-==================  ==========================================================
-Field               Value
-==================  ==========================================================
-``bim_valid``       the record had no tagged provider, so it trains the base
-``bim_idx``         bimodal index, block start bits 11 to 1
-``bim_ctr``         the bimodal word after the record
-``provider``        provider value of the record, 0 for the base
-``idx``, ``tag``    index and tag of the provider entry
-``ctr``             the provider's counters after the record
-``useful``          the provider's useful counter after the record
-==================  ==========================================================
+===================  ==========================================================
+Field                Value
+===================  ==========================================================
+``bim_valid``        the record had no tagged provider, so it trains the base
+``bim_idx``          bimodal index, block start bits 11 to 1
+``bim_ctr``          the bimodal word after the record
+``provider``         provider value of the record, 0 for the base
+``dropped``          the record's provider and useful writes were dropped
+``idx``, ``tag``     index and tag of the provider entry
+``ctr``              the provider's counters after the record
+``useful``           the provider's useful counter after the record
+``alloc``            the record allocates an entry
+``alloc_table``      table of the allocated entry
+``alloc_idx``        index of the allocated entry
+``alloc_entry``      tag and counters written by the allocation
+===================  ==========================================================
 
 A checked entry takes its bimodal word from the youngest ring entry with
-``bim_valid`` and the same index, and its provider counters and useful
-counter from the youngest one with the same nonzero provider, index and tag.
-The ring is as deep as the update buffer, so every record still waiting for
-its write is in it. Valid bits and the ring pointer are reset, the contents
-are not.
+``bim_valid`` and the same index. Its provider entry is looked up in the
+youngest ring entry that wrote the same table and index, either as a provider
+with ``dropped`` clear or as an allocation, and the next section says how that
+entry's tag decides. The ring is as deep as the update buffer, so every record
+still waiting for its write is in it. The buffer writes its records in the
+order they entered the ring, so a second pointer follows the writes and always
+names the ring entry of the record being written. Valid bits and both pointers
+are reset, the contents are not.
 
 For example, ten copies of a taken branch whose provider counter read 4 at
 prediction reach training back to back. The first is trained from 4 and
@@ -205,6 +215,50 @@ A word or entry whose last write has left the ring (eight younger records
 with a change were taken since) is trained from the block's own read again.
 If that read came before the write landed, the record repeats or undoes a
 step. This costs a write cycle or a counter step, not correctness.
+
+Entries taken since the read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block reads its provider entry at prediction and writes it after commit. In
+between, a block that committed before it can allocate the same entry for
+another tag. A provider write built from the old read would then put the old
+tag back with updated counters and undo the allocation. The same holds for
+the useful counter, which would be written into the new owner's entry.
+
+The youngest ring entry that wrote the block's provider entry decides, because
+every later write to that entry passes through the buffer after it and would
+be younger in the ring. We compare its tag with the block's tag:
+
+* With the same tag, the block is trained from the counters and useful
+  counter that the ring entry left, which are 0 for the useful counter after
+  an allocation. This is the merge used for the loop copies above.
+* With another tag, the entry was taken after the block read it, and the
+  block's provider counter write and useful write are dropped. Its other
+  effects stay, namely the base word, the use-alternate counter and an
+  allocation attempt in the tables above the provider.
+* Without such a ring entry, the block is trained from its own read.
+
+A record whose only change was dropped is not buffered. A dropped record that
+is buffered for another change sets ``dropped`` in its ring entry, so it never
+counts as a write of the entry, and the write takes the drop from that ring
+entry. Only the block's provider entry is compared. An allocation of the same
+index in another table, or of another index in the provider's table, leaves
+the block's write alone, and both writes apply.
+
+For example, block A (tag 0x1c0) hits entry 0x13f of T2 at prediction with
+counter 4 and useful 0. Block B committed before A, mispredicted, and
+allocates T2 entry 0x13f for tag 0x2a5 after A's read. B's record enters the
+buffer first. When A is checked, the youngest ring entry that wrote T2 entry
+0x13f is B's allocation, and its tag is not A's. A's counter write (5) and its
+useful write are dropped, and the entry keeps B's tag, counters and useful 0.
+Had B been another copy of A's block, A would have been trained from B's new
+counters instead.
+
+An allocation whose ring entry has left the ring before the block is checked
+(eight younger records with a change were taken since) is not seen, and the
+block's write still puts the old tag back. A block can be checked well over
+eight records after its read, because up to 48 blocks sit in the FTQ between
+prediction and commit, so this remains possible and costs one allocation.
 
 Aging
 ~~~~~
@@ -272,15 +326,21 @@ six-way priority select, a counter multiplexer and the use-alternate choice
 into the P3 registers. The checkpoint's folds are restored on a restart with
 only the source multiplexer and at most two fold steps whose leaving bits come
 from the checkpoint itself (see the history section). The training check
-starts from the registered training stage, compares the bimodal index and the
-provider's index and tag with the eight ring entries and takes the youngest
-match before the counter step. ``chk_change_o`` ends in the update buffer
-and in the ring, because it only decides whether the record is pushed. The
-training handshake with the FTQ does not wait for it (see the next-fetch
-predictor document, section "Training"). The write starts from registers in
-the update buffer. The ring adds 395 flops (eight entries of 48 bits, their
-valid bits and the pointer). The timing of the new logic has not been
-synthesized yet.
+starts from the registered training stage and compares the bimodal index and
+the provider's table, index and tag with the provider and allocation fields of
+all eight ring entries at once. The order of the ring entries by age depends
+only on the tail pointer, so the mask that keeps the youngest match is ready
+before the compares settle, and the pick is a flat AND-OR in front of the
+counter step. ``chk_change_o`` ends in the update buffer and in the ring,
+because it only decides whether the record is pushed. The training handshake
+with the FTQ does not wait for it (see the next-fetch predictor document,
+section "Training"). The write starts from registers in the update buffer, and
+its drop bit comes from the ring entry named by the write pointer, a register
+select that is ready before the write's own counter step. The ring holds 656
+flops (eight entries of 80 bits, their valid bits and two 4-bit pointers whose
+upper bits only the assertions read). The synthesis document gives the timing
+of the ring before the allocation fields and the drop were added. The present
+logic has not been synthesized.
 
 Direction-accuracy bounds
 -------------------------

@@ -227,21 +227,25 @@ allocated, hit, trained, replaced and decremented. A directed case sends
 allocation attempts back to back until the useful counters age once. Another
 predicts 16 blocks 24 times each on an unchanging history and commits each
 prediction with its own outcome, and the last 8 rounds of every block must
-change nothing, as a steady loop requires. Writes
-only carry entries that change something and never come in a cycle where P1
-fires.
+change nothing, as a steady loop requires. A write always takes the oldest
+record that the bench has taken and not yet written, as the update buffer
+does, with at most eight waiting, so writes only carry entries that change
+something. They never come in a cycle where P1 fires.
 
 The bench keeps its own copy of the ring of recent records. ``chk_push_i``
 is driven at random, ``chk_meta_o`` is compared in every cycle with the
 record brought up to date from the youngest matching records the bench has
-seen taken, and ``chk_change_o`` is judged on that record. A directed case
+seen taken, and ``chk_change_o`` is judged on that record and on whether its
+provider entry was taken by another tag since the read (see :doc:`history`,
+section "Entries taken since the read"). A directed case
 sends twelve copies of one predicted block back to back, as a loop in flight
 does. Only the first seven may change anything, and once their records are
 written the block must be predicted the same way and change nothing. The
 bench ends with a failure unless it saw at least 1,000 P3 blocks with a
 tagged provider, allocations, failed allocations, an aging, a slot taken from
-the alternate, a move of the use-alternate counter and a check brought up to
-date from the ring.
+the alternate, a move of the use-alternate counter, a check brought up to
+date from the ring, a stale record taken and its write dropped, and a record
+trained from an allocation.
 
 The reset case uses the fact that the history right after reset is all
 zeros. Training writes with the read port idle allocate entries for four
@@ -258,6 +262,20 @@ may hit. The RAM words written during reset are the ones already stored, so
 the model stays exact whether the RAM took them or not. P3 outputs are not
 checked between a reset and the first P2 fire after it, because the
 specification defines them only from a P2 fire on.
+
+The taken-entry case uses the same zero history, on which every table indexes
+a start by bits 10:1 XOR 20:11 and tags it by bits 11:1. Start A is allocated
+in one table and looked up, so its record holds a hit there, and then the
+allocation record of a start B is taken ahead of A's record. Flipping start
+bits 1 and 11 gives B the same index with another tag. B then takes A's entry,
+A's counter and useful writes must be dropped, and lookups must find B's
+entry with its allocation counters and useful 0 and find nothing for A. The
+case is repeated with a record of A that changes only the useful counter. When
+B allocates the same index in another table, or another index of A's table
+(start bit 1 alone flipped), both writes must apply and A must find its
+entry trained. When B is A's own block, read before the entry existed and
+allocating it again, A must be trained from B's new counters. Each kind is run
+for every table, and the expected entries come from the model.
 
 Tagged table
 ------------
@@ -665,7 +683,12 @@ reached at least 100 times. The seed is not used.
        allocation with decrements, aging; blocks trained with their own
        outcome settle; ``chk_change_o`` for every training rule and for
        saturated counters; ``chk_meta_o`` against the ring model, and copies
-       of a block in flight that stop changing once their steps are made; a reset while P2 holds a tagged hit and a write
+       of a block in flight that stop changing once their steps are made;
+       writes in the order records were taken; provider and useful writes
+       dropped when an allocation of another tag took the entry since the
+       read, trained from a newer allocation of the same tag, and applied
+       beside an allocation of the same index in another table or of another
+       index; a reset while P2 holds a tagged hit and a write
        has the port, with lookups, updates and writes ignored in reset, then
        a lookup in the first cycle after it that misses every table, and
        lookups after a stretch with the read port idle that hit only the

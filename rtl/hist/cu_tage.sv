@@ -7,7 +7,8 @@
 // the provider and the next one the alternate, and the result is registered
 // for P3. Training from committed blocks writes only the values that change,
 // judged against what the last records entering the update buffer leave in the
-// arrays rather than against the stale values read at prediction.
+// arrays rather than against the stale values read at prediction, and leaves
+// alone a provider entry that another tag has taken since the read.
 module cu_tage
   import cu_pkg::*;
   import cu_tage_pkg::*;
@@ -94,20 +95,36 @@ module cu_tage
   // Every block of a loop that is in flight read the same counters before the
   // first of them was trained, so each would write the same step again. We
   // keep what the last records that entered the update buffer leave in the
-  // bimodal word and the provider entry, and train a block from the youngest
-  // of them for the same word or entry. The ring is as deep as the buffer, so
-  // it covers every record still waiting for its write.
+  // bimodal word, the provider entry and the allocated entry, and train a
+  // block from the youngest of them that wrote the same word or entry. The
+  // ring is as deep as the buffer, so it covers every record still waiting for
+  // its write, and the buffer writes them in the order they came.
+  //
+  // When that youngest record left another tag in the block's provider entry,
+  // the entry was taken after the block read it. We then drop the block's
+  // provider and useful writes, because they would put the old tag back over
+  // the new owner. The ring slot remembers the drop for the write.
   localparam int unsigned RecentEntries = cu_pred_pkg::UpdEntries;
   localparam int unsigned RecentIdxWidth = $clog2(RecentEntries);
 
   tage_recent_t [ RecentEntries-1:0]                   recent_q;
   logic         [ RecentEntries-1:0]                   recent_valid_q;
-  logic         [RecentIdxWidth-1:0]                   recent_tail_q;
+  // pointers carry a lap bit, so a full ring differs from an empty one
+  logic         [  RecentIdxWidth:0]                   recent_tail_q;
+  logic         [  RecentIdxWidth:0]                   recent_head_q;
+  logic         [RecentIdxWidth-1:0]                   tail_idx;
+  logic         [RecentIdxWidth-1:0]                   head_idx;
   logic         [   BimIdxWidth-1:0]                   chk_bim_idx;
   logic         [    TageTables-1:0][TageIdxWidth-1:0] chk_idx;
   logic         [    TageTables-1:0][TageTagWidth-1:0] chk_tags;
+  logic                                                chk_has_provider;
   logic         [TageTableWidth-1:0]                   chk_table;
+  logic         [  TageIdxWidth-1:0]                   chk_entry_idx;
+  logic         [  TageTagWidth-1:0]                   chk_entry_tag;
   tage_recent_t                                        chk_recent;
+
+  assign tail_idx = recent_tail_q[RecentIdxWidth-1:0];
+  assign head_idx = recent_head_q[RecentIdxWidth-1:0];
 
   for (genvar t = 0; t < TageTables; t++) begin : g_chk_hash
     assign chk_tags[t] = tage_tag(t, chk_i.entry.start, chk_i.entry.hist);
@@ -115,25 +132,92 @@ module cu_tage
   end
 
   assign chk_bim_idx = chk_i.entry.start[BimIdxWidth:1];
-  assign chk_table = (chk_i.entry.meta.tage.provider == '0) ? '0 :
-      TageTableWidth'(chk_i.entry.meta.tage.provider - 1'b1);
+  assign chk_has_provider = (chk_i.entry.meta.tage.provider != '0);
+  assign chk_table = chk_has_provider ? TageTableWidth'(chk_i.entry.meta.tage.provider - 1'b1) : '0;
+  assign chk_entry_idx = chk_idx[chk_table];
+  assign chk_entry_tag = chk_tags[chk_table];
+
+  // Slot order by age depends only on the tail register, so it is ready
+  // before the compares and the pick below is a flat AND-OR.
+  logic [RecentEntries-1:0][RecentEntries-1:0] recent_younger;
+
+  always_comb begin
+    logic [RecentIdxWidth-1:0] age_of[RecentEntries];
+    for (int unsigned e = 0; e < RecentEntries; e++) begin
+      age_of[e] = tail_idx - RecentIdxWidth'(e) - 1'b1;
+    end
+    for (int unsigned e = 0; e < RecentEntries; e++) begin
+      for (int unsigned o = 0; o < RecentEntries; o++) begin
+        recent_younger[e][o] = (age_of[o] < age_of[e]);
+      end
+    end
+  end
+
+  // slots that wrote the block's word or provider entry
+  logic [RecentEntries-1:0]                                        bim_match;
+  logic [RecentEntries-1:0]                                        entry_match;
+  logic [RecentEntries-1:0]                                        entry_alloc;
+  logic [RecentEntries-1:0]                                        entry_same;
+  logic [RecentEntries-1:0][       NumSlots-1:0][TageCtrWidth-1:0] entry_ctr;
+  logic [RecentEntries-1:0][TageUsefulWidth-1:0]                   entry_useful;
+
+  for (genvar e = 0; e < RecentEntries; e++) begin : g_recent_match
+    logic provider_match;
+    logic alloc_match;
+
+    assign provider_match = chk_has_provider && !recent_q[e].dropped &&
+        (recent_q[e].provider == chk_i.entry.meta.tage.provider) &&
+        (recent_q[e].idx == chk_entry_idx);
+    assign alloc_match = chk_has_provider && recent_q[e].alloc &&
+        (recent_q[e].alloc_table == chk_table) && (recent_q[e].alloc_idx == chk_entry_idx);
+
+    assign bim_match[e] = recent_valid_q[e] && recent_q[e].bim_valid &&
+        (recent_q[e].bim_idx == chk_bim_idx);
+    assign entry_match[e] = recent_valid_q[e] && (provider_match || alloc_match);
+    assign entry_alloc[e] = alloc_match;
+    assign entry_same[e] = alloc_match ? (recent_q[e].alloc_entry.tag == chk_entry_tag) :
+        (recent_q[e].tag == chk_entry_tag);
+    assign entry_ctr[e] = alloc_match ? recent_q[e].alloc_entry.ctr : recent_q[e].ctr;
+    assign entry_useful[e] = alloc_match ? '0 : recent_q[e].useful;
+  end
 
   // youngest match wins
+  logic [  RecentEntries-1:0]                   bim_pick;
+  logic [  RecentEntries-1:0]                   entry_pick;
+  logic [       NumSlots-1:0][    CtrWidth-1:0] bim_recent_ctr;
+  logic [       NumSlots-1:0][TageCtrWidth-1:0] entry_recent_ctr;
+  logic [TageUsefulWidth-1:0]                   entry_recent_useful;
+  logic                                         chk_merge;
+  logic                                         chk_stale;
+
   always_comb begin
-    logic [RecentIdxWidth-1:0] idx;
+    bim_recent_ctr      = '0;
+    entry_recent_ctr    = '0;
+    entry_recent_useful = '0;
+    for (int unsigned e = 0; e < RecentEntries; e++) begin
+      bim_pick[e]   = bim_match[e] && ((bim_match & recent_younger[e]) == '0);
+      entry_pick[e] = entry_match[e] && ((entry_match & recent_younger[e]) == '0);
+      if (bim_pick[e]) begin
+        bim_recent_ctr |= recent_q[e].bim_ctr;
+      end
+      if (entry_pick[e]) begin
+        entry_recent_ctr |= entry_ctr[e];
+        entry_recent_useful |= entry_useful[e];
+      end
+    end
+  end
+
+  assign chk_merge = ((entry_pick & entry_same) != '0);
+  assign chk_stale = ((entry_pick & ~entry_same) != '0);
+
+  always_comb begin
     chk = chk_i;
-    for (int age = RecentEntries; age >= 1; age--) begin
-      idx = recent_tail_q - RecentIdxWidth'(age);
-      if (recent_valid_q[idx] && recent_q[idx].bim_valid &&
-          (recent_q[idx].bim_idx == chk_bim_idx)) begin
-        chk.entry.meta.bim_ctr = recent_q[idx].bim_ctr;
-      end
-      if (recent_valid_q[idx] && (recent_q[idx].provider != '0) &&
-          (recent_q[idx].provider == chk_i.entry.meta.tage.provider) &&
-          (recent_q[idx].idx == chk_idx[chk_table]) && (recent_q[idx].tag == chk_tags[chk_table])) begin
-        chk.entry.meta.tage.provider_ctr    = recent_q[idx].ctr;
-        chk.entry.meta.tage.provider_useful = recent_q[idx].useful;
-      end
+    if (bim_pick != '0) begin
+      chk.entry.meta.bim_ctr = bim_recent_ctr;
+    end
+    if (chk_merge) begin
+      chk.entry.meta.tage.provider_ctr    = entry_recent_ctr;
+      chk.entry.meta.tage.provider_useful = entry_recent_useful;
     end
   end
 
@@ -148,7 +232,12 @@ module cu_tage
   /* verilator lint_off UNUSEDSIGNAL */
   tage_train_t                                     chk_train;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            chk_provider_we;
+  logic                                            chk_useful_we;
   tage_train_t                                     wr_train;
+  logic                                            wr_dropped;
+  logic                                            wr_provider_we;
+  logic                                            wr_useful_we;
   logic        [UseAltWidth-1:0]                   use_alt_q;
   logic        [UseAltWidth-1:0]                   chk_use_alt;
   logic        [   AgeWidth-1:0]                   age_count_q;
@@ -162,37 +251,55 @@ module cu_tage
   assign chk_train = tage_train(chk.entry, chk_tags);
   assign wr_train = tage_train(wr_i.entry, wr_tags);
 
+  assign chk_provider_we = chk_train.provider_ram_we && !chk_stale;
+  assign chk_useful_we = chk_train.provider_useful_we && !chk_stale;
   assign chk_use_alt = use_alt_update(use_alt_q, chk_train.use_alt_move, chk_train.use_alt_up);
-  assign chk_change_o = bim_chk_change || chk_train.provider_ram_we ||
-      chk_train.provider_useful_we || chk_train.alloc_attempt || (chk_use_alt != use_alt_q);
+  assign chk_change_o = bim_chk_change || chk_provider_we || chk_useful_we ||
+      chk_train.alloc_attempt || (chk_use_alt != use_alt_q);
+
+  // the buffer writes its records in ring order
+  assign wr_dropped = recent_q[head_idx].dropped;
+  assign wr_provider_we = wr_train.provider_ram_we && !wr_dropped;
+  assign wr_useful_we = wr_train.provider_useful_we && !wr_dropped;
 
   assign age = wr_valid_i && wr_train.alloc_attempt && (age_count_q == '1);
 
   always_comb begin
-    chk_recent           = '0;
-    chk_recent.bim_valid = (chk.entry.meta.tage.provider == '0);
-    chk_recent.bim_idx   = chk_bim_idx;
-    chk_recent.bim_ctr   = bim_chk_word;
-    chk_recent.provider  = chk.entry.meta.tage.provider;
-    chk_recent.idx       = chk_idx[chk_table];
-    chk_recent.tag       = chk_tags[chk_table];
-    chk_recent.ctr       = chk_train.provider_entry.ctr;
-    chk_recent.useful    = chk_train.provider_useful;
+    chk_recent             = '0;
+    chk_recent.bim_valid   = !chk_has_provider;
+    chk_recent.bim_idx     = chk_bim_idx;
+    chk_recent.bim_ctr     = bim_chk_word;
+    chk_recent.provider    = chk.entry.meta.tage.provider;
+    chk_recent.dropped     = chk_stale;
+    chk_recent.idx         = chk_entry_idx;
+    chk_recent.tag         = chk_entry_tag;
+    chk_recent.ctr         = chk_train.provider_entry.ctr;
+    chk_recent.useful      = chk_train.provider_useful;
+    chk_recent.alloc       = chk_train.alloc;
+    chk_recent.alloc_table = chk_train.alloc_table;
+    chk_recent.alloc_idx   = chk_idx[chk_train.alloc_table];
+    chk_recent.alloc_entry = chk_train.alloc_entry;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
       recent_tail_q  <= '0;
-    end else if (chk_push_i && chk_change_o) begin
-      recent_valid_q[recent_tail_q] <= 1'b1;
-      recent_tail_q                 <= recent_tail_q + 1'b1;
+      recent_head_q  <= '0;
+    end else begin
+      if (chk_push_i && chk_change_o) begin
+        recent_valid_q[tail_idx] <= 1'b1;
+        recent_tail_q            <= recent_tail_q + 1'b1;
+      end
+      if (wr_valid_i) begin
+        recent_head_q <= recent_head_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (chk_push_i && chk_change_o) begin
-      recent_q[recent_tail_q] <= chk_recent;
+      recent_q[tail_idx] <= chk_recent;
     end
   end
 
@@ -230,14 +337,14 @@ module cu_tage
     assign is_longer = (32'(wr_i.entry.meta.tage.provider) <= t);
 
     always_comb begin
-      wr_ram[t] = wr_valid_i && ((is_provider && wr_train.provider_ram_we) || is_alloc);
+      wr_ram[t] = wr_valid_i && ((is_provider && wr_provider_we) || is_alloc);
       wr_entry[t] = is_alloc ? wr_train.alloc_entry : wr_train.provider_entry;
       wr_state_op[t] = StateKeep;
       wr_useful[t] = '0;
       if (wr_valid_i) begin
         if (is_alloc) begin
           wr_state_op[t] = StateWrite;
-        end else if (is_provider && wr_train.provider_useful_we) begin
+        end else if (is_provider && wr_useful_we) begin
           wr_state_op[t] = StateWrite;
           wr_useful[t]   = wr_train.provider_useful;
         end else if (wr_train.alloc_attempt && !wr_train.alloc && is_longer) begin
@@ -384,5 +491,72 @@ module cu_tage
   `CU_COVER(CoverForwardBim, chk_push_i && (chk.entry.meta.bim_ctr != chk_i.entry.meta.bim_ctr))
   `CU_COVER(CoverForwardProvider,
             chk_push_i && (chk.entry.meta.tage.provider_ctr != chk_i.entry.meta.tage.provider_ctr))
+
+  `CU_ASSERT_ONEHOT0(OneBimPick, bim_pick)
+  `CU_ASSERT_ONEHOT0(OneEntryPick, entry_pick)
+  `CU_ASSERT(StaleNotMerged, chk_stale |-> (chk.entry.meta.tage == chk_i.entry.meta.tage))
+
+`ifndef CU_SYNTHESIS
+  // The update buffer writes exactly the records that entered the ring, in
+  // ring order, and never holds more than the ring.
+  logic [RecentIdxWidth:0] waiting;
+  logic                    head_is_write;
+
+  assign waiting = recent_tail_q - recent_head_q;
+  assign head_is_write = recent_valid_q[head_idx] &&
+      (recent_q[head_idx].provider == wr_i.entry.meta.tage.provider) &&
+      (recent_q[head_idx].bim_idx == wr_i.entry.start[BimIdxWidth:1]) &&
+      (recent_q[head_idx].alloc == wr_train.alloc);
+
+  `CU_ASSERT(RingCoversWaiting, waiting <= (RecentIdxWidth + 1)'(RecentEntries))
+  `CU_ASSERT(PushLeavesWrite,
+             chk_push_i && chk_change_o |-> (waiting < (RecentIdxWidth + 1)'(RecentEntries)))
+  `CU_ASSERT(WriteHasRecord, wr_valid_i |-> (waiting != '0))
+  `CU_ASSERT(WriteIsOldestRecord, wr_valid_i |-> head_is_write)
+
+  // The youngest record still in the ring that is older than the one being
+  // written and wrote its provider entry. A kept write must carry its tag.
+  logic                      wr_table_valid;
+  logic [TageTableWidth-1:0] wr_table;
+  logic                      wr_table_written;
+  logic                      wr_older_found;
+  logic                      wr_older_same;
+
+  assign wr_table_valid = (wr_i.entry.meta.tage.provider != '0);
+  assign wr_table = wr_table_valid ? TageTableWidth'(wr_i.entry.meta.tage.provider - 1'b1) : '0;
+  assign wr_table_written = wr_ram[wr_table] || (wr_state_op[wr_table] == StateWrite);
+
+  always_comb begin
+    logic [RecentIdxWidth-1:0] slot;
+    logic                      provider_hit;
+    logic                      alloc_hit;
+    wr_older_found = 1'b0;
+    wr_older_same  = 1'b0;
+    for (int unsigned back = RecentEntries; back >= 1; back--) begin
+      slot = head_idx - RecentIdxWidth'(back);
+      provider_hit = !recent_q[slot].dropped &&
+          (recent_q[slot].provider == wr_i.entry.meta.tage.provider) &&
+          (recent_q[slot].idx == wr_idx[wr_table]);
+      alloc_hit = recent_q[slot].alloc && (recent_q[slot].alloc_table == wr_table) &&
+          (recent_q[slot].alloc_idx == wr_idx[wr_table]);
+      if (wr_table_valid && (back + 32'(waiting) <= RecentEntries) && recent_valid_q[slot] &&
+          (provider_hit || alloc_hit)) begin
+        wr_older_found = 1'b1;
+        wr_older_same  = alloc_hit ? (recent_q[slot].alloc_entry.tag == wr_tags[wr_table]) :
+            (recent_q[slot].tag == wr_tags[wr_table]);
+      end
+    end
+  end
+
+  `CU_ASSERT(DroppedWriteLeavesEntry,
+             wr_valid_i && wr_table_valid && wr_dropped |-> !wr_table_written)
+  `CU_ASSERT(KeptWriteFollowsRing,
+             wr_valid_i && wr_table_valid && wr_table_written |-> !wr_older_found || wr_older_same)
+`endif
+
+  `CU_COVER(CoverDropStale, chk_push_i && chk_change_o && chk_stale)
+  `CU_COVER(CoverDropWrite,
+            wr_valid_i && wr_dropped && (wr_train.provider_ram_we || wr_train.provider_useful_we))
+  `CU_COVER(CoverMergeAlloc, chk_push_i && chk_merge && ((entry_pick & entry_alloc) != '0))
 
 endmodule

@@ -32,17 +32,23 @@ package cu_tage_pkg;
     StateDec   = 2'd2
   } tage_state_op_e;
 
-  // what a record in the update buffer leaves in the bimodal word and the
-  // provider entry it trains
+  // what a record in the update buffer leaves in the bimodal word, the
+  // provider entry it trains and the entry it allocates
   typedef struct packed {
     logic                                  bim_valid;
     logic [BimIdxWidth-1:0]                bim_idx;
     logic [NumSlots-1:0][CtrWidth-1:0]     bim_ctr;
     logic [TageProviderWidth-1:0]          provider;
+    // provider entry taken by another tag since the read, nothing written
+    logic                                  dropped;
     logic [TageIdxWidth-1:0]               idx;
     logic [TageTagWidth-1:0]               tag;
     logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
     logic [TageUsefulWidth-1:0]            useful;
+    logic                                  alloc;
+    logic [TageTableWidth-1:0]             alloc_table;
+    logic [TageIdxWidth-1:0]               alloc_idx;
+    tage_entry_t                           alloc_entry;
   } tage_recent_t;
 
   // conditional slots a committed block executed, and their directions

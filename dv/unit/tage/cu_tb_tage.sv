@@ -200,18 +200,35 @@ module cu_tb_tage;
     logic [BimIdxWidth-1:0] bim_idx;
     bim_word_t bim;
     int provider;
+    bit dropped;
     int idx;
     logic [TageTagWidth-1:0] tag;
     logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
     int useful;
+    bit alloc;
+    int alloc_table;
+    int alloc_idx;
+    logic [TageTagWidth-1:0] alloc_tag;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] alloc_ctr;
   } recent_t;
+
+  // a record as the update buffer holds it, and whether its provider entry
+  // was taken by another tag since the block read it
+  typedef struct {
+    train_t rec;
+    bit stale;
+    bit alloc_merge;
+  } checked_t;
 
   localparam int RecentEntries = 8;
 
   bim_word_t bim_word[BimEntries];
   bit bim_known[BimEntries];
   recent_t recent[$];
+  // records taken and not yet written, oldest first
+  checked_t waiting[$];
   int unsigned pushes = 0, forwards = 0, in_flight_cases = 0;
+  int unsigned stale_checks = 0, stale_pushes = 0, stale_writes = 0, alloc_merges = 0, stale_cases = 0;
   tagged_t entries[TageTables][TageTableEntries];
   int use_alt;
   int age_count;
@@ -337,7 +354,9 @@ module cu_tb_tage;
     return v < lo ? lo : (v > hi ? hi : v);
   endfunction
 
-  function automatic plan_t model_plan(ftq_entry_t e);
+  // A stale record keeps every effect but its provider counter and useful
+  // writes.
+  function automatic plan_t model_plan(ftq_entry_t e, bit stale = 0);
     plan_t p;
     bit trained[NumSlots], dir[NumSlots];
     tage_meta_t m = e.meta.tage;
@@ -366,11 +385,11 @@ module cu_tb_tage;
       end
     end
     p.bim_change = p.bim != e.meta.bim_ctr;
-    p.ctr_change = prov != 0 && p.ctr != m.provider_ctr;
+    p.ctr_change = prov != 0 && p.ctr != m.provider_ctr && !stale;
     p.useful = int'(m.provider_useful);
     if (bad) p.useful = sat(p.useful - 1, 0, 3);
     else if (good) p.useful = sat(p.useful + 1, 0, 3);
-    p.useful_change = prov != 0 && p.useful != int'(m.provider_useful);
+    p.useful_change = prov != 0 && p.useful != int'(m.provider_useful) && !stale;
     p.alloc_attempt = mispredicted && provider_wrong && prov < TageTables;
     p.alloc_table = -1;
     if (p.alloc_attempt)
@@ -386,8 +405,8 @@ module cu_tb_tage;
     return p;
   endfunction
 
-  function automatic void model_write(ftq_entry_t e);
-    plan_t p = model_plan(e);
+  function automatic void model_write(ftq_entry_t e, bit stale);
+    plan_t p = model_plan(e, stale);
     int prov = int'(e.meta.tage.provider);
     int prior[TageTables];
     int idx;
@@ -438,44 +457,94 @@ module cu_tb_tage;
     use_alt = p.use_alt;
   endfunction
 
+  // whether a record changes anything when trained from its own read
   function automatic bit train_changes(train_t r);
     plan_t p = model_plan(r.entry);
     return p.change;
   endfunction
 
-  // The record as the update buffer stores it: base word and provider entry
-  // taken from the youngest of the last eight records that changed something
-  function automatic train_t forwarded(train_t r);
-    train_t f = r;
-    int prov = int'(r.entry.meta.tage.provider);
-    foreach (recent[i]) begin
-      if (recent[i].bim_valid && recent[i].bim_idx == bim_idx(r.entry.start))
-        f.entry.meta.bim_ctr = recent[i].bim;
-      if (prov != 0 && recent[i].provider == prov &&
-          recent[i].idx == tagged_idx(prov - 1, r.entry.start, r.entry.hist) &&
-          recent[i].tag == tagged_tag(prov - 1, r.entry.start, r.entry.hist)) begin
-        f.entry.meta.tage.provider_ctr = recent[i].ctr;
-        f.entry.meta.tage.provider_useful = TageUsefulWidth'(recent[i].useful);
-      end
-    end
-    return f;
+  function automatic bit check_changes(checked_t c);
+    plan_t p = model_plan(c.rec.entry, c.stale);
+    return p.change;
   endfunction
 
-  function automatic void note_push(train_t f);
-    plan_t p = model_plan(f.entry);
-    int prov = int'(f.entry.meta.tage.provider);
+  // The record as the update buffer stores it, judged against the last eight
+  // records taken. The base word comes from the youngest of them that trained
+  // the same word. The provider entry is looked up in the youngest of them
+  // that wrote it, by a provider write that was not dropped or by an
+  // allocation. If that record left the block's tag, the block trains from
+  // the counters and useful counter it left (0 after an allocation). If it
+  // left another tag, the entry was taken after the block read it, and the
+  // block is stale.
+  function automatic checked_t check_record(train_t r);
+    checked_t c;
+    int prov = int'(r.entry.meta.tage.provider);
+    int last = -1;
+    bit last_alloc = 0;
+    int idx = 0;
+    logic [TageTagWidth-1:0] tag = '0;
+    logic [TageTagWidth-1:0] left_tag;
+    c.rec = r;
+    c.stale = 0;
+    c.alloc_merge = 0;
+    if (prov != 0) begin
+      idx = tagged_idx(prov - 1, r.entry.start, r.entry.hist);
+      tag = tagged_tag(prov - 1, r.entry.start, r.entry.hist);
+    end
+    foreach (recent[i]) begin
+      if (recent[i].bim_valid && recent[i].bim_idx == bim_idx(r.entry.start))
+        c.rec.entry.meta.bim_ctr = recent[i].bim;
+      if (prov == 0) continue;
+      if (!recent[i].dropped && recent[i].provider == prov && recent[i].idx == idx) begin
+        last = i;
+        last_alloc = 0;
+      end
+      if (recent[i].alloc && recent[i].alloc_table == prov - 1 && recent[i].alloc_idx == idx) begin
+        last = i;
+        last_alloc = 1;
+      end
+    end
+    if (last >= 0) begin
+      left_tag = last_alloc ? recent[last].alloc_tag : recent[last].tag;
+      if (left_tag != tag) begin
+        c.stale = 1;
+      end else if (last_alloc) begin
+        c.alloc_merge = 1;
+        c.rec.entry.meta.tage.provider_ctr = recent[last].alloc_ctr;
+        c.rec.entry.meta.tage.provider_useful = '0;
+      end else begin
+        c.rec.entry.meta.tage.provider_ctr = recent[last].ctr;
+        c.rec.entry.meta.tage.provider_useful = TageUsefulWidth'(recent[last].useful);
+      end
+    end
+    return c;
+  endfunction
+
+  function automatic void note_push(checked_t c);
+    plan_t p = model_plan(c.rec.entry, c.stale);
+    ftq_entry_t e = c.rec.entry;
+    int prov = int'(e.meta.tage.provider);
     recent_t n;
     n.bim_valid = prov == 0;
-    n.bim_idx = bim_idx(f.entry.start);
+    n.bim_idx = bim_idx(e.start);
     n.bim = p.bim;
     n.provider = prov;
-    n.idx = prov != 0 ? tagged_idx(prov - 1, f.entry.start, f.entry.hist) : 0;
-    n.tag = prov != 0 ? tagged_tag(prov - 1, f.entry.start, f.entry.hist) : '0;
+    n.dropped = c.stale;
+    n.idx = prov != 0 ? tagged_idx(prov - 1, e.start, e.hist) : 0;
+    n.tag = prov != 0 ? tagged_tag(prov - 1, e.start, e.hist) : '0;
     n.ctr = p.ctr;
     n.useful = p.useful;
+    n.alloc = p.alloc_table >= 0;
+    n.alloc_table = p.alloc_table;
+    n.alloc_idx = n.alloc ? tagged_idx(p.alloc_table, e.start, e.hist) : 0;
+    n.alloc_tag = n.alloc ? tagged_tag(p.alloc_table, e.start, e.hist) : '0;
+    n.alloc_ctr = p.alloc_ctr;
     recent.push_back(n);
     if (recent.size() > RecentEntries) void'(recent.pop_front());
+    waiting.push_back(c);
     pushes++;
+    if (c.stale) stale_pushes++;
+    if (c.alloc_merge) alloc_merges++;
   endfunction
 
   function automatic logic [VaddrWidth-1:0] rand_start();
@@ -712,9 +781,19 @@ module cu_tb_tage;
     if (p3_pred.meta.provider != 0) p3_tagged++;
   endtask
 
-  // Drive at the falling edge, check 1 ns later, update the model at the rising edge
+  // Drive at the falling edge, check 1 ns later, update the model at the rising
+  // edge. A write takes the oldest waiting record, as the update buffer does,
+  // and in reset the bench drives whatever the case gives.
   task automatic step(stim_t s);
-    train_t fwd = forwarded(s.chk);
+    checked_t chk = check_record(s.chk);
+    train_t fwd = chk.rec;
+    bit changes = check_changes(chk);
+    if (s.wr && rst_ni) begin
+      if (waiting.size() == 0) $fatal(1, "bench: a write with no record waiting (cycle %0d)", cycle);
+      s.wr_rec = waiting[0].rec;
+    end
+    if (s.push && changes && rst_ni && waiting.size() >= RecentEntries)
+      $fatal(1, "bench: a record taken while eight wait (cycle %0d)", cycle);
     p1_valid_i = s.p1_valid;
     p1_pc_i = s.p1_pc;
     p1_fire_i = s.p1_fire;
@@ -758,7 +837,7 @@ module cu_tb_tage;
              fwd.entry.meta.bim_ctr, fwd.entry.meta.tage.provider_ctr,
              fwd.entry.meta.tage.provider_useful, s.chk.entry.start, cycle);
     if (fwd.entry.meta !== s.chk.entry.meta) forwards++;
-    if (chk_change_o !== train_changes(fwd))
+    if (chk_change_o !== changes)
       $fatal(
           1,
           "chk_change_o %b for entry start %h slots %p taken %b/%0d ctr %h tage %p resolve %p use_alt %0d (cycle %0d)",
@@ -773,8 +852,9 @@ module cu_tb_tage;
           use_alt,
           cycle
       );
-    if (train_changes(fwd)) change_seen++;
+    if (changes) change_seen++;
     else change_clear++;
+    if (chk.stale) stale_checks++;
 
     if (p3_valid) check_p3();
 
@@ -798,11 +878,16 @@ module cu_tb_tage;
         p2_valid = 1;
         p2_look  = model_lookup(s.p1_pc, states[$].ckpt);
       end else if (s.p2_fire) p2_valid = 0;
-      if (s.push && train_changes(fwd)) note_push(fwd);
       if (s.wr) begin
-        model_write(s.wr_rec.entry);
+        model_write(waiting[0].rec.entry, waiting[0].stale);
+        if (waiting[0].stale) begin
+          plan_t kept = model_plan(waiting[0].rec.entry);
+          if (kept.ctr_change || kept.useful_change) stale_writes++;
+        end
+        void'(waiting.pop_front());
         writes++;
       end
+      if (s.push && changes) note_push(chk);
 
       if (s.restart) begin
         hist_apply(s.restart_base, s.restart_upd);
@@ -827,6 +912,7 @@ module cu_tb_tage;
     p3_valid = 0;
     predicted.delete();
     recent.delete();
+    waiting.delete();
   endfunction
 
   task automatic do_reset(int unsigned cycles = 3);
@@ -856,6 +942,27 @@ module cu_tb_tage;
     end while (!p.bim_change);
     return r;
   endfunction
+
+  // write every waiting record
+  task automatic drain();
+    stim_t s;
+    while (waiting.size() > 0) begin
+      s = quiet();
+      s.wr = 1;
+      step(s);
+    end
+  endtask
+
+  // take a record into the buffer and write it, with nothing else waiting
+  task automatic commit_now(train_t r);
+    stim_t s;
+    drain();
+    s = quiet();
+    s.chk = r;
+    s.push = 1;
+    step(s);
+    drain();
+  endtask
 
   // ---------------------------------------------------------------------------
   // Directed cases
@@ -928,14 +1035,13 @@ module cu_tb_tage;
   // Write then read, a write while P2 holds an older read of the same word, aliasing starts
   task automatic case_bimodal();
     stim_t s;
+    train_t r;
     for (int n = 0; n < StartPool * 4; n++) begin
       logic [VaddrWidth-1:0] start;
       start = start_pool[n%StartPool];
-      s = quiet();
-      s.wr = 1;
-      s.wr_rec = rand_base_write();
-      s.wr_rec.entry.start = start;
-      step(s);
+      r = rand_base_write();
+      r.entry.start = start;
+      commit_now(r);
       // read it back through P1, P2 and P3, with the start's upper bits changed
       s = quiet();
       s.p1_valid = 1;
@@ -949,21 +1055,23 @@ module cu_tb_tage;
       step(s);
       if (!p3_valid || !p3_pred.bim_known || bim_idx(p3_pred.start) != bim_idx(start))
         $fatal(1, "bench: P3 does not hold the word just written");
-      // read, stall P2 over a write to the same word, then move on
+      // read, stall P2 over writes to the same word, then move on
       s = quiet();
       s.p1_valid = 1;
       s.p1_pc = start;
       s.p1_fire = 1;
+      s.chk = rand_base_write();
+      s.chk.entry.start = start;
+      s.push = 1;
       step(s);
       s = quiet();
-      s.wr = 1;
-      s.wr_rec = rand_base_write();
-      s.wr_rec.entry.start = start;
+      s.wr = waiting.size() > 0;
+      s.chk = rand_write();
+      s.chk.entry.start = start ^ 48'h10_0000;
+      s.push = n % 2;
       step(s);
       s = quiet();
-      s.wr = n % 2;
-      s.wr_rec = rand_write();
-      s.wr_rec.entry.start = start ^ 48'h10_0000;
+      s.wr = waiting.size() > 0;
       step(s);
       s = quiet();
       s.p2_fire = 1;
@@ -979,6 +1087,7 @@ module cu_tb_tage;
     stim_t s;
     train_t r;
     int target = agings + 1;
+    drain();
     while (agings < target) begin
       s = quiet();
       r = rand_train();
@@ -997,11 +1106,12 @@ module cu_tb_tage;
               int'(r.entry.meta.tage.provider) - 1, r.entry.start, r.entry.hist
           )].known)
         r.entry.meta.tage.provider = '0;
-      s.wr = 1;
-      s.wr_rec = r;
-      s.chk = rand_train();
+      s.chk = r;
+      s.push = 1;
+      s.wr = waiting.size() > 0;
       step(s);
     end
+    drain();
   endtask
 
   // predict a block, then commit it with its conditional slots resolved as
@@ -1031,9 +1141,7 @@ module cu_tb_tage;
   // A block predicted and committed again and again with the predicted
   // outcome must stop changing anything, as a steady loop does
   task automatic case_steady();
-    stim_t  s;
     train_t r;
-    plan_t  p;
     int     changes;
     for (int n = 0; n < 16; n++) begin
       logic [VaddrWidth-1:0] start = start_pool[n%StartPool];
@@ -1041,13 +1149,8 @@ module cu_tb_tage;
       changes = 0;
       for (int i = 0; i < 24; i++) begin
         predict_committed(start, shape, r);
-        p = model_plan(r.entry);
-        s = quiet();
-        s.chk = r;
-        s.wr = p.change;
-        s.wr_rec = r;
-        step(s);
-        if (i >= 16 && p.change) changes++;
+        if (i >= 16 && check_changes(check_record(r))) changes++;
+        commit_now(r);
       end
       if (changes != 0)
         $fatal(1, "bench: a block trained with its own outcome still changes after 16 rounds");
@@ -1062,33 +1165,24 @@ module cu_tb_tage;
   task automatic case_in_flight();
     stim_t  s;
     train_t r;
-    train_t stored[$];
     int     late_changes;
     for (int n = 0; n < 16; n++) begin
       logic [VaddrWidth-1:0] start = start_pool[n%StartPool];
       train_t shape = rand_train();
+      drain();
       predict_committed(start, shape, r);
-      stored.delete();
       late_changes = 0;
       for (int i = 0; i < 12; i++) begin
         s = quiet();
         s.chk = r;
         s.push = 1;
-        if (train_changes(forwarded(r))) begin
-          stored.push_back(forwarded(r));
-          // a 3-bit counter steps at most seven times
-          if (i >= 7) late_changes++;
-        end
+        // a 3-bit counter steps at most seven times
+        if (check_changes(check_record(r)) && i >= 7) late_changes++;
         step(s);
       end
       if (late_changes != 0)
         $fatal(1, "bench: %0d copies of one block still changed after the seventh", late_changes);
-      foreach (stored[i]) begin
-        s = quiet();
-        s.wr = 1;
-        s.wr_rec = stored[i];
-        step(s);
-      end
+      drain();
       s = quiet();
       s.p1_valid = 1;
       s.p1_pc = start;
@@ -1099,7 +1193,7 @@ module cu_tb_tage;
       step(s);
       r.entry.meta.bim_ctr = p3_pred.bim;
       r.entry.meta.tage = p3_pred.meta;
-      if (p3_pred.taken != r.entry.meta.cond_pred || train_changes(forwarded(r)))
+      if (p3_pred.taken != r.entry.meta.cond_pred || check_changes(check_record(r)))
         $fatal(1, "bench: block %h not settled after its copies were written", start);
       in_flight_cases++;
     end
@@ -1107,7 +1201,9 @@ module cu_tb_tage;
 
   // Slot 0 predicted not taken went taken, with no tagged provider and only
   // table t free, so the record allocates in t. The fields are fixed, so a
-  // repeated record writes the same RAM words.
+  // repeated record writes the same RAM words. The base counter is already
+  // taken and saturated, so a copy that the ring brings up to date writes the
+  // same words as the first.
   function automatic train_t alloc_record(logic [VaddrWidth-1:0] start, int t);
     train_t r = rand_train();
     plan_t  p;
@@ -1120,6 +1216,7 @@ module cu_tb_tage;
     r.entry.taken = 1'b0;
     r.entry.taken_slot = 1'b0;
     r.entry.meta = '0;
+    r.entry.meta.bim_ctr[0] = 2'd3;
     r.entry.meta.tage.free = TageTables'(1 << t);
     r.entry.resolve = '0;
     r.entry.resolve.valid = 1'b1;
@@ -1156,14 +1253,15 @@ module cu_tb_tage;
     for (int n = 0; n < Starts; n++) starts[n] = start_pool[n];
     do_reset(2);
 
-    // read port idle, only writes and checks, history and checks compared
+    // read port idle, only records taken and written, history and checks compared
     for (int i = 0; i < Starts * TageTables; i++) begin
       s = quiet();
-      s.wr = 1;
-      s.wr_rec = alloc_record(starts[i%Starts], i / Starts);
-      s.chk = rand_train();
+      s.chk = alloc_record(starts[i%Starts], i / Starts);
+      s.push = 1;
+      s.wr = waiting.size() > 0;
       step(s);
     end
+    drain();
     for (int n = 0; n < Starts; n++) begin
       lookup_now(starts[n]);
       step(quiet());
@@ -1176,12 +1274,13 @@ module cu_tb_tage;
     s.p1_valid = 1;
     s.p1_pc = starts[0];
     s.p1_fire = 1;
+    s.chk = alloc_record(starts[2], 5);
+    s.push = 1;
     step(s);
     s = quiet();
     s.p1_valid = 1;
     s.p1_pc = starts[1];
     s.wr = 1;
-    s.wr_rec = alloc_record(starts[2], 5);
     s.chk = rand_train();
     s.reset_in_cycle = 1;
     step(s);
@@ -1225,10 +1324,12 @@ module cu_tb_tage;
     end
     for (int i = 0; i < 2 * 3; i++) begin
       s = quiet();
-      s.wr = 1;
-      s.wr_rec = alloc_record(starts[i%2], i / 2);
+      s.chk = alloc_record(starts[i%2], i / 2);
+      s.push = 1;
+      s.wr = waiting.size() > 0;
       step(s);
     end
+    drain();
     for (int n = 0; n < Starts; n++) begin
       lookup_now(starts[n]);
       step(quiet());
@@ -1243,30 +1344,141 @@ module cu_tb_tage;
     reset_cases++;
   endtask
 
+  // A block that P3 found in a tagged table, whose slot 0 was predicted not
+  // taken on the alternate's word and went taken, so the provider was right
+  function automatic train_t taken_record(pred_t p);
+    train_t r = rand_train();
+    r.entry.start = p.start;
+    r.entry.hist = p.hist;
+    r.entry.len = BlockLenWidth'(BlockParcels);
+    r.entry.slots = '0;
+    r.entry.slots[0].valid = 1'b1;
+    r.entry.slots[0].br_type = BrCond;
+    r.entry.taken = 1'b0;
+    r.entry.taken_slot = 1'b0;
+    r.entry.meta = '0;
+    r.entry.meta.bim_ctr = p.bim_known ? p.bim : '0;
+    r.entry.meta.tage = p.meta;
+    r.entry.meta.tage.alt_taken = '0;
+    r.entry.resolve = '0;
+    r.entry.resolve.valid = 1'b1;
+    r.entry.resolve.br_type = BrCond;
+    r.entry.resolve.taken = 1'b1;
+    return r;
+  endfunction
+
+  task automatic expect_provider(logic [VaddrWidth-1:0] start, int provider,
+                                 logic [NumSlots-1:0][TageCtrWidth-1:0] ctr, int useful,
+                                 string what);
+    lookup_now(start);
+    if (int'(p3_meta_o.provider) != provider ||
+        (provider != 0 && (p3_meta_o.provider_ctr !== ctr ||
+                           int'(p3_meta_o.provider_useful) != useful)))
+      $fatal(1, "%s: start %h provider %0d ctr %h useful %0d, want %0d ctr %h useful %0d", what,
+             start, p3_meta_o.provider, p3_meta_o.provider_ctr, p3_meta_o.provider_useful,
+             provider, ctr, useful);
+  endtask
+
+  // Block A hits its entry in table t and is read, then block B's record and
+  // A's record are taken in that order. On the history right after reset
+  // every table indexes a start by bits 10:1 ^ 20:11 and tags it by bits
+  // 11:1, so flipping start bits 1 and 11 keeps the index and changes the
+  // tag, and flipping bit 1 alone changes both. The kinds:
+  //   0  B allocates A's entry, so A's counter and useful writes are dropped
+  //   1  B allocates the same index in another table, both apply
+  //   2  B allocates another index of table t, both apply
+  //   3  as 0, with a record of A that changes only the useful counter
+  //   4  B is A's own block, read before the entry was written and
+  //      allocating it again, so A trains from B's new entry
+  task automatic case_stale_provider();
+    localparam int Kinds = 5;
+    stim_t    s;
+    train_t   rec_a;
+    train_t   rec_b;
+    plan_t    plan_a;
+    plan_t    plan_b;
+    checked_t checked;
+    for (int round = 0; round < Kinds * TageTables; round++) begin
+      int kind = round / TageTables;
+      int t = round % TageTables;
+      int t_b = kind == 1 ? (t + 1 + round % (TageTables - 1)) % TageTables : t;
+      logic [VaddrWidth-1:0] start_a = start_pool[round%StartPool];
+      logic [VaddrWidth-1:0] start_b = kind == 4 ? start_a : start_a ^ (kind == 2 ? 48'h2 : 48'h802);
+
+      do_reset(2);
+      rec_b = alloc_record(start_b, t_b);
+      plan_b = model_plan(rec_b.entry);
+      commit_now(alloc_record(start_a, t));
+      if (kind == 4) begin
+        lookup_now(start_a);
+        commit_now(taken_record(p3_pred));
+      end
+      lookup_now(start_a);
+      if (int'(p3_meta_o.provider) != t + 1)
+        $fatal(1, "bench: start %h does not hit table %0d", start_a, t);
+      rec_a = taken_record(p3_pred);
+      // counter saturated in its direction, so only the useful counter moves
+      if (kind == 3) rec_a.entry.meta.tage.provider_ctr = '1;
+
+      s = quiet();
+      s.chk = rec_b;
+      s.push = 1;
+      step(s);
+      checked = check_record(rec_a);
+      plan_a = model_plan(checked.rec.entry, checked.stale);
+      if (checked.stale != (kind == 0 || kind == 3) || (kind == 4 && !checked.alloc_merge) ||
+          plan_a.alloc_table >= 0)
+        $fatal(1, "bench: kind %0d table %0d, record of A stale %b merged %b allocating %0d", kind,
+               t, checked.stale, checked.alloc_merge, plan_a.alloc_table);
+      if (kind == 4 && checked.rec.entry.meta.tage.provider_ctr != plan_b.alloc_ctr)
+        $fatal(1, "bench: A not trained from B's allocation");
+      s = quiet();
+      s.chk = rec_a;
+      s.push = 1;
+      step(s);
+      drain();
+
+      if (kind != 4)
+        expect_provider(start_b, t_b + 1, plan_b.alloc_ctr, 0, "entry allocated by B");
+      if (checked.stale)
+        expect_provider(start_a, 0, '0, 0, "entry of A after B took it");
+      else
+        expect_provider(start_a, t + 1, plan_a.ctr, plan_a.useful, "entry of A trained");
+      stale_cases++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
   // focus: 0 random records and starts, 1 records of predicted blocks on a
-  // small set of starts with a slowly moving history
+  // small set of starts with a slowly moving history. Each of the four starts
+  // has a partner with bits 1 and 11 flipped, which has the same index and
+  // another tag in every table, so allocations take entries that older blocks
+  // in flight still hit.
   task automatic random_phase(int unsigned cycles, int focus = 0);
     stim_t s;
     for (int unsigned n = 0; n < cycles; n++) begin
       s = quiet();
       s.chk = (focus != 0 && predicted.size() > 0 && ($urandom() % 2) == 0) ?
           train_from(predicted[$urandom()%predicted.size()]) : rand_train();
-      s.push = ($urandom() % 3) != 0;
-      s.flush = ($urandom() % 30) == 0;
-      s.wr = !s.flush && ($urandom() % (focus != 0 ? 3 : 5)) == 0;
-      if (s.wr) begin
-        if (focus != 0 && predicted.size() > 0) begin
-          s.wr_rec = train_from(predicted[$urandom()%predicted.size()]);
-        end else begin
-          s.wr_rec = rand_write();
+      // now and then the partner of a predicted block allocates its provider
+      // entry before the block is trained
+      if (focus != 0 && predicted.size() > 0 && ($urandom() % 16) == 0) begin
+        pred_t victim = predicted[$urandom()%predicted.size()];
+        if (victim.meta.provider != '0) begin
+          s.chk = alloc_record(victim.start ^ 48'h802, int'(victim.meta.provider) - 1);
+          s.chk.entry.hist = victim.hist;
         end
       end
+      // the update buffer holds eight records
+      s.push = ($urandom() % 3) != 0 && waiting.size() < RecentEntries;
+      s.flush = ($urandom() % 30) == 0;
+      s.wr = !s.flush && waiting.size() > 0 && ($urandom() % (focus != 0 ? 3 : 5)) == 0;
       s.p2_fire = p2_valid && !s.flush && ($urandom() % 10) < 7;
       s.p1_valid = ($urandom() % 10) < 8;
-      s.p1_pc = focus != 0 ? start_pool[$urandom()%4] : rand_start();
+      s.p1_pc = focus != 0 ? start_pool[$urandom()%4] ^ (($urandom() % 4) == 0 ? 48'h802 : 48'h0) :
+          rand_start();
       s.p1_fire = s.p1_valid && !s.flush && !s.wr && (!p2_valid || s.p2_fire) &&
           ($urandom() % 10) < 8;
       s.spec = s.p1_fire && ($urandom() % (focus != 0 ? 40 : 10)) != 0;
@@ -1317,6 +1529,7 @@ module cu_tb_tage;
     case_in_flight();
     random_phase(RandomCycles / 2, 1);
     case_reset_tagged();
+    case_stale_provider();
     random_phase(RandomCycles / 4, 1);
     // reset in the middle of traffic, then an update in the first cycle after it
     do_reset(2);
@@ -1334,8 +1547,11 @@ module cu_tb_tage;
     $display("%0d blocks trained with their own outcome settled", steady_blocks);
     $display("%0d records taken into the buffer, %0d checks trained from a buffered record, %0d in-flight loops settled",
              pushes, forwards, in_flight_cases);
+    $display("%0d checks and %0d records taken on an entry taken since the read, %0d provider writes dropped, %0d records trained from an allocation, %0d taken-entry cases",
+             stale_checks, stale_pushes, stale_writes, alloc_merges, stale_cases);
     if (p3_tagged < 1000 || reset_cases == 0 || allocs == 0 || alloc_fails == 0 || agings == 0 ||
-        p3_alt_used == 0 || use_alt_moves == 0 || forwards == 0 || in_flight_cases == 0)
+        p3_alt_used == 0 || use_alt_moves == 0 || forwards == 0 || in_flight_cases == 0 ||
+        stale_pushes == 0 || stale_writes == 0 || alloc_merges == 0 || stale_cases == 0)
       $fatal(1, "bench: a tagged-table case was not reached");
     $display("TEST PASSED");
     $finish;

@@ -248,9 +248,11 @@ Register unit
 -------------
 
 An access is accepted at the handshake and answered in the next cycle.
-``csr_ready_o`` follows ``rst_ni``, so it is low during reset and high from
-the first cycle after. The read data is that of the handshake cycle. Writes
-answer with ``rdata`` zero.
+``csr_ready_o`` is a flop that reset clears and the first rising clock edge
+with ``rst_ni`` high sets, so the earliest handshake is one cycle after that
+edge. We keep ``rst_ni`` itself out of the port because the reset net is not
+buffered before placement. The read data is that of the handshake cycle.
+Writes answer with ``rdata`` zero.
 
 =========  ===============  ======  ================================================
 Address    Name             Access  Content

@@ -68,10 +68,20 @@ module cu_csr
   ctrl_t                                       ctrl_q;
   ctrl_t                                       ctrl_d;
   priv_e                                       priv_q;
+  logic                                        ready_q;
   logic  [    NumEvents-1:0][CounterWidth-1:0] counter_q;
 
-  // ready follows reset directly so that the first cycle after reset can transfer
-  assign csr_ready_o = rst_ni;
+  // Ready comes from a flop and never from rst_ni itself. The reset net is
+  // unbuffered until placement, so it must stay out of the port's paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign csr_ready_o = ready_q;
   assign access = csr_valid_i && csr_ready_o;
 
   assign sel_satp = (csr_i.addr == CsrSatp);

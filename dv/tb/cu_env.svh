@@ -24,6 +24,7 @@ class cu_env;
   longint next_reset;
   int resets_done;
   bit first_cycle;
+  bit clock_rose;
   int steady_phase;
 
   function new(virtual cu_tb_if vif);
@@ -147,6 +148,12 @@ class cu_env;
     vif.rst_n = 0;
     reset_agents();
     drive_idle();
+    // a reset held from power-up leaves the ports undefined until the first
+    // rising clock edge, so the checks start after it
+    if (!clock_rose) begin
+      @(posedge vif.clk);
+      clock_rose = 1;
+    end
     repeat (cycles) begin
       @(negedge vif.clk);
       #1;

@@ -13,12 +13,45 @@ Clock, reset and build options
 There is one clock, ``clk_i``, and one active-low asynchronous reset,
 ``rst_ni``. The L2, the page walker and the back end share the reset. While
 ``rst_ni`` is low every valid output and every ready output is low, so no
-port accepts a transfer. The first cycle after reset ends may already carry a
-transfer on any input. Reset returns the block to its initial state: caches,
-ITLB, predictors and queues empty, privilege M, ``satp`` Bare, the control
-register at its reset value and the counters at zero. After reset the unit
-fetches from ``reset_pc_i``, which must be stable while ``rst_ni`` is low and
-in the first cycle after.
+port accepts a transfer. When ``rst_ni`` is low from power-up, the outputs
+are undefined until the first rising edge of ``clk_i``, so reset must span
+at least one rising edge and the other side must ignore the ports until then.
+Reset returns the block to its initial state: caches, ITLB, predictors and
+queues empty, privilege M, ``satp`` Bare, the control register at its reset
+value and the counters at zero. After reset the unit fetches from
+``reset_pc_i``, which must be stable while ``rst_ni`` is low and in cycle 0
+below.
+
+No output is driven from ``rst_ni`` itself. A ready output comes from a flop
+that reset clears and that the first rising edge of ``clk_i`` with ``rst_ni``
+high sets, and a valid output is logic of flops that reset clears. We number the
+cycles after reset by the rising edge that ends them, so cycle 0 ends at the
+first rising edge with ``rst_ni`` high, and a transfer belongs to the cycle
+whose closing edge takes it.
+
+=======================  ======================================================
+Port                     First cycle after reset
+=======================  ======================================================
+``csr_ready_o``          high from cycle 1, so the first handshake is in cycle 1
+``inval_ready_o``        high from cycle 1, so the first handshake is in cycle 1
+``m_axi_rready_o``       high from cycle 1, so the first handshake is in cycle 1
+``csr_resp_valid_o``     cycle 2 at the earliest, answering an access of cycle 1
+``deliver_valid_o``      cycle 1 at the earliest
+``trace_valid_o``        cycle 1 at the earliest
+``ptw_req_valid_o``      cycle 1 at the earliest
+``m_axi_arvalid_o``      cycle 1 at the earliest
+``be_redirect_valid_i``  taken from cycle 0, acted on one cycle later
+``commit_valid_i``       taken from cycle 0, acted on one cycle later
+``deliver_ready_i``      taken from cycle 0
+``ptw_resp_valid_i``     taken from cycle 0
+``reset_pc_i``           taken in cycle 0
+=======================  ======================================================
+
+A request raised on the register or invalidation port in cycle 0 is held
+until cycle 1. A redirect or a commit must not come before the back end has
+received the block it names, and a walk response must not come before a walk
+request. No lane is valid in cycle 0, but ``cuidle`` counts that cycle when
+``deliver_ready_i`` is high.
 
 Every unit inside the block is reset by the same ``rst_ni``, so the rule on
 ready outputs applies to the block's ports and not between its units. Inside,
@@ -225,9 +258,9 @@ the line are killed, and an outstanding request for the line is marked
 stale. A stale request still completes on the AXI side, but its data is never
 installed. When an invalidation and a fill of the same line meet in one
 cycle, the invalidation wins and the line is not valid afterwards.
-``inval_ready_o`` depends on registers only. Apart from reset it is low in
-single cycles, those in which the cache hands the slow path bytes of a line
-that has been removed since they were read.
+``inval_ready_o`` depends on registers only. Apart from reset and cycle 0 it
+is low in single cycles, those in which the cache hands the slow path bytes of
+a line that has been removed since they were read.
 
 The handshake cycle orders every fetch of the line. The slow path reads the
 cache for one block at a time, in FTQ order, and each read is accepted by the

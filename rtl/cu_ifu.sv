@@ -196,15 +196,8 @@ module cu_ifu
   logic                                                 commit_q_valid;
   commit_t                                              commit_q;
 
-  // handshake outputs before the reset gate
+  // delivery before the redirect gate
   logic            [    DeliverWidth-1:0]               deliver_valid;
-  logic                                                 trace_valid;
-  logic                                                 ptw_req_valid;
-  logic                                                 csr_ready;
-  logic                                                 csr_resp_valid;
-  logic                                                 inval_ready;
-  logic                                                 m_axi_arvalid;
-  logic                                                 m_axi_rready;
 
   // register unit
   satp_t                                                satp;
@@ -301,7 +294,7 @@ module cu_ifu
       .train_valid_i      (train_valid),
       .train_i            (train),
       .train_ready_o      (train_ready),
-      .trace_valid_o      (trace_valid),
+      .trace_valid_o      (trace_valid_o),
       .trace_o            (trace_o),
       .ev_block_o         (ev_block),
       .ev_override_o      (ev_override)
@@ -374,7 +367,7 @@ module cu_ifu
       .pmp_addr_i      (pmp_addr),
       .sfence_valid_i  (sfence_valid),
       .sfence_i        (sfence),
-      .ptw_req_valid_o (ptw_req_valid),
+      .ptw_req_valid_o (ptw_req_valid_o),
       .ptw_req_ready_i (ptw_req_ready_i),
       .ptw_req_o       (ptw_req_o),
       .ptw_resp_valid_i(ptw_resp_valid_i),
@@ -407,9 +400,9 @@ module cu_ifu
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .csr_valid_i     (csr_valid_i),
-      .csr_ready_o     (csr_ready),
+      .csr_ready_o     (csr_ready_o),
       .csr_i           (csr_i),
-      .csr_resp_valid_o(csr_resp_valid),
+      .csr_resp_valid_o(csr_resp_valid_o),
       .csr_resp_o      (csr_resp_o),
       .priv_valid_i    (priv_valid),
       .priv_i          (priv_new),
@@ -531,7 +524,7 @@ module cu_ifu
       .fetch_resp_o      (ic_resp),
       .fetch_flush_i     (ic_flush),
       .inval_valid_i     (inval_valid_i),
-      .inval_ready_o     (inval_ready),
+      .inval_ready_o     (inval_ready_o),
       .inval_addr_i      (inval_addr_i),
       .fencei_i          (fencei),
       .pf_valid_i        (pf_probe_valid),
@@ -541,11 +534,11 @@ module cu_ifu
       .kill_valid_o      (ic_kill_valid),
       .kill_set_o        (ic_kill_set),
       .kill_way_o        (ic_kill_way),
-      .m_axi_arvalid_o   (m_axi_arvalid),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_ar_o        (m_axi_ar_o),
       .m_axi_rvalid_i    (m_axi_rvalid_i),
-      .m_axi_rready_o    (m_axi_rready),
+      .m_axi_rready_o    (m_axi_rready_o),
       .m_axi_r_i         (m_axi_r_i),
       .ev_miss_o         (ev_ic_miss),
       .ev_stall_o        (ev_ic_stall)
@@ -569,7 +562,7 @@ module cu_ifu
         .final_valid_i(ftq_final_valid),
         .final_ptr_i  (ftq_final.ptr),
         .final_len_i  (ftq_final.len),
-        .inval_fire_i (inval_valid_i && inval_ready),
+        .inval_fire_i (inval_valid_i && inval_ready_o),
         .inval_line_i (inval_addr_i[PaddrWidth-1:LineOffsetWidth]),
         .fencei_i     (fencei),
         .probe_valid_o(pf_probe_valid),
@@ -803,6 +796,10 @@ module cu_ifu
       .ev_idle_o      (ev_idle)
   );
 
+  // Nothing is delivered while the registered back-end redirect takes effect:
+  // every micro-op in the queue then belongs to the path it squashes.
+  assign deliver_valid_o = deliver_valid & {DeliverWidth{!be_q_valid}};
+
   // ---------------------------------------------------------------------------
   // Path switches
   // ---------------------------------------------------------------------------
@@ -849,29 +846,27 @@ module cu_ifu
   end
 
   // ---------------------------------------------------------------------------
-  // Reset gate
-  // ---------------------------------------------------------------------------
-  // An asynchronous reset that is already low at power-up has no falling edge,
-  // so the flops only clear at the first clock edge. Gating every valid and
-  // ready output with rst_ni keeps the ports quiet from the first instant.
-  // Nothing is delivered while the registered back-end redirect takes effect:
-  // every micro-op in the queue then belongs to the path it squashes.
-  assign deliver_valid_o  = deliver_valid & {DeliverWidth{rst_ni && !be_q_valid}};
-  assign trace_valid_o    = trace_valid && rst_ni;
-  assign ptw_req_valid_o  = ptw_req_valid && rst_ni;
-  assign csr_ready_o      = csr_ready && rst_ni;
-  assign csr_resp_valid_o = csr_resp_valid && rst_ni;
-  assign inval_ready_o    = inval_ready && rst_ni;
-  assign m_axi_arvalid_o  = m_axi_arvalid && rst_ni;
-  assign m_axi_rready_o   = m_axi_rready && rst_ni;
-
-  // ---------------------------------------------------------------------------
   // Port checks
   // ---------------------------------------------------------------------------
+  // No output sees rst_ni directly, to keep the unbuffered reset net out of the
+  // port paths. Ready and valid outputs come from flops that reset clears.
+`ifndef CU_SYNTHESIS
+  // A reset that is low from power-up has no falling edge, so the model's flops
+  // clear only at the first rising edge. The ports are undefined before that
+  // edge, and the values it samples are left out of QuietInReset.
+  logic clock_seen;
+
+  initial clock_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    clock_seen <= 1'b1;
+  end
+`endif
+
   `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
   `CU_ASSERT(
       QuietInReset,
-      !rst_ni |-> !(inval_ready_o || csr_ready_o || m_axi_rready_o || m_axi_arvalid_o || ptw_req_valid_o || csr_resp_valid_o || trace_valid_o || (|deliver_valid_o)),
+      (!rst_ni && clock_seen) |-> !(inval_ready_o || csr_ready_o || m_axi_rready_o || m_axi_arvalid_o || ptw_req_valid_o || csr_resp_valid_o || trace_valid_o || (|deliver_valid_o)),
       clk_i, 1'b1)
   `CU_ASSERT(NoDeliveryWhileRedirecting, be_q_valid |-> (deliver_valid_o == '0))
   `CU_COVER(CoverPathSwitch, path_switches != '0)

@@ -329,17 +329,19 @@ Physical memory protection
 
 Every block is checked against the 16 PMP entries on the physical address of
 the line holding its start and of the line after it, with a grain of 64
-bytes, so a line is wholly allowed or wholly denied. The lowest-numbered
-matching entry decides. In M mode an unlocked matching entry allows the
-fetch, a locked one allows it when X is set, and a fetch that matches no
-entry is allowed. In S and U mode the X bit of the matching entry decides,
-and a fetch that matches no entry is denied. Matching ignores pmpaddr bits
-3:0, so TOR bounds are rounded down to a line, and an NA4 region or a NAPOT
-region smaller than 64 bytes covers the whole line that holds it. A denied
-line is reported as an instruction access fault on the first instruction with
-a byte in it, whose ``fault_second`` is set when that byte is in its second
-half. A page fault on the same page takes precedence. Reset leaves every
-entry OFF, so S and U mode fetch nothing until an entry allows it.
+bytes (G = 4), so a line is wholly allowed or wholly denied. The
+lowest-numbered matching entry decides. In M mode an unlocked matching entry
+allows the fetch, a locked one allows it when X is set, and a fetch that
+matches no entry is allowed. In S and U mode the X bit of the matching entry
+decides, and a fetch that matches no entry is denied. The registers are
+legalized at the grain (see Register port), and the check uses them exactly
+as a read returns them, so no entry is NA4 and a NAPOT region is at least 64
+bytes. A TOR region runs from pmpaddr(i-1) to pmpaddr(i) with bits 3:0 of
+both taken as zero, so its bounds are multiples of 64 bytes. A denied line is
+reported as an instruction access fault on the first instruction with a byte
+in it, whose ``fault_second`` is set when that byte is in its second half. A
+page fault on the same page takes precedence. Reset leaves every entry OFF,
+so S and U mode fetch nothing until an entry allows it.
 
 Register port
 -------------
@@ -361,13 +363,19 @@ Address    Name                      Access  Meaning
                                              unchanged), ASID (59:44), PPN (43:0)
 ``0x3A0``  ``pmpcfg0``               RW      shadow of pmpcfg0, entries 0 to 7, one
                                              byte each: R (0), W (1), X (2), A (4:3),
-                                             L (7). Bits 6:5 read 0. A locked byte
+                                             L (7). Bits 6:5 read 0. A byte written
+                                             with A = NA4 stores A = OFF and the
+                                             other fields as written. A locked byte
                                              ignores writes until reset.
 ``0x3A2``  ``pmpcfg2``               RW      the same for entries 8 to 15
 ``0x3B0``  ``pmpaddr0``              RW      shadow of pmpaddr0: physical address
                                              bits 55:2 in bits 53:0, bits 63:54 read
-                                             0. Ignores writes while entry 0 is
-                                             locked or entry 1 is a locked TOR entry.
+                                             0. Keeps every written bit 53:0, but
+                                             bits 2:0 read as ones while entry 0 is
+                                             NAPOT and bits 3:0 as zeros while it is
+                                             OFF or TOR. Ignores writes while entry
+                                             0 is locked or entry 1 is a locked TOR
+                                             entry.
 ``0x3B1``  ``pmpaddr1`` to           RW      the same for entries 1 to 15 at
            ``pmpaddr15``                     ``0x3B1`` to ``0x3BF``
 ``0x7C0``  ``cuctrl``                RW      bit 0 micro-op cache enable, bit 1

@@ -180,7 +180,9 @@ first instruction with a byte in it.
 
 The grain is 64 bytes (G = 4 in the privileged architecture's terms), so
 every region is a whole number of lines and a line is either wholly allowed
-or wholly denied. Matching ignores pmpaddr bits 3:0:
+or wholly denied. The checker gets the registers as a read returns them (see
+Register unit below), so no entry is NA4 and a NAPOT region is at least one
+line.
 
 ===========  =================================================================
 Mode         A line matches when
@@ -189,9 +191,7 @@ Mode         A line matches when
 ``TOR``      pmpaddr(i-1) bits 53:4 <= line address < pmpaddr(i) bits 53:4,
              with zero below entry 0. A top at or below the base matches
              nothing.
-``NA4``      the line holds the four bytes that pmpaddr names
-``NAPOT``    the line lies in the region. A region of 8 to 32 bytes covers
-             the line that holds it.
+``NAPOT``    the line lies in the region
 ===========  =================================================================
 
 The lowest-numbered entry that matches decides, in every privilege mode. In
@@ -203,11 +203,11 @@ region of 8 KiB with X that contains it. A fetch from the 4 KiB region is
 denied in S and U mode and allowed in M mode, both by entry 2. A fetch from
 the other half of the 8 KiB region is allowed in every mode by entry 5.
 
-``cfg`` and ``pmpaddr`` come straight from the register shadows and
-``priv_i`` from the privilege register, and all three are read in every
-search. A PMP write therefore applies to the searches from the cycle it is
-seen, and so to the answers of the cycle after. ``ev_pmp_deny_o`` pulses in
-the cycle of the first complete answer to a request whose start line is
+``cfg`` and ``pmpaddr`` come from the register shadows, ``pmpaddr`` in its
+read view, and ``priv_i`` from the privilege register. All three are read in
+every search. A PMP write therefore applies to the searches from the cycle it
+is seen, and so to the answers of the cycle after. ``ev_pmp_deny_o`` pulses
+in the cycle of the first complete answer to a request whose start line is
 denied.
 
 The check adds two 50-bit comparisons per entry and a 16-way priority select
@@ -299,10 +299,20 @@ micro-op cache bit is register state until that cache is built.
 The PMP registers have the RV64 layout. Each configuration byte holds R
 (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read as
 zero, and the other fields are kept as written, because only X, A and L
-matter for fetch and the back end owns the architectural register. pmpaddr
-bits 63:54 read as zero. Reset clears every byte and address, so after reset
-every entry is OFF and S and U mode cannot fetch until software sets an
-entry up. Writes follow the privileged architecture's lock rules:
+matter for fetch and the back end owns the architectural register. The one
+exception is A = NA4, which cannot be selected at a 64-byte grain, so a byte
+written with NA4 stores OFF. pmpaddr keeps every written bit 53:0, and bits
+63:54 read as zero. A read shows the address at the grain, as the privileged
+architecture describes for G = 4: bits 2:0 read as ones while the entry is
+NAPOT, and bits 3:0 read as zeros while it is OFF or TOR. The stored bits
+come back when A changes again. ``cu_pmp`` gets exactly this view, so a
+region that software reads back is the region checked. For example, pmpaddr
+0x2000_0401 written to a NAPOT entry reads 0x2000_0407, a 64-byte region at
+0x8000_1000, and while the entry is TOR it reads 0x2000_0400.
+
+Reset clears every byte and address, so after reset every entry is OFF and S
+and U mode cannot fetch until software sets an entry up. Writes follow the
+privileged architecture's lock rules:
 
 * a configuration byte with L set ignores writes until reset, while the
   other bytes of the same register are written,
@@ -319,5 +329,6 @@ holds until accepted, that the hit vector of each page is one-hot or zero,
 and that an answer holds until the request is replaced or flushed.
 ``cu_csr`` checks that every access is answered in the next cycle, that
 ``satp.MODE`` only holds a supported mode, that a ``cuctrl`` bit of an
-absent unit stays zero, that the reserved PMP bits stay zero and that a
-locked entry and a locked address do not change.
+absent unit stays zero, that the reserved PMP bits stay zero, that no entry
+holds NA4 and that a locked entry and a locked address do not change.
+``cu_pmp`` checks that it is never given an NA4 entry.

@@ -32,7 +32,8 @@
 #define CU_PMP_CFG_A_NAPOT 3u
 #define CU_PMP_CFG_L 0x80u
 #define CU_PMPADDR_MASK 0x003FFFFFFFFFFFFFull
-/* the check works on 64-byte lines, so pmpaddr bits 3:0 are ignored */
+/* 64-byte grain: A = NA4 is stored as OFF, and pmpaddr reads bits 2:0 as ones
+   while NAPOT and bits 3:0 as zeros while OFF or TOR */
 #define CU_PMP_GRAIN_BYTES 64u
 
 /* cuctrl */

@@ -43,6 +43,8 @@ module cu_csr
   localparam int unsigned CtrlPrefetchBit = 1;
   localparam int unsigned PmpIdxWidth = $clog2(PmpEntries);
   localparam int unsigned PmpCfgBits = $bits(pmp_cfg_t);
+  // pmpaddr bits below the 64-byte grain
+  localparam int unsigned PmpGrainBits = LineOffsetWidth - 2;
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -158,6 +160,7 @@ module cu_csr
   pmp_cfg_t [PmpEntries-1:0]                   pmp_cfg_d;
   logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_q;
   logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_d;
+  logic     [PmpEntries-1:0][PmpAddrWidth-1:0] pmp_addr_view;
   logic     [PmpEntries-1:0]                   pmp_addr_locked;
 
   // A locked TOR entry also locks the address below it, its base.
@@ -171,7 +174,8 @@ module cu_csr
     end
   end
 
-  // locked entries ignore writes, and the reserved bits stay zero
+  // Locked entries ignore writes and the reserved bits stay zero. NA4 cannot
+  // be selected at a 64-byte grain, so it is stored as OFF.
   always_comb begin
     pmp_cfg_d  = pmp_cfg_q;
     pmp_addr_d = pmp_addr_q;
@@ -179,6 +183,9 @@ module cu_csr
       if (write_pmpcfg && (pmpcfg_upper == (e >= PmpCfgPerReg)) && !pmp_cfg_q[e].lock) begin
         pmp_cfg_d[e] = pmp_cfg_t'(csr_i.wdata[(e%PmpCfgPerReg)*PmpCfgBits+:PmpCfgBits]);
         pmp_cfg_d[e].reserved = '0;
+        if (pmp_cfg_d[e].mode == PmpNa4) begin
+          pmp_cfg_d[e].mode = PmpOff;
+        end
       end
       if (write_pmpaddr && (pmp_idx == PmpIdxWidth'(e)) && !pmp_addr_locked[e]) begin
         pmp_addr_d[e] = csr_i.wdata[PmpAddrWidth-1:0];
@@ -196,8 +203,22 @@ module cu_csr
     end
   end
 
+  // Every written bit is kept. Reads and the check both see the address at the
+  // grain, with bits 2:0 set for NAPOT and bits 3:0 clear for OFF and TOR, so a
+  // region read back is exactly the region checked.
+  always_comb begin
+    for (int e = 0; e < PmpEntries; e++) begin
+      pmp_addr_view[e] = pmp_addr_q[e];
+      if (pmp_cfg_q[e].mode == PmpNapot) begin
+        pmp_addr_view[e][PmpGrainBits-2:0] = '1;
+      end else begin
+        pmp_addr_view[e][PmpGrainBits-1:0] = '0;
+      end
+    end
+  end
+
   assign pmp_cfg_o  = pmp_cfg_q;
-  assign pmp_addr_o = pmp_addr_q;
+  assign pmp_addr_o = pmp_addr_view;
 
   // ---------------------------------------------------------------------------
   // Event counters
@@ -237,7 +258,7 @@ module cu_csr
       end
     end else if (sel_pmpaddr) begin
       if (!csr_i.write) begin
-        resp_d.rdata = Xlen'(pmp_addr_q[pmp_idx]);
+        resp_d.rdata = Xlen'(pmp_addr_view[pmp_idx]);
       end
     end else if (sel_event) begin
       if (csr_i.write) begin
@@ -286,9 +307,11 @@ module cu_csr
   `CU_COVER(CoverCounterWrite, access && csr_i.write && sel_event)
   `CU_COVER(CoverLockedCfgWrite, write_pmpcfg && (|(pmp_cfg_q &{PmpEntries{8'h80}})))
   `CU_COVER(CoverLockedAddrWrite, write_pmpaddr && pmp_addr_locked[pmp_idx])
+  `CU_COVER(CoverNa4Write, write_pmpcfg && (csr_i.wdata[PmpCfgBits-1:0] ==? 8'b???1_0???))
 
   for (genvar e = 0; e < PmpEntries; e++) begin : gen_pmp_asserts
     `CU_ASSERT(PmpReservedZero, pmp_cfg_q[e].reserved == '0)
+    `CU_ASSERT(PmpNeverNa4, pmp_cfg_q[e].mode != PmpNa4)
     `CU_ASSERT(PmpLockHolds, pmp_cfg_q[e].lock |=> (pmp_cfg_q[e] == $past(pmp_cfg_q[e])))
     `CU_ASSERT(PmpAddrLockHolds, pmp_addr_locked[e] |=> (pmp_addr_q[e] == $past(pmp_addr_q[e])))
   end

@@ -1,10 +1,10 @@
 `include "cu_assert.svh"
 
 // Physical memory protection check of one 64-byte line for instruction fetch.
-// Every region is taken at line grain: TOR bounds ignore pmpaddr bits 3:0, and
-// NA4 and NAPOT regions smaller than a line cover the line that holds them.
-// The lowest-numbered matching entry decides, as the privileged architecture
-// says, so a line is always wholly allowed or wholly denied.
+// The register unit hands over entries legalized at the line grain, so none
+// is NA4 and a NAPOT region covers at least a line. TOR bounds use pmpaddr
+// bits 53:4. The lowest-numbered matching entry decides, as the privileged
+// architecture says, so a line is always wholly allowed or wholly denied.
 module cu_pmp
   import cu_pkg::*;
 (
@@ -100,5 +100,9 @@ module cu_pmp
   `CU_ASSERT(DenyKnown, !$isunknown(line_i) |-> !$isunknown(deny_o))
   `CU_COVER(CoverNoMatchDeny, !any_match && deny_o)
   `CU_COVER(CoverLockedDenyInM, (priv_i == PrivM) && deny_o)
+
+  for (genvar i = 0; i < PmpEntries; i++) begin : gen_entry_asserts
+    `CU_ASSERT(NeverNa4, cfg_i[i].mode != PmpNa4)
+  end
 
 endmodule

@@ -162,9 +162,46 @@ to the cache until it goes, and the entry is freed in the cycle it goes.
 A fill that is neither stale nor in error installs the line. It writes both
 data banks of the victim way, both tag copies, the valid bit and the
 replacement state in one cycle. Because a fetch reads every way, the fill
-can go only in a cycle without a fetch handshake. A fill that is stale or in
-error installs nothing and goes at once. A prefetch fill is installed like
-any other and touches the replacement state of its way.
+can go only in a cycle in which no request can be accepted (see Fill
+choice). A fill that is stale or in error installs nothing and goes at once.
+A prefetch fill is installed like any other and touches the replacement
+state of its way.
+
+Fill choice
+-----------
+
+An installing fill does not look at the fetch handshake. It waits while
+``fetch_may_valid_i`` and ``fetch_req_ready_o`` are both high, whether or
+not a request comes, and in a response cycle that repeats a kill (see Kills
+and old bytes). It goes in any other cycle. The slow path raises
+``fetch_may_valid_i`` whenever it may raise ``fetch_req_valid_i`` in that
+cycle: for a re-request, and for every block that the steer stage offers,
+before the FTQ has chosen its path (see :doc:`slow_path` and :doc:`ftq`).
+``fetch_req_valid_i`` must imply ``fetch_may_valid_i``.
+
+We do it this way for timing. The request of a block waits on the micro-op
+cache's tag compare and hit, because only a block that misses there is
+offered to the slow path. When the fill watched the handshake, that hit
+reached the fill, the kills, the LRU state, the valid bits and the MSHR's
+release in one cycle, and the joined netlist missed 360 MHz on that path by
+up to 1,577 ps. Now none of these depends on the hit. The request, the data
+bank reads and the demand register still do.
+
+Two other cuts were looked at and not taken. Issuing the read of every
+steered block whatever its path, and cancelling it for fast blocks, frees the
+request from the hit too. But at a fast-to-slow switch the slow block would
+then wait behind a cancel, which flushes S1 and costs a cycle, and a switch
+may cost at most one bubble. Touching the LRU from a registered hit a cycle
+later would not help either, because the touch of a demand hit already comes
+from the demand register, and the hit reached the LRU through the fill.
+
+The cost is that fills also wait on blocks that go to the fast path. While
+the micro-op cache streams, a block is offered in nearly every cycle, so an
+installing fill waits its four cycles and then takes the port from fetch, as
+it does under slow-path traffic. In that cycle ``fetch_req_ready_o`` is low,
+and a provisional block that goes to both paths waits a cycle, because its
+slow copy needs the port. A demand miss is not delayed, because
+``fetch_req_ready_o`` is low while a demand waits, so its fill goes at once.
 
 Victim choice
 -------------
@@ -310,8 +347,8 @@ Conflict rules
 ===========================================  ================================
 Meeting in one cycle                         Outcome
 ===========================================  ================================
-fill and fetch handshake                     the fetch goes first, the fill
-                                             waits
+fill and a possible request                  the fill waits, whether or not
+(``fetch_may_valid_i`` and ready high)       the request comes
 fill refused in 4 cycles in a row            ``fetch_req_ready_o`` is held low
                                              in the next cycle and the fill
                                              goes
@@ -387,11 +424,12 @@ half-lines are adjacent, that hit ways and probe matches are one-hot or
 zero, that no two MSHRs hold one line, that the AR payload is stable until
 its handshake, that every R beat names an outstanding MSHR with a beat still
 missing (``last`` on the second), that a stale fill is never written, that
-no fill writes in a fetch handshake cycle, and that a clear wins over a
-write of the same valid bit. For the prefetcher it checks that a prefetch
-never takes one of the last four free MSHRs, that no read goes out for a
-line that the cache holds or that an MSHR holds, that a probe never meets an
-invalidation, that a fenced fill serves no demand, and that the prefetch
-queue never holds more than 16 lines, never writes a full slot and keeps its
-head stable while the probe waits. A response that repeats a kill installs no
-fill and takes no invalidation in its cycle.
+every request is covered by ``fetch_may_valid_i``, that no fill writes in a
+fetch handshake cycle, and that a clear wins over a write of the same valid
+bit. For the prefetcher it checks that a prefetch never takes one of the
+last four free MSHRs, that no read goes out for a line that the cache holds
+or that an MSHR holds, that a probe never meets an invalidation, that a
+fenced fill serves no demand, and that the prefetch queue never holds more
+than 16 lines, never writes a full slot and keeps its head stable while the
+probe waits. A response that repeats a kill installs no fill and takes no
+invalidation in its cycle.

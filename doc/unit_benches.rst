@@ -143,6 +143,15 @@ longer reads both of its lines and one that P3 makes shorter reads one.
 After fence.i alone, without a squash, the recently probed lines are read
 again, and after an invalidation exactly the invalidated one is.
 
+``fetch_may_valid_i`` is high with every request and, in a random share of
+the other cycles, for blocks that go to the fast path. Outside reset,
+``fetch_req_ready_o`` may be low only while a request waits or in a cycle
+that follows four cycles in which a request could have been accepted (or a
+response was given), which is when a waiting fill takes the port. In a
+directed case the bench raises ``fetch_may_valid_i`` in every cycle while
+eight prefetched lines come in. Each fill must take the port from fetch
+after offers alone, and all eight lines must then hit.
+
 ITLB
 ----
 

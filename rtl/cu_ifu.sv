@@ -518,6 +518,7 @@ module cu_ifu
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .fetch_req_valid_i (ic_req_valid),
+      .fetch_may_valid_i (ic_req_valid),
       .fetch_req_ready_o (ic_req_ready),
       .fetch_req_i       (ic_req),
       .fetch_resp_valid_o(ic_resp_valid),

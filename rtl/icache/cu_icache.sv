@@ -18,6 +18,7 @@ module cu_icache
     input  logic     rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic     fetch_req_valid_i,
+    input  logic     fetch_may_valid_i,
     output logic     fetch_req_ready_o,
     input  ic_req_t  fetch_req_i,
     output logic     fetch_resp_valid_o,
@@ -96,10 +97,12 @@ module cu_icache
 
   // Fetch handshake
   logic                           fetch_accept;
+  logic                           fetch_may_accept;
   logic                           stale_resp;
 
   assign fetch_req_ready_o = live_q && !fill_steal_q && (!demand_valid_q || demand_done);
   assign fetch_accept      = fetch_req_valid_i && fetch_req_ready_o;
+  assign fetch_may_accept  = fetch_may_valid_i && fetch_req_ready_o;
 
   // Request decode
   line_addr_t [NumHalves-1:0] req_line;
@@ -353,8 +356,11 @@ module cu_icache
   // Fill write
   way_mask_t fill_set_valid;
 
+  // The fill yields to a request that may come this cycle rather than to the
+  // handshake, because the request waits on the micro-op cache's hit and the
+  // fill drives the kills, the LRU and the valid bits.
   assign fill_install = fill_valid && !fill_stale && !fill_err;
-  assign fill_go = fill_valid && (!fill_install || (!fetch_accept && !stale_resp));
+  assign fill_go = fill_valid && (!fill_install || (!fetch_may_accept && !stale_resp));
   assign fill_write = fill_install && fill_go;
   assign fill_set = fill_line.set;
   assign fill_set_valid = valid_q[fill_set];
@@ -535,6 +541,8 @@ module cu_icache
 
   // Assertions
   `CU_ASSERT_KNOWN(ReqValidKnown, fetch_req_valid_i)
+  `CU_ASSERT_KNOWN(MayValidKnown, fetch_may_valid_i)
+  `CU_ASSERT(ReqWithinMayValid, fetch_req_valid_i |-> fetch_may_valid_i)
   `CU_ASSERT_KNOWN(RespValidKnown, fetch_resp_valid_o)
   `CU_ASSERT_KNOWN(ReadyKnown, fetch_req_ready_o)
   `CU_ASSERT_KNOWN(FlushKnown, fetch_flush_i)
@@ -590,6 +598,7 @@ module cu_icache
              (demand_valid_q && demand_done && resp_hold && !fetch_flush_i) |=> fetch_resp_valid_o)
   `CU_COVER(StaleRespHeld, demand_valid_q && demand_done && resp_hold)
   `CU_COVER(FillStealsCycle, fill_steal_q && fill_write)
+  `CU_COVER(FillWaitsOnMayValid, fill_install && !fill_go && !fetch_req_valid_i)
   `CU_COVER(InvalMeetsFill, inval_fire && fill_valid && (fill_line.set == inval_set))
   `CU_COVER(StaleFillServesDemand, fill_go && fill_stale && (|fill_forward))
   `CU_COVER(KillDuringHandshake, fetch_accept && (|accept_killed))

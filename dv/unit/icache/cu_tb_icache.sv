@@ -17,6 +17,8 @@ module cu_tb_icache;
   always #5 clk_i = ~clk_i;
 
   logic fetch_req_valid_i;
+  // also raised for blocks that the steer stage offers but sends down the fast path
+  logic fetch_may_valid_i;
   logic fetch_req_ready_o;
   ic_req_t fetch_req_i;
   logic fetch_resp_valid_o;
@@ -306,6 +308,13 @@ module cu_tb_icache;
   bit fence_raised = 0;
   int unsigned last_latency = 0;
 
+  // Offers without a request. A waiting fill counts the cycles in which a request
+  // may come and the port is ready, and takes the port after FillWaitCycles of them.
+  int unsigned may_pct = 0;
+  int unsigned may_run = 0;
+  bit may_run_accepted[$];
+  int unsigned steals = 0, steals_on_offers = 0;
+
   // Prefetch side: FTQ model, the bench's view of probes, and its checks
   typedef struct {
     logic [PageOffsetWidth-1:0] offset;
@@ -479,6 +488,7 @@ module cu_tb_icache;
       req_state = ReqPresent;
     end
     fetch_req_valid_i = req_state == ReqPresent;
+    fetch_may_valid_i = fetch_req_valid_i || (($urandom() % 100) < may_pct);
     fetch_req_i = req_state == ReqPresent ? cur : '0;
 
     // invalidate a pool line, often one with a fill on the way
@@ -513,6 +523,29 @@ module cu_tb_icache;
     #1;
 
     pf_check();
+
+    // Outside reset, ready is low only while a request waits or in the cycle a fill
+    // takes from fetch, which follows FillWaitCycles cycles that could have taken a
+    // request. A response cycle counts as one, because a response that repeats a
+    // kill holds the fill too.
+    if (rst_ni && cycle > released_at + 1 && !fetch_req_ready_o &&
+        !(req_state == ReqWait && !fetch_resp_valid_o)) begin
+      if (may_run < cu_icache_pkg::FillWaitCycles)
+        $fatal(
+            1, "ready low after %0d cycles that a fill could wait on (cycle %0d)", may_run, cycle
+        );
+      steals++;
+      if (!(1 inside {may_run_accepted})) steals_on_offers++;
+    end
+    if (rst_ni && ((fetch_may_valid_i && fetch_req_ready_o) || fetch_resp_valid_o)) begin
+      may_run++;
+      may_run_accepted.push_back(fetch_req_valid_i && fetch_req_ready_o);
+      if (may_run_accepted.size() > cu_icache_pkg::FillWaitCycles)
+        void'(may_run_accepted.pop_front());
+    end else begin
+      may_run = 0;
+      may_run_accepted.delete();
+    end
 
     if (rst_ni && cycle > released_at + 1 && !inval_ready_o && !fetch_resp_valid_o)
       $fatal(1, "inval_ready low outside a response (cycle %0d)", cycle);
@@ -585,6 +618,7 @@ module cu_tb_icache;
 
   task automatic idle();
     fetch_req_valid_i = 1'b0;
+    fetch_may_valid_i = 1'b0;
     fetch_req_i = '0;
     fetch_flush_i = 1'b0;
     inval_valid_i = 1'b0;
@@ -965,6 +999,31 @@ module cu_tb_icache;
     drain();
   endtask
 
+  // Prefetch fills while the fast path is offered a block in every cycle: each fill
+  // waits FillWaitCycles cycles, takes the port from fetch and is installed
+  task automatic case_fill_waits_on_offers();
+    int unsigned steals_before, ar_before;
+    drain();
+    clear_lines(16, 23, 7);
+    steals_before = steals_on_offers;
+    ar_before = ar_count;
+    may_pct = 100;
+    for (int s = 16; s < 24; s++) void'(push_block(line_addr(s, 7), 8));
+    idle_cycles(40);
+    drain();
+    idle_cycles(60);
+    may_pct = 0;
+    if (ar_count != ar_before + 8)
+      $fatal(1, "%0d prefetch reads, expected 8", ar_count - ar_before);
+    if (steals_on_offers < steals_before + 8)
+      $fatal(
+          1,
+          "%0d fills took the port from offers alone, expected 8",
+          steals_on_offers - steals_before
+      );
+    for (int s = 16; s < 24; s++) request_hit(line_addr(s, 7));
+  endtask
+
   // Random requests over the pool, with flushes, invalidations, fence.i and errors
   task automatic random_phase(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
@@ -981,6 +1040,7 @@ module cu_tb_icache;
         pf_squash_permille = $urandom() % 30;
         pf_final_wait = $urandom() % 5;
         pf_enable = ($urandom() % 6) != 0;
+        may_pct = $urandom() % 60;
       end
       request(make_req(pool_addr()));
     end
@@ -991,6 +1051,7 @@ module cu_tb_icache;
     pf_squash_permille = 0;
     pf_final_wait = 0;
     pf_enable = 1'b1;
+    may_pct = 0;
   endtask
 
   initial begin
@@ -1028,6 +1089,8 @@ module cu_tb_icache;
     case_prefetch_final();
     $display("%0t case_prefetch_forget", $time);
     case_prefetch_forget();
+    $display("%0t case_fill_waits_on_offers", $time);
+    case_fill_waits_on_offers();
     random_phase(RandomRequests / 2);
     // reset in the middle of traffic, then a request at once
     fork
@@ -1055,6 +1118,7 @@ module cu_tb_icache;
     $display("responses with a repeated kill %0d", kills_checked);
     if (kills_checked == 0) $fatal(1, "no response repeated a kill");
     $display("most outstanding %0d", max_outstanding);
+    $display("fills that took the port %0d, on offers alone %0d", steals, steals_on_offers);
     $display("prefetch: %0d probes, %0d reads, %0d squashes", pf_probes, pf_issued, pf_squashes);
     $display("TEST PASSED");
     $finish;

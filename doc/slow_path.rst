@@ -71,6 +71,20 @@ When a squash drops the S1 block whose request is outstanding,
 ``ic_flush_o`` is raised in that cycle, unless the response arrives in the
 same cycle. No response is expected for a flushed request.
 
+Next to the request, S1 raises ``ic_req_may_valid_o`` in every cycle in
+which it would request if the block that the steer stage offers came to the
+slow path. It is formed like ``ic_req_valid_o``, with ``blk_may_valid_i`` in
+place of ``blk_valid_i``. ``blk_may_valid_i`` is the FTQ's offer before the
+path choice (``sp_may_valid_o``), so it is high for blocks that go to the
+fast path too, and it must be high whenever ``blk_valid_i`` is. A re-request
+raises both outputs. The cache holds its fills back on
+``ic_req_may_valid_o``, which does not wait on the micro-op cache's hit (see
+:doc:`icache`, Fill choice). For example, a block that hits in the micro-op
+cache and is final goes to the fast path alone. S1 sees ``blk_valid_i`` low
+and ``blk_may_valid_i`` high, raises no request but raises
+``ic_req_may_valid_o`` when it has a free entry and the block's start does
+not fault, and a fill that waits in the cache stays back in that cycle.
+
 Cancel
 ------
 

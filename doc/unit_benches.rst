@@ -430,6 +430,12 @@ are compared in every cycle, and every valid lane field by field. A request
 is checked at its handshake. A block must be accepted when S1 has a free
 entry, the cache is ready and no re-request waits.
 
+In one of ten cycles in which the bench has a block to steer, it offers the
+block to the fast path alone (``blk_may_valid_i`` without ``blk_valid_i``).
+``ic_req_may_valid_o`` is compared in every cycle with the request S1 would
+then make: high with every request, and for such a block when S1 has a free
+entry, its start does not fault and no squash or flush comes.
+
 Recovery answers an early redirect in the cycle it appears, or up to four
 cycles later while the bench holds ``alloc_ready_i`` low. To answer in the
 same cycle, the bench drives the squash 1 ns after the other inputs and

@@ -134,6 +134,7 @@ module cu_ifu
   logic                                                 sp_ready;
   fetch_block_t                                         sp_block;
   logic                                                 ic_req_valid;
+  logic                                                 ic_req_may_valid;
   logic                                                 ic_req_ready;
   ic_req_t                                              ic_req;
   logic                                                 ic_resp_valid;
@@ -518,7 +519,7 @@ module cu_ifu
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .fetch_req_valid_i (ic_req_valid),
-      .fetch_may_valid_i (ic_req_valid),
+      .fetch_may_valid_i (ic_req_may_valid),
       .fetch_req_ready_o (ic_req_ready),
       .fetch_req_i       (ic_req),
       .fetch_resp_valid_o(ic_resp_valid),
@@ -589,6 +590,7 @@ module cu_ifu
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .blk_valid_i        (sp_valid),
+      .blk_may_valid_i    (sp_valid),
       .blk_ready_o        (sp_ready),
       .blk_i              (sp_block),
       .final_valid_i      (ftq_final_valid),
@@ -600,6 +602,7 @@ module cu_ifu
       .kill_set_i         (ic_kill_set),
       .kill_way_i         (ic_kill_way),
       .ic_req_valid_o     (ic_req_valid),
+      .ic_req_may_valid_o (ic_req_may_valid),
       .ic_req_ready_i     (ic_req_ready),
       .ic_req_o           (ic_req),
       .ic_resp_valid_i    (ic_resp_valid),

@@ -16,6 +16,8 @@ module cu_align
 
     // blocks from the steer stage
     input  logic         blk_valid_i,
+    // high whenever blk_valid_i may be, without waiting for the path choice
+    input  logic         blk_may_valid_i,
     output logic         blk_ready_o,
     input  fetch_block_t blk_i,
 
@@ -36,6 +38,7 @@ module cu_align
 
     // instruction cache fetch port
     output logic     ic_req_valid_o,
+    output logic     ic_req_may_valid_o,
     input  logic     ic_req_ready_i,
     output ic_req_t  ic_req_o,
     input  logic     ic_resp_valid_i,
@@ -285,6 +288,11 @@ module cu_align
       (reissue_any || (blk_valid_i && !entries_full && blk_need_any));
   assign ic_req_o = reissue_any ? reissue_req : blk_req;
 
+  // The request the offered block would make on the slow path. The cache times its
+  // fills on this, because blk_valid_i waits on the micro-op cache's hit.
+  assign ic_req_may_valid_o = !squash_i.valid && !ic_flush_o &&
+      (reissue_any || (blk_may_valid_i && !entries_full && blk_need_any));
+
   assign req_fire = ic_req_valid_o && ic_req_ready_i;
   assign reissue_fire = req_fire && reissue_any;
   assign blk_fire = blk_valid_i && blk_ready_o;
@@ -486,6 +494,8 @@ module cu_align
   // ---------------------------------------------------------------------------
   `CU_ASSERT_KNOWN(BlkReadyKnown, blk_ready_o)
   `CU_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
+  `CU_ASSERT(BlkWithinMayValid, blk_valid_i |-> blk_may_valid_i)
+  `CU_ASSERT(IcReqWithinMayValid, ic_req_valid_o |-> ic_req_may_valid_o)
   `CU_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `CU_ASSERT(IcRespExpected, ic_resp_valid_i |-> pending_q)
   `CU_ASSERT(IcOneOutstanding, req_fire |-> (!pending_q || ic_resp_valid_i))

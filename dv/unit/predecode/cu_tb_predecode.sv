@@ -17,12 +17,15 @@ module cu_tb_predecode;
   always #5 clk_i = ~clk_i;
 
   logic blk_valid_i;
+  // also raised for blocks that the steer stage offers to the fast path alone
+  logic blk_may_valid_i;
   logic blk_ready_o;
   fetch_block_t blk_i;
   logic final_valid_i;
   ftq_final_t final_i;
   squash_t squash_i;
   logic ic_req_valid_o;
+  logic ic_req_may_valid_o;
   logic ic_req_ready_i;
   ic_req_t ic_req_o;
   logic ic_resp_valid_i;
@@ -161,6 +164,7 @@ module cu_tb_predecode;
   int seen_cont = 0;
   int seen_back = 0;
   int seen_refused_prov = 0;
+  int seen_fast_offers = 0;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -846,6 +850,7 @@ module cu_tb_predecode;
 
   function automatic void drive_idle();
     blk_valid_i = 0;
+    blk_may_valid_i = 0;
     blk_i = '0;
     final_valid_i = 0;
     final_i = '0;
@@ -942,7 +947,15 @@ module cu_tb_predecode;
       cur_presented = 0;
       cur_refused = 0;
     end
-    if (cur == null || chance(10)) return;
+    if (cur == null) return;
+    if (chance(10)) begin
+      // offered, but to the fast path alone
+      blk_may_valid_i = 1;
+      blk_i = cur.blk;
+      blk_i.provisional = cur.provisional;
+      seen_fast_offers++;
+      return;
+    end
     if (!cur_presented) begin
       cur.blk.ptr   = steer_ptr;
       cur.fin.ptr   = steer_ptr;
@@ -965,6 +978,7 @@ module cu_tb_predecode;
       end
     end
     blk_valid_i = 1;
+    blk_may_valid_i = 1;
     blk_i = cur.blk;
     blk_i.provisional = cur.provisional;
   endfunction
@@ -981,6 +995,7 @@ module cu_tb_predecode;
     squash_i.all = 0;
     squash_i.keep_ptr = s2.blk.ptr;
     blk_valid_i = 0;
+    blk_may_valid_i = 0;
     ic_req_ready_i = 0;
   endfunction
 
@@ -1062,6 +1077,7 @@ module cu_tb_predecode;
     bit blk_hs;
     bit req_hs;
     bit flush_want;
+    bit may_want;
     logic [MaxBlockInsns-1:0] mask;
 
     s2 = s2_block();
@@ -1184,6 +1200,13 @@ module cu_tb_predecode;
     flush_want = squash_i.valid && out_valid && !ic_resp_valid_i && dropped_by(out_blk, squash_i);
     if (ic_flush_o !== flush_want)
       fail($sformatf("ic_flush %b, expected %b", ic_flush_o, flush_want));
+
+    // the request a block offered to the fast path alone would have made here
+    may_want = ic_req_valid_o || (blk_may_valid_i && !blk_valid_i && !squash_i.valid &&
+                                  !flush_want && s1_count() < 2 && rb == null &&
+                                  !lo_blocked(blk_i.trans));
+    if (ic_req_may_valid_o !== may_want)
+      fail($sformatf("ic_req_may_valid %b, expected %b", ic_req_may_valid_o, may_want));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1950,9 +1973,11 @@ module cu_tb_predecode;
         "re-requests %0d, flushes %0d, 17 micro-ops %0d, late squashes %0d, continuity %0d, back end %0d, refused provisional %0d",
         seen_rereq, seen_flush, seen_seventeen, seen_late_squash, seen_cont, seen_back,
         seen_refused_prov);
+    $display("blocks offered to the fast path alone %0d", seen_fast_offers);
     if (seen_entry == 0 || seen_empty == 0 || seen_fault_second == 0 || seen_access == 0 ||
         seen_missed == 0 || seen_target == 0 || seen_false == 0 || seen_rereq == 0 ||
-        seen_flush == 0 || seen_seventeen == 0 || seen_late_squash == 0 || seen_cont == 0)
+        seen_flush == 0 || seen_seventeen == 0 || seen_late_squash == 0 || seen_cont == 0 ||
+        seen_fast_offers == 0)
       fail("a case was never reached");
     $display("TEST PASSED");
     $finish;

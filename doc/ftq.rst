@@ -153,6 +153,15 @@ offered to neither path, and the lookup reads its rows again for the next
 cycle. Without the wait the block would take the slow path and start a fill
 of lines that are already there.
 
+``sp_may_valid_o`` is the offer before the path choice. It is high when a
+block is at the steer stage, no squash comes and the block does not wait for
+its tags, so it is high whenever ``sp_valid_o`` or ``fast_valid_o`` is. It
+never depends on ``uc_hit_first_i``, ``uc_hit_full_i``, ``sp_ready_i`` or
+``fast_ready_i``. The slow path passes it on to the instruction cache, which
+times its fills on it (see :doc:`icache`, Fill choice). The tag compare and
+hit therefore reach only the two offers, the steer handshake and what
+follows them in the two paths.
+
 Squash
 ------
 

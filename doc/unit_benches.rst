@@ -95,10 +95,11 @@ that wait for their tags, the stuck and the refetched blocks offered while
 the tags are low, the ready blocks that wait for the slow path and each case
 of the rule (the next queued entry, the P2 block, the P1 block, the waiting
 block, an empty steer stage and a squash cycle), and fails unless every
-count is above zero. Predictor stage P2 never offers a block while the queue
-is full, so the bench never drives ``enq_valid_i`` against a full queue, and
-the rule's case of a P2 block named while nothing is offered is left to the
-proof.
+count is above zero. Since nothing hits, ``sp_may_valid_o`` must equal the
+slow offer in every cycle. Predictor stage P2 never offers a block while the
+queue is full, so the bench never drives ``enq_valid_i`` against a full
+queue, and the rule's case of a P2 block named while nothing is offered is
+left to the proof.
 
 Instruction cache
 -----------------

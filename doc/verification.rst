@@ -1088,6 +1088,11 @@ Property               Rule
 ``TagsHold``           in the next cycle, unless a squash comes, the same block
                        is at the steer stage, now from the queue, with the same
                        start and, when it was final, the same range
+``MayValid``           ``sp_may_valid_o`` is high exactly when a block is at the
+                       steer stage, no squash comes and the block does not wait
+                       for its tags, whatever the hit inputs say
+``OfferMayValid``      a block offered to either path has ``sp_may_valid_o``
+                       high
 ``LookupAfter``        when a block is offered and its tags are ready or it is
                        forced to the slow path, the lookup names the block after
                        it: the P1 block when it was enqueued in this cycle, the
@@ -1133,6 +1138,8 @@ Cover point                 Reached when
 ``HeadWraps``               the head has wrapped and the queue holds entries
 ``QueueFull`` (FTQ)         all FTQ entries are live
 ``BothPaths``               a provisional block is taken by both paths
+``FastAloneMayValid``       a block is offered to the fast path alone, with
+                            ``sp_may_valid_o`` high
 ``SquashSteered``           a squash drops blocks that were already steered
 ``TrainFull``               an entry is trained while the queue is full
 ``TailWraps``               train and tail pointers have wrapped with a commit
@@ -1151,13 +1158,16 @@ Results
 
 The figures below are from one ``make formal`` run on an eight-core machine
 with a load of about 17 from other jobs, 221 s in all. Each task
-ran on one core, all six side by side.
+ran on one core, all six side by side. The two ``ftq`` rows are from a later
+run of the FTQ harness alone (``scripts/formal.sh ftq``), after
+``sp_may_valid_o`` and its two properties were added, on the same machine
+under other jobs.
 
 =======================  ==================================================  ==========
 Task                     Result                                              Time
 =======================  ==================================================  ==========
-``ftq`` ``prove``        all 22 properties proved, unbounded                 102 s
-``ftq`` ``cover``        all nine cover points reached, the deepest          21 s
+``ftq`` ``prove``        all 24 properties proved, unbounded                 46 s
+``ftq`` ``cover``        all ten cover points reached, the deepest           23 s
                          (``TailWraps``) at depth 8
 ``uopq`` ``bmc``         no counterexample to depth 4 at 32 entries for      142 s
                          any of the 16 properties
@@ -1186,7 +1196,9 @@ skips a waiting block fails ``TagsHold`` and ``SteerPointer`` (and the
 lookup property of that time, which the two of the lookup rule replaced).
 Against the queue from before the lookup rule, which named a block that
 waited with its tags ready again, ``LookupAfter`` and ``LookupNext`` fail
-at depth 1 and ``ReadyBlockWaits`` is not reached.
+at depth 1 and ``ReadyBlockWaits`` is not reached. A copy of ``cu_ftq`` whose
+``sp_may_valid_o`` also waited for a miss fails ``MayValid`` and
+``SteerProgress`` at depth 2, and ``FastAloneMayValid`` is not reached.
 
 Two checks showed that the proofs are not vacuous. An early version of the
 queue harness truncated ``FtqDepth`` to a zero-width comparison, so no block

@@ -131,6 +131,7 @@ module cu_ifu
 
   // slow path
   logic                                                 sp_valid;
+  logic                                                 sp_may_valid;
   logic                                                 sp_ready;
   fetch_block_t                                         sp_block;
   logic                                                 ic_req_valid;
@@ -434,6 +435,7 @@ module cu_ifu
       .final_valid_i     (ftq_final_valid),
       .final_i           (ftq_final),
       .sp_valid_o        (sp_valid),
+      .sp_may_valid_o    (sp_may_valid),
       .sp_ready_i        (sp_ready),
       .sp_block_o        (sp_block),
       .pf_idx_i          (pf_idx),
@@ -590,7 +592,7 @@ module cu_ifu
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .blk_valid_i        (sp_valid),
-      .blk_may_valid_i    (sp_valid),
+      .blk_may_valid_i    (sp_may_valid),
       .blk_ready_o        (sp_ready),
       .blk_i              (sp_block),
       .final_valid_i      (ftq_final_valid),

@@ -43,6 +43,7 @@ module cu_ftq_formal
   logic                               enq_ready_o;
   ftq_ptr_t                           enq_ptr_o;
   logic                               sp_valid_o;
+  logic                               sp_may_valid_o;
   fetch_block_t                       sp_block_o;
   logic                               fast_valid_o;
   logic                               steer_valid_o;
@@ -70,6 +71,7 @@ module cu_ftq_formal
       .final_valid_i     (final_valid_i),
       .final_i           (final_i),
       .sp_valid_o        (sp_valid_o),
+      .sp_may_valid_o    (sp_may_valid_o),
       .sp_ready_i        (sp_ready_i),
       .sp_block_o        (sp_block_o),
       .fast_valid_o      (fast_valid_o),
@@ -123,6 +125,7 @@ module cu_ftq_formal
       .final_valid_i    (final_valid_i),
       .final_i          (final_i),
       .sp_valid_o       (sp_valid_o),
+      .sp_may_valid_o   (sp_may_valid_o),
       .sp_ready_i       (sp_ready_i),
       .sp_block_o       (sp_block_o),
       .fast_valid_o     (fast_valid_o),
@@ -264,6 +267,7 @@ module cu_ftq_formal
     if (rst_ni) begin
       QueueFull : cover (tail_age == FtqDepth);
       BothPaths : cover (sp_valid_o && sp_ready_i && fast_valid_o && fast_ready_i);
+      FastAloneMayValid : cover (sp_may_valid_o && fast_valid_o && !sp_valid_o);
       SquashSteered : cover (squash_i.valid && steer_age > ftq_dist(keep_next, train_ptr));
       TrainFull : cover (train_valid_o && train_ready_i && tail_age == FtqDepth);
       TailWraps : cover (tail_ptr.wrap && train_ptr.wrap && commit_age != 0);

@@ -26,6 +26,7 @@ module cu_ftq
 
     // steer stage
     output logic         sp_valid_o,
+    output logic         sp_may_valid_o,
     input  logic         sp_ready_i,
     output fetch_block_t sp_block_o,
     output logic         fast_valid_o,
@@ -268,11 +269,12 @@ module cu_ftq
   // A provisional fast-path block goes to both paths at once, so the slow path reads the cache
   // while P3 decides, and each path is offered it only when the other can take it too. Nothing
   // is offered in a squash cycle, as a path would keep a block that the squash drops.
+  // sp_may_valid_o is the offer before the path choice. The instruction cache times its fills
+  // on it, so that nothing behind the micro-op cache's hit reaches the fill in this cycle.
   assign dual = choose_fast && sp_block_o.provisional;
-  assign sp_valid_o = steer_valid && !squash_i.valid && !tags_wait &&
-      (!choose_fast || (dual && fast_ready_i));
-  assign fast_valid_o = steer_valid && !squash_i.valid && !tags_wait && choose_fast &&
-      (!dual || sp_ready_i);
+  assign sp_may_valid_o = steer_valid && !squash_i.valid && !tags_wait;
+  assign sp_valid_o = sp_may_valid_o && (!choose_fast || (dual && fast_ready_i));
+  assign fast_valid_o = sp_may_valid_o && choose_fast && (!dual || sp_ready_i);
   assign steer_valid_o = steer_valid;
   assign steer_fire = (sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i);
   assign steer_fire_o = steer_fire;
@@ -463,6 +465,7 @@ module cu_ftq
       (sp_block_o.ptr) && $stable(sp_block_o.start))))
   `CU_ASSERT_STABLE_HS(TrainStable, train_valid_o, train_ready_i, train_o)
   `CU_ASSERT_KNOWN(SpValidKnown, sp_valid_o)
+  `CU_ASSERT_KNOWN(SpMayValidKnown, sp_may_valid_o)
   `CU_ASSERT_KNOWN(EnqReadyKnown, enq_ready_o)
   `CU_ASSERT_KNOWN(TrainValidKnown, train_valid_o)
   `CU_ASSERT_KNOWN(RasCommitValidKnown, ras_commit_valid_o)

@@ -9,6 +9,7 @@ bind cu_ftq cu_ftq_props props (
     .final_valid_i    (final_valid_i),
     .final_i          (final_i),
     .sp_valid_o       (sp_valid_o),
+    .sp_may_valid_o   (sp_may_valid_o),
     .sp_ready_i       (sp_ready_i),
     .sp_block_o       (sp_block_o),
     .fast_valid_o     (fast_valid_o),

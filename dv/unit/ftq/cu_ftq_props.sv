@@ -23,6 +23,7 @@ module cu_ftq_props
     input ftq_final_t final_i,
 
     input logic         sp_valid_o,
+    input logic         sp_may_valid_o,
     input logic         sp_ready_i,
     input fetch_block_t sp_block_o,
     input logic         fast_valid_o,
@@ -309,6 +310,10 @@ module cu_ftq_props
       (lost_provisional_q || (!sp_block_o.provisional && sp_block_o.len == lost_len_q));
 
   `CU_FTQ_PROP(TagsWait, !tags_wait || !(sp_valid_o || fast_valid_o))
+
+  // the offer before the path choice, which reads no hit of the micro-op cache
+  `CU_FTQ_PROP(MayValid, sp_may_valid_o == (block_present && !squash_i.valid && !tags_wait))
+  `CU_FTQ_PROP(OfferMayValid, !steered || sp_may_valid_o)
   `CU_FTQ_PROP(TagsHold, !lost_valid_q || squash_i.valid || lost_held)
 
   // Lookup choice. A block at the steer stage that may go this cycle has the block

@@ -19,6 +19,7 @@ module cu_tb_ftq;
   logic final_valid_i;
   ftq_final_t final_i;
   logic sp_valid_o;
+  logic sp_may_valid_o;
   logic sp_ready_i;
   fetch_block_t sp_block_o;
   ftq_ptr_t rd_ptr_i;
@@ -503,6 +504,9 @@ module cu_tb_ftq;
           tail_n,
           cycle
       );
+    // with no hit, every offer is a slow one
+    if (sp_may_valid_o !== want_sp_valid)
+      $fatal(1, "sp_may_valid %b, expected %b (cycle %0d)", sp_may_valid_o, want_sp_valid, cycle);
     if (want_sp_valid && sp_block_o !== want_sp)
       $fatal(1, "steered block\n  got  %p\n  want %p\n(cycle %0d)", sp_block_o, want_sp, cycle);
     sp_take = want_sp_valid && sp_ready_i;

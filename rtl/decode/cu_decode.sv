@@ -12,11 +12,7 @@ module cu_decode
   import cu_pkg::*;
 (
     input  logic                               clk_i,
-    // The assertions sample rst_ni in their disable condition, and the lint
-    // counts that as a synchronous use of the asynchronous reset.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                               rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic        [   MaxBlockInsns-1:0] insn_valid_i,
     input  pd_insn_t    [   MaxBlockInsns-1:0] insn_i,
     output logic                               insn_ready_o,

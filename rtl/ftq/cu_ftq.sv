@@ -10,11 +10,7 @@ module cu_ftq
   import cu_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // P2 enqueue and P3 final record
     input  logic       enq_valid_i,

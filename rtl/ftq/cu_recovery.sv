@@ -14,11 +14,7 @@ module cu_recovery
   import cu_pkg::*;
 (
     input logic clk_i,
-    // The assertion macros sample rst_ni synchronously in their disable condition,
-    // next to the asynchronous reset of the flops, which is intended.
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     // redirect sources: the back end and the early redirect come from registers
     input logic            be_redirect_valid_i,

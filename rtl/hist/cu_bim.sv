@@ -10,11 +10,7 @@ module cu_bim
   import cu_tage_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // the counters are indexed by the parcel address bits of the block start
     /* verilator lint_off UNUSEDSIGNAL */

@@ -11,11 +11,7 @@ module cu_ghist
   import cu_tage_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input logic      spec_valid_i,
     input hist_upd_t spec_i,

@@ -12,11 +12,7 @@ module cu_ras
   import cu_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input  logic                       p3_valid_i,
     input  ras_op_e                    p3_op_i,

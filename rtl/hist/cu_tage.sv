@@ -14,11 +14,7 @@ module cu_tage
   import cu_tage_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input logic                  p1_valid_i,
     input logic [VaddrWidth-1:0] p1_pc_i,

@@ -12,11 +12,7 @@ module cu_icache
   import cu_icache_pkg::*;
 (
     input  logic     clk_i,
-    // The assertions' disable iff samples rst_ni, which Verilator counts as a
-    // synchronous use beside the asynchronous reset of the flops.
-    // verilator lint_off SYNCASYNCNET
     input  logic     rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic     fetch_req_valid_i,
     input  logic     fetch_may_valid_i,
     output logic     fetch_req_ready_o,

@@ -10,11 +10,7 @@ module cu_icache_mshr
   import cu_icache_pkg::*;
 (
     input  logic                       clk_i,
-    // The assertions' disable iff samples rst_ni, which Verilator counts as a
-    // synchronous use beside the asynchronous reset of the flops.
-    // verilator lint_off SYNCASYNCNET
     input  logic                       rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  line_addr_t [NumHalves-1:0] lookup_line_i,
     output logic       [NumHalves-1:0] lookup_live_o,
     output logic       [NumHalves-1:0] lookup_stale_o,

@@ -13,11 +13,7 @@ module cu_prefetch
     parameter int unsigned RecentLines = 8
 ) (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input logic enable_i,
 

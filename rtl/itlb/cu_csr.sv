@@ -13,10 +13,7 @@ module cu_csr
     localparam int unsigned EventIncWidth = 4
 ) (
     input logic clk_i,
-    // the disable iff of the assertion macros is counted as a synchronous use of the reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // register port
     input  logic      csr_valid_i,

@@ -11,10 +11,7 @@ module cu_itlb
   import cu_pkg::*;
 (
     input logic clk_i,
-    // the disable iff of the assertion macros is counted as a synchronous use of the reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // lookup from the predictor
     input  logic      req_valid_i,

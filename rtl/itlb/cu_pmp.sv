@@ -9,10 +9,7 @@ module cu_pmp
   import cu_pkg::*;
 (
     input logic clk_i,
-    // the disable iff of the assertion macros is counted as a synchronous use of the reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input pmp_cfg_t [PmpEntries-1:0]                   cfg_i,
     input logic     [PmpEntries-1:0][PmpAddrWidth-1:0] addr_i,

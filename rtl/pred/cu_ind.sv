@@ -10,11 +10,7 @@ module cu_ind
   import cu_pred_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // P1 read
     input logic                   rd_req_i,

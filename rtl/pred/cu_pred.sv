@@ -13,11 +13,7 @@ module cu_pred
     parameter bit INDIRECT_EN = 1'b1
 ) (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input logic [VaddrWidth-1:0] reset_pc_i,
 

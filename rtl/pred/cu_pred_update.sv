@@ -14,11 +14,7 @@ module cu_pred_update
     parameter bit INDIRECT_EN = 1'b1
 ) (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // BTB data read by each enqueued block
     input logic                        snap_valid_i,

@@ -11,11 +11,7 @@ module cu_ubtb
   import cu_pred_pkg::*;
 (
     input logic clk_i,
-    // The assertions sample the reset synchronously in their disable clause,
-    // which Verilator reports against the asynchronous flops.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input  logic        [UbtbTagWidth-1:0] lookup_pc_i,
     output logic                           hit_o,

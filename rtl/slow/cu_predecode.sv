@@ -11,11 +11,7 @@ module cu_predecode
     localparam int unsigned ParcelBits = ParcelBytes * 8
 ) (
     input logic clk_i,
-    // The assertion macros sample rst_ni synchronously in their disable condition,
-    // next to the asynchronous reset of the flops, which is intended.
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     input  logic         blk_valid_i,
     input  logic         blk_may_valid_i,

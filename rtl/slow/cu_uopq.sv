@@ -12,11 +12,7 @@ module cu_uopq
     localparam int unsigned EvUopsWidth = $clog2(DeliverWidth + 1)
 ) (
     input logic clk_i,
-    // The assertion macros sample rst_ni synchronously in their disable condition,
-    // next to the asynchronous reset of the flops, which is intended.
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     input  logic        alloc_valid_i,
     output logic        alloc_ready_o,

@@ -13,11 +13,7 @@ module cu_uc_fill_write
   import cu_uc_fill_pkg::*;
 (
     input logic clk_i,
-    // The assertion macros sample rst_ni synchronously in their disable condition,
-    // next to the asynchronous reset of the flops, which is intended.
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     input logic flush_i,
 

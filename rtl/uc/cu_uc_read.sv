@@ -12,11 +12,7 @@ module cu_uc_read
     localparam int unsigned ParcelBits = ParcelBytes * 8
 ) (
     input logic clk_i,
-    // The assertion macros sample rst_ni synchronously in their disable condition,
-    // next to the asynchronous reset of the flops, which is intended.
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     // dispatch and the lookup result of its block
     input logic fire_i,

@@ -342,10 +342,13 @@ physical. ``cu_pmp_agent`` keeps its own copy of the sixteen entries and
 decides each line from the privileged architecture's rules at a 64-byte
 grain: the lowest-numbered entry that covers the line decides, in M mode an
 unlocked entry allows, in S and U mode a line that no entry covers is
-denied. TOR bounds ignore the address bits below the grain, a NAPOT region
-is at least one line, and an NA4 entry covers the line that holds its four
-bytes. A locked entry ignores writes, and so does the address below a locked
-TOR entry.
+denied. A configuration byte written with NA4 is kept as OFF. A pmpaddr
+register keeps every written bit, and the model matches on its read value,
+with bits 2:0 as ones in NAPOT and bits 3:0 as zeros otherwise. A NAPOT
+region is therefore at least one line, and a TOR bound is a line address.
+A locked entry ignores writes, and so does the address below a locked TOR
+entry. ``cu_csr_agent`` predicts the read data of every PMP register from
+the same rules.
 
 The program ``pmp`` is nine lines of straight code run twelve times. A
 32-bit instruction at ``0x8000_013e`` straddles from the fifth line into the
@@ -354,15 +357,20 @@ sixth, and the ninth holds the loop branch and the exit.
 ==============  ===========================================================
 ``pmp_setup``   Entries
 ==============  ===========================================================
-1               0: NAPOT over the sixth line, no X. 1: NA4 inside the
-                seventh line, no X. 2: TOR from entry 1's address to
-                ``0x8000_0214``, which the grain rounds down to the end of
-                the eighth line, no X. 3: NAPOT over the first 512 bytes
-                with X. Nothing covers the ninth line.
-2               for M mode: entry 0 as above but unlocked, entry 1 locked,
-                entry 2 locked with X. Then a write that would give entry 1
-                X and a new address, which the lock must ignore.
+1               0: NAPOT over the sixth line, no X. 1: written as NA4 inside
+                the seventh line, so OFF. 2: TOR from entry 1's address,
+                read as the start of the seventh line, to ``0x8000_0214``,
+                read as the end of the eighth line, no X. 3: NAPOT over the
+                first 512 bytes with X. Nothing covers the ninth line.
+2               for M mode: entry 0 as above but unlocked, entry 1 written
+                as NA4 with L set, entry 2 locked TOR without X. Then a
+                write that would give entry 1 NAPOT with X and a new
+                address, which the locks must ignore.
 ==============  ===========================================================
+
+With ``pmp_setup`` 1 the back end sees three faults: at the straddle into
+the sixth line, at the start of the seventh, after which entry 2 gains X for
+the seventh and eighth lines, and at the start of the ninth.
 
 A fault micro-op on the correct path must match the model, with
 ``fault_second`` when only the second half lies in a denied line, and any
@@ -456,8 +464,9 @@ Test                              What it checks
                                   the youngest pending request
 ``prefetch_behind_miss``          lines behind the first miss after each of three
                                   resets requested before it returns (60-cycle L2)
-``pmp_modes_s``                   ``pmp_setup`` 1 in S mode: NAPOT, NA4, TOR rounded at a
-                                  line, no match, a straddle whose second half is denied
+``pmp_modes_s``                   ``pmp_setup`` 1 in S mode: NAPOT, an NA4 write kept as OFF,
+                                  TOR read at a line, no match, a straddle whose second
+                                  half is denied
 ``pmp_modes_u``                   the same in U mode
 ``pmp_locked_m``                  ``pmp_setup`` 2 in M mode: the unlocked entry is not
                                   checked, the locked one ends the program at

@@ -70,6 +70,7 @@ class cu_csr_agent;
   int counter_checks;
   int exact_checks;
   int counter_writes;
+  int pmp_reads;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_ptw_model ptw, bit uop_cache_built,
                bit prefetch_built);
@@ -142,6 +143,23 @@ class cu_csr_agent;
 
   static function bit is_pmp(logic [CsrAddrWidth-1:0] addr);
     return addr == CsrPmpcfg0 || addr == CsrPmpcfg2 || addr[11:4] == CsrPmpaddrBase[11:4];
+  endfunction
+
+  // A configuration byte as stored at the 64-byte grain. NA4 is not
+  // selectable there, so a write of it leaves the entry OFF.
+  static function logic [7:0] pmp_cfg_stored(logic [7:0] value);
+    logic [7:0] stored;
+    stored = value & 8'h9F;
+    if (stored[4:3] == 2'(PmpNa4)) stored[4:3] = 2'(PmpOff);
+    return stored;
+  endfunction
+
+  // pmpaddr as read, which is also what fetch is checked against: bits 2:0
+  // read as ones in NAPOT, bits 3:0 as zeros in OFF and TOR
+  static function logic [PmpAddrWidth-1:0] pmp_addr_view(logic [PmpAddrWidth-1:0] stored,
+                                                          logic [7:0] cfg);
+    if (cfg[4:3] == 2'(PmpNapot)) return stored | PmpAddrWidth'(4'h7);
+    return stored & ~PmpAddrWidth'(4'hF);
   endfunction
 
   // privileged architecture: a locked entry ignores writes, and so does the
@@ -222,13 +240,15 @@ class cu_csr_agent;
     end else if (r.addr == CsrPmpcfg0 || r.addr == CsrPmpcfg2) begin
       int base = r.addr == CsrPmpcfg2 ? 8 : 0;
       for (int b = 0; b < 8; b++) begin
-        if (r.write && !pmp_cfg[base+b][7]) pmp_cfg[base+b] = r.wdata[b*8+:8] & 8'h9F;
+        if (r.write && !pmp_cfg[base+b][7]) pmp_cfg[base+b] = pmp_cfg_stored(r.wdata[b*8+:8]);
         if (!r.write) e.rdata[b*8+:8] = pmp_cfg[base+b];
       end
+      if (!r.write) pmp_reads++;
     end else if (r.addr[11:4] == CsrPmpaddrBase[11:4]) begin
       int i = int'(r.addr[3:0]);
       if (r.write && !pmp_addr_locked(i)) pmp_addr[i] = r.wdata[PmpAddrWidth-1:0];
-      if (!r.write) e.rdata = Xlen'(pmp_addr[i]);
+      if (!r.write) e.rdata = Xlen'(pmp_addr_view(pmp_addr[i], pmp_cfg[i]));
+      if (!r.write) pmp_reads++;
     end else if (is_counter(r.addr)) begin
       e.check_data = 0;
       if (r.write) begin

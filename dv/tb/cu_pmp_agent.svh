@@ -10,7 +10,9 @@ class cu_pmp_agent;
   cu_rng rng;
   cu_csr_agent csr;
 
+  // bytes as stored and as last written, which may differ (NA4, bits 6:5)
   logic [7:0] cfg_byte[PmpEntries];
+  logic [7:0] cfg_sent[PmpEntries];
   logic [PmpAddrWidth-1:0] addr[PmpEntries];
 
   // lines that were denied once and have been allowed since
@@ -23,6 +25,8 @@ class cu_pmp_agent;
   int repairs;
   int faults_seen;
   int random_writes;
+  // reads queued by the last read-back setup
+  int readback_reads;
 
   function new(cu_tb_cfg cfg, cu_csr_agent csr);
     this.cfg = cfg;
@@ -39,6 +43,7 @@ class cu_pmp_agent;
   function void reset();
     foreach (cfg_byte[i]) begin
       cfg_byte[i] = '0;
+      cfg_sent[i] = '0;
       addr[i] = '0;
     end
     repaired.delete();
@@ -61,12 +66,20 @@ class cu_pmp_agent;
     return int'(cfg_byte[i][4:3]);
   endfunction
 
-  // the address of a TOR bound, with the bits below the grain read as zero
-  function longint unsigned tor_bound(int i);
-    if (i < 0) return 0;
-    return (longint'(addr[i]) >> GrainBits) << (GrainBits + 2);
+  function logic [PmpAddrWidth-1:0] addr_view(int i);
+    return cu_csr_agent::pmp_addr_view(addr[i], cfg_byte[i]);
   endfunction
 
+  // A TOR bound drops bits 3:0 of the read value. They read as zeros unless
+  // the entry below is NAPOT, and then that entry's own region holds the
+  // bound's line and decides it first.
+  function longint unsigned tor_bound(int i);
+    if (i < 0) return 0;
+    return (longint'(addr_view(i)) >> GrainBits) << (GrainBits + 2);
+  endfunction
+
+  // NA4 is never stored, and a NAPOT region is decoded from the read value,
+  // so it spans at least a line
   function bit covers(int i, longint unsigned line);
     longint unsigned base;
     longint unsigned value;
@@ -76,12 +89,9 @@ class cu_pmp_agent;
     case (mode_of(
         i
     ))
-      1: return base >= tor_bound(i - 1) && base < tor_bound(i);
-      // four bytes, so the line that holds them
-      2: return (longint'(addr[i]) >> GrainBits) == line;
-      3: begin
-        // the grain makes the low bits of a NAPOT address read as ones
-        value = longint'(addr[i]) | ((64'd1 << (GrainBits - 1)) - 1);
+      int'(PmpTor): return base >= tor_bound(i - 1) && base < tor_bound(i);
+      int'(PmpNapot): begin
+        value = longint'(addr_view(i));
         ones  = 0;
         while (ones < PmpAddrWidth && value[ones]) ones++;
         size = ones + 3 >= 63 ? 0 : 64'd1 << (ones + 3);
@@ -121,61 +131,90 @@ class cu_pmp_agent;
   // ---------------------------------------------------------------------------
   function void write_cfg_reg(int first);
     logic [Xlen-1:0] value;
-    for (int b = 0; b < PmpCfgPerReg; b++) value[b*8+:8] = cfg_byte[first+b];
+    for (int b = 0; b < PmpCfgPerReg; b++) value[b*8+:8] = cfg_sent[first+b];
     csr.write(first == 0 ? CsrPmpcfg0 : CsrPmpcfg2, value);
     writes++;
   endfunction
 
   function void set_cfg(int i, logic [7:0] value, bit send = 1);
-    if (!locked(i)) cfg_byte[i] = value & 8'h9F;
+    cfg_sent[i] = value;
+    if (!locked(i)) cfg_byte[i] = cu_csr_agent::pmp_cfg_stored(value);
     if (send) write_cfg_reg(i < PmpCfgPerReg ? 0 : PmpCfgPerReg);
   endfunction
 
-  // a locked entry's address is fixed, and so is the one below a locked TOR entry
-  function void set_addr(int i, logic [PmpAddrWidth-1:0] value);
+  // A locked entry's address is fixed, and so is the one below a locked TOR
+  // entry. Bits 63:54 of the word are not stored.
+  function void set_addr_word(int i, logic [Xlen-1:0] word);
     bit fixed;
-    fixed = locked(i) || (i + 1 < PmpEntries && locked(i + 1) && mode_of(i + 1) == 1);
-    if (!fixed) addr[i] = value;
-    csr.write(CsrPmpaddrBase + 12'(i), Xlen'(value));
+    fixed = locked(i) || (i + 1 < PmpEntries && locked(i + 1) && mode_of(i + 1) == int'(PmpTor));
+    if (!fixed) addr[i] = word[PmpAddrWidth-1:0];
+    csr.write(CsrPmpaddrBase + 12'(i), word);
     writes++;
+  endfunction
+
+  function void set_addr(int i, logic [PmpAddrWidth-1:0] value);
+    set_addr_word(i, Xlen'(value));
+  endfunction
+
+  function void read_addr(int i);
+    csr.read(CsrPmpaddrBase + 12'(i));
+    readback_reads++;
+  endfunction
+
+  function void read_all();
+    csr.read(CsrPmpcfg0);
+    csr.read(CsrPmpcfg2);
+    readback_reads += 2;
+    for (int i = 0; i < PmpEntries; i++) read_addr(i);
   endfunction
 
   static function logic [PmpAddrWidth-1:0] napot(longint unsigned base, longint unsigned size);
     return PmpAddrWidth'((base >> 2) | ((size >> 3) - 1));
   endfunction
 
-  static function logic [7:0] entry_cfg(bit lock, int mode, bit x);
+  static function logic [7:0] entry_cfg(bit lock, pmp_mode_e mode, bit x);
     return {lock, 2'b00, 2'(mode), x, 1'b0, 1'b1};
+  endfunction
+
+  // A pmpaddr value in a region that the program never fetches from, with
+  // the low four bits given
+  static function logic [PmpAddrWidth-1:0] far_addr(longint unsigned offset, logic [3:0] low);
+    localparam longint unsigned Far = 64'h0000_0040_0000_0000;
+    return PmpAddrWidth'(((Far + offset) >> 2) & ~64'hF) | PmpAddrWidth'(low);
   endfunction
 
   // Entries over the lines of pmp.S, which starts at base. Line 5 holds the
   // second half of a straddling instruction and line 8 the exit.
   function void setup(longint unsigned base);
     setup_done = 1;
+    readback_reads = 0;
     case (cfg.pmp_setup)
-      // S or U mode, every mode once, no match past the program
+      // S or U mode, every mode once, no match past the program. Entry 1 is
+      // written as NA4 and stays OFF, so entry 2 decides line 6.
       1: begin
         set_addr(0, napot(base + 'h140, 64));
         set_addr(1, PmpAddrWidth'((base + 'h188) >> 2));
         set_addr(2, PmpAddrWidth'((base + 'h214) >> 2));
         set_addr(3, napot(base, 512));
-        cfg_byte[0] = entry_cfg(0, 3, 0);
-        cfg_byte[1] = entry_cfg(0, 2, 0);
-        cfg_byte[2] = entry_cfg(0, 1, 0);
-        cfg_byte[3] = entry_cfg(0, 3, 1);
+        set_cfg(0, entry_cfg(0, PmpNapot, 0), 0);
+        set_cfg(1, entry_cfg(0, PmpNa4, 0), 0);
+        set_cfg(2, entry_cfg(0, PmpTor, 0), 0);
+        set_cfg(3, entry_cfg(0, PmpNapot, 1), 0);
         write_cfg_reg(0);
       end
-      // M mode: an unlocked entry that denies is not checked, a locked one is,
-      // and a write to a locked entry is ignored
+      // M mode: an unlocked entry that denies is not checked and a locked one
+      // is. Entry 1 is locked as an NA4 write, so OFF, and the locked TOR entry
+      // 2 above it denies line 6. The write that follows would give entry 1 a
+      // line with X or move the base of entry 2, and the locks must ignore it.
       2: begin
         set_addr(0, napot(base + 'h140, 64));
         set_addr(1, PmpAddrWidth'((base + 'h188) >> 2));
         set_addr(2, PmpAddrWidth'((base + 'h214) >> 2));
-        cfg_byte[0] = entry_cfg(0, 3, 0);
-        cfg_byte[1] = entry_cfg(1, 2, 0);
-        cfg_byte[2] = entry_cfg(1, 1, 1);
+        set_cfg(0, entry_cfg(0, PmpNapot, 0), 0);
+        set_cfg(1, entry_cfg(1, PmpNa4, 0), 0);
+        set_cfg(2, entry_cfg(1, PmpTor, 0), 0);
         write_cfg_reg(0);
-        set_cfg(1, entry_cfg(0, 2, 1));
+        set_cfg(1, entry_cfg(0, PmpNapot, 1));
         set_addr(1, PmpAddrWidth'((base + 'h1c8) >> 2));
       end
       default: ;
@@ -197,7 +236,7 @@ class cu_pmp_agent;
       free = PmpEntries - 1;
       for (int k = PmpEntries - 1; k >= 0; k--) if (mode_of(k) == 0 && !locked(k)) free = k;
       set_addr(free, napot(line << LineShift, 64));
-      set_cfg(free, entry_cfg(0, 3, 1));
+      set_cfg(free, entry_cfg(0, PmpNapot, 1));
     end
     repaired[line] = 1;
     repairs++;
@@ -223,15 +262,19 @@ class cu_pmp_agent;
       set_addr(i, rng.chance(50) ? napot(place & ~64'h3F, 64 << rng.range(0, 4)
                ) : PmpAddrWidth'(place >> 2));
     end else begin
-      set_cfg(i, entry_cfg(0, rng.range(0, 3), rng.chance(70)) | 8'(rng.range(0, 3) << 1));
+      set_cfg(i, entry_cfg(0, pmp_mode_e'(rng.range(0, 3)), rng.chance(70)) |
+              8'(rng.range(0, 3) << 1));
     end
   endfunction
 
   function void report(longint unsigned denials_counted, bit counted, bit finished);
     if (!active()) return;
-    $display("pmp: %0d register writes, %0d under traffic, %0d faults, %0d repairs", writes,
-             random_writes, faults_seen, repairs);
+    $display("pmp: %0d register writes, %0d under traffic, %0d faults, %0d repairs, %0d reads",
+             writes, random_writes, faults_seen, repairs, csr.pmp_reads);
     if (!setup_done) fail("the PMP entries were never set up");
+    if (csr.pmp_reads < readback_reads)
+      fail($sformatf("%0d PMP reads answered, %0d queued by the last setup", csr.pmp_reads,
+                     readback_reads));
     if (!finished) return;
     if (!counted) fail("EvPmpDeny not read at the end");
     else if (denials_counted < longint'(faults_seen))

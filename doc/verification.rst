@@ -366,6 +366,13 @@ sixth, and the ninth holds the loop branch and the exit.
                 as NA4 with L set, entry 2 locked TOR without X. Then a
                 write that would give entry 1 NAPOT with X and a new
                 address, which the locks must ignore.
+3               for M mode: a read-back of every register in a region the
+                program never fetches from. Each mode is written and read:
+                OFF, TOR, an NA4 write, NAPOT with none to three and six
+                trailing ones and bit 3 clear and set, one address read
+                through every mode, locked NAPOT and NA4 entries, and an
+                address below a locked TOR entry whose own mode changes.
+                Entry 15 then covers all of memory.
 ==============  ===========================================================
 
 With ``pmp_setup`` 1 the back end sees three faults: at the straddle into
@@ -473,6 +480,8 @@ Test                              What it checks
                                   ``0x8000_0180`` after every instruction before it
 ``pmp_write_traffic``             PMP writes with their redirects under random traffic
 ``pmp_no_prefetch``               the same in U mode in the ``no_prefetch`` build
+``pmp_readback``                  ``pmp_setup`` 3 in M mode, with a reset in mid-traffic
+                                  that must clear the locks
 ``overlap_streams``               two instruction streams through one ``lui`` that straddles
                                   the page at ``0x8000_1000``, whose upper half is a ``c.j``
                                   that the other stream enters directly. The wrong entry

@@ -217,8 +217,88 @@ class cu_pmp_agent;
         set_cfg(1, entry_cfg(0, PmpNapot, 1));
         set_addr(1, PmpAddrWidth'((base + 'h1c8) >> 2));
       end
+      3: setup_readback();
       default: ;
     endcase
+  endfunction
+
+  // Read-back of every mode in M mode, in a region away from the program. The
+  // register agent checks each read against its own model.
+  function void setup_readback();
+    logic [3:0] low[7];
+    low = '{4'b0000, 4'b1000, 4'b0001, 4'b1001, 4'b0011, 4'b1011, 4'b0111};
+
+    // reset values, and no lock left from before a reset
+    read_all();
+
+    // OFF and TOR read bits 3:0 as zeros, and bits 63:54 are not stored
+    set_addr_word(0, {10'h3FF, far_addr('h0, 4'hB)});
+    read_addr(0);
+    set_addr_word(1, {10'h2AA, far_addr('h1000, 4'hF)});
+    set_cfg(1, entry_cfg(0, PmpTor, 0) | 8'h60);
+    read_addr(1);
+    read_addr(0);
+
+    // NA4 is stored as OFF with the other fields kept
+    set_addr(2, far_addr('h2000, 4'h7));
+    set_cfg(2, entry_cfg(0, PmpNa4, 1) | 8'h62);
+    read_all();
+
+    // NAPOT with no, one, two and three trailing ones, bit 3 clear and set,
+    // and six trailing ones in entry 10
+    for (int k = 0; k < 7; k++) set_addr(3 + k, far_addr('h3000 + k * 'h1000, low[k]));
+    set_addr(10, far_addr('hA000, 4'hF) | PmpAddrWidth'(8'h30));
+    for (int k = 3; k <= 10; k++) set_cfg(k, entry_cfg(0, PmpNapot, k % 2), k == 7 || k == 10);
+    read_all();
+
+    // one stored address read through every mode, 1011 in its low bits
+    set_cfg(8, entry_cfg(0, PmpTor, 1));
+    read_addr(8);
+    set_cfg(8, entry_cfg(0, PmpOff, 1));
+    read_addr(8);
+    set_cfg(8, entry_cfg(0, PmpNa4, 1));
+    read_all();
+    set_cfg(8, entry_cfg(0, PmpNapot, 1));
+    read_addr(8);
+    // and a new address written while NAPOT
+    set_addr(8, far_addr('h8000, 4'b0101));
+    read_addr(8);
+    set_cfg(8, entry_cfg(0, PmpTor, 1));
+    read_addr(8);
+
+    // a locked NAPOT entry keeps its byte and address
+    set_addr(11, far_addr('hB000, 4'hB));
+    set_cfg(11, entry_cfg(1, PmpNapot, 0));
+    read_addr(11);
+    set_cfg(11, entry_cfg(0, PmpNa4, 1));
+    set_addr(11, far_addr('hB800, 4'h0));
+    read_all();
+
+    // a locked TOR entry fixes the address below it, whose read value still
+    // follows the mode of its own unlocked entry
+    set_addr(12, far_addr('hC000, 4'hB));
+    set_addr(13, far_addr('hD000, 4'h5));
+    set_cfg(13, entry_cfg(1, PmpTor, 1));
+    read_addr(12);
+    set_addr(12, far_addr('hC800, 4'h4));
+    set_cfg(12, entry_cfg(0, PmpNapot, 0));
+    read_addr(12);
+    set_cfg(12, entry_cfg(0, PmpTor, 0));
+    read_addr(12);
+    set_addr(13, far_addr('hE000, 4'h0));
+    read_addr(13);
+
+    // an NA4 write with L set leaves a locked OFF entry
+    set_addr(14, far_addr('hE000, 4'hF));
+    set_cfg(14, entry_cfg(1, PmpNa4, 1));
+    set_addr(14, far_addr('hF000, 4'h3));
+    set_cfg(14, entry_cfg(0, PmpNapot, 1));
+    read_all();
+
+    // all of memory, so that fetch in M mode still finds an entry
+    set_addr_word(15, '1);
+    set_cfg(15, entry_cfg(0, PmpNapot, 1));
+    read_all();
   endfunction
 
   // After a fault the handler lets the line execute: the entry that denies

@@ -23,9 +23,15 @@ class cu_env;
   int resets_left;
   longint next_reset;
   int resets_done;
-  bit first_cycle;
-  bit clock_rose;
   int steady_phase;
+
+  // cycles since reset was released: 1 in cycle 0, which ends at the first
+  // rising edge with rst_ni high
+  int after_release;
+  // rst_ni low from time zero, without a falling edge
+  bit from_time_zero;
+  int reset_checks;
+  int first_access_checks;
 
   function new(virtual cu_tb_if vif);
     this.vif = vif;
@@ -60,6 +66,7 @@ class cu_env;
     fast.csr = csr;
     pmp = new(cfg, csr);
     backend.pmp = pmp;
+    from_time_zero = $test$plusargs("reset_no_edge");
 
     l2.phys_offset = cfg.paging_mode != 0 ? cfg.phys_offset : 0;
     l2.identity_line = log.at(0) >> 6;
@@ -133,44 +140,78 @@ class cu_env;
   endfunction
 
   function void check_reset_outputs();
-    if (vif.deliver_valid != 0) fail("deliver_valid_o high in reset");
-    if (vif.arvalid) fail("m_axi_arvalid_o high in reset");
-    if (vif.rready) fail("m_axi_rready_o high in reset");
-    if (vif.inval_ready) fail("inval_ready_o high in reset");
-    if (vif.ptw_req_valid) fail("ptw_req_valid_o high in reset");
-    if (vif.csr_ready) fail("csr_ready_o high in reset");
-    if (vif.csr_resp_valid) fail("csr_resp_valid_o high in reset");
-    if (vif.trace_valid) fail("trace_valid_o high in reset");
+    if (vif.deliver_valid !== '0) fail("deliver_valid_o high in reset");
+    if (vif.arvalid !== 1'b0) fail("m_axi_arvalid_o high in reset");
+    if (vif.rready !== 1'b0) fail("m_axi_rready_o high in reset");
+    if (vif.inval_ready !== 1'b0) fail("inval_ready_o high in reset");
+    if (vif.ptw_req_valid !== 1'b0) fail("ptw_req_valid_o high in reset");
+    if (vif.csr_ready !== 1'b0) fail("csr_ready_o high in reset");
+    if (vif.csr_resp_valid !== 1'b0) fail("csr_resp_valid_o high in reset");
+    if (vif.trace_valid !== 1'b0) fail("trace_valid_o high in reset");
+    reset_checks++;
   endfunction
 
-  // reset held for a few cycles, released at a falling edge
+  // Reset held for a few cycles and released at a falling edge. The inputs
+  // stay idle in reset, so the outputs can only change at the assertion and
+  // at clock edges, and they are checked after each of them.
   task hold_reset(int cycles);
     vif.rst_n = 0;
     reset_agents();
     drive_idle();
-    // a reset held from power-up leaves the ports undefined until the first
-    // rising clock edge, so the checks start after it
-    if (!clock_rose) begin
-      @(posedge vif.clk);
-      clock_rose = 1;
-    end
-    repeat (cycles) begin
-      @(negedge vif.clk);
+    // held low from time zero, the outputs are first checked after a clock edge
+    if (!from_time_zero) begin
       #1;
       check_reset_outputs();
     end
-    @(negedge vif.clk);
-    vif.rst_n   = 1;
-    first_cycle = 1;
-    if (cfg.reset_first_access != 0) begin
+    from_time_zero = 0;
+    for (int n = 0; n <= cycles; n++) begin
+      @(posedge vif.clk);
+      #1;
+      check_reset_outputs();
+      @(negedge vif.clk);
+      if (n == cycles) break;
+      #1;
+      check_reset_outputs();
+    end
+    vif.rst_n = 1;
+    after_release = 0;
+  endtask
+
+  // Ready outputs rise at the first rising edge after the release, so cycle 1
+  // is the first that can carry a transfer. Valid outputs come from flops
+  // that reset clears, so none is high in cycle 0 either.
+  function void check_after_release();
+    if (after_release == 1) begin
+      if (vif.csr_ready !== 1'b0) fail("csr_ready_o high in cycle 0 after reset");
+      if (vif.inval_ready !== 1'b0) fail("inval_ready_o high in cycle 0 after reset");
+      if (vif.rready !== 1'b0) fail("m_axi_rready_o high in cycle 0 after reset");
+      if (vif.deliver_valid !== '0 || vif.trace_valid !== 1'b0 || vif.ptw_req_valid !== 1'b0 ||
+          vif.arvalid !== 1'b0 || vif.csr_resp_valid !== 1'b0)
+        fail("a valid output high in cycle 0 after reset");
+    end else if (after_release == 2) begin
+      if (vif.csr_ready !== 1'b1) fail("csr_ready_o low in cycle 1 after reset");
+      if (vif.inval_ready !== 1'b1) fail("inval_ready_o low in cycle 1 after reset");
+      if (vif.rready !== 1'b1) fail("m_axi_rready_o low in cycle 1 after reset");
+      if (vif.csr_resp_valid !== 1'b0) fail("csr_resp_valid_o high in cycle 1 after reset");
+      if (cfg.reset_first_access != 0) begin
+        if (!(vif.csr_valid && vif.csr_ready && vif.csr.addr == CsrCtrl))
+          fail("the register read offered in cycle 1 after reset was not taken");
+        if (!(vif.inval_valid && vif.inval_ready))
+          fail("the invalidation offered in cycle 1 after reset was not taken");
+        first_access_checks++;
+      end
+    end
+  endfunction
+
+  function void drive();
+    if (after_release < 3) after_release++;
+    // an access on every port in cycle 1, the first that may carry one
+    if (cfg.reset_first_access != 0 && after_release == 2) begin
       csr.read(CsrCtrl);
       l2.inval_busy = 1;
       l2.inval_line = (image.low_addr + l2.phys_offset) >> 6;
       l2.inval_byte = 0;
     end
-  endtask
-
-  function void drive();
     if (backend.pos < log.size()) l2.demand_line = (log.at(backend.pos) + l2.phys_offset) >> 6;
     l2.drive();
     ptw.drive();
@@ -178,11 +219,11 @@ class cu_env;
       csr.random_access(cfg.paging_mode == 0);
     csr.drive();
     backend.drive();
-    if (cfg.reset_first_access != 0 && first_cycle) vif.deliver_ready = 1;
-    first_cycle = 0;
+    if (cfg.reset_first_access != 0 && after_release <= 2) vif.deliver_ready = 1;
   endfunction
 
   function void sample ();
+    check_after_release();
     trace.sample();
     l2.sample();
     ptw.sample();
@@ -274,6 +315,15 @@ class cu_env;
     $display("run: %0d return-stack tops checked, %0d unknown, %0d resets in mid-traffic",
              trace.tops_checked, trace.tops_unknown, resets_done);
     $display("run: %0d block shapes checked", trace.shapes_checked);
+    $display("reset: %0d output checks in reset, %0d first accesses, %0d first R beats",
+             reset_checks, first_access_checks, l2.first_beats_checked);
+    if (reset_checks == 0) fail("no output checked in reset");
+    if (cfg.reset_first_access != 0 && first_access_checks < resets_done + 1)
+      fail($sformatf("first accesses after %0d of %0d resets", first_access_checks,
+                     resets_done + 1));
+    if (cfg.reset_first_access != 0 && l2.first_beats_checked < resets_done + 1)
+      fail($sformatf("first R beats after %0d of %0d resets", l2.first_beats_checked,
+                     resets_done + 1));
     begin
       event_e shown[5];
       string  line;

@@ -59,6 +59,12 @@ class cu_l2_model;
   longint completed_at[longint unsigned];
   localparam longint FillWindow = 32;
 
+  // With reset_first_access the first request after reset answers in the
+  // next cycle, the first in which an R beat is legal.
+  bit first_beat_pending;
+  longint first_beat_at;
+  int first_beats_checked;
+
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_mem_image image);
     this.vif = vif;
     this.cfg = cfg;
@@ -70,6 +76,8 @@ class cu_l2_model;
   endfunction
 
   function void reset();
+    first_beat_pending = cfg.reset_first_access != 0;
+    first_beat_at = -1;
     stale_marked = 0;
     completed_at.delete();
     requests.delete();
@@ -138,7 +146,8 @@ class cu_l2_model;
   function void drive();
     vif.arready = rng.chance(cfg.l2_ar_ready_pct);
 
-    if (!r_busy && !rng.chance(cfg.l2_r_gap_pct)) begin
+    if (!r_busy && ((first_beat_pending && now == first_beat_at) || !rng.chance(cfg.l2_r_gap_pct)
+        )) begin
       int eligible[$];
       foreach (requests[i]) begin
         if (requests[i].ready_at <= now) begin
@@ -236,6 +245,10 @@ class cu_l2_model;
     req.had_error = 0;
     req.raced = 0;
     req.inval_at = now;
+    if (first_beat_pending && first_beat_at < 0) begin
+      req.ready_at  = now;
+      first_beat_at = now + 1;
+    end
     if (cfg.inval_every_fill != 0 || cfg.inval_ahead != 0)
       req.inval_at += longint'(rng.range(0, int'(req.ready_at - now)));
     requests.push_back(req);
@@ -243,6 +256,12 @@ class cu_l2_model;
   endfunction
 
   function void sample ();
+    if (first_beat_pending && now == first_beat_at) begin
+      first_beat_pending = 0;
+      if (!r_busy) fail("the first R beat after reset was not offered after its AR");
+      else if (!vif.rready) fail("m_axi_rready_o low for the first R beat after reset");
+      else first_beats_checked++;
+    end
     if (vif.arvalid && vif.arready) take_request(vif.ar);
 
     if (r_busy && vif.rready) begin

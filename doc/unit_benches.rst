@@ -168,17 +168,23 @@ before or after a fence of that time. A request repeated right after a clean
 answer, with the same ``satp`` and privilege, must hit in the next cycle.
 
 PMP is checked through a real ``cu_csr``: the bench writes and reads the PMP
-registers through its port and keeps its own shadows with the lock rules. Its
-line check is written from the privileged architecture as byte ranges
-rounded to 64 bytes, apart from the RTL's masks and comparators, and every
-answer's ``pmp_deny0`` and ``pmp_deny1`` are compared with it. The next line
-is checked only when a 32-byte block and a straddling parcel from the start
-reach it, and the line probes start at offsets 0, 30, 32 and 62. Directed cases
-cover each address mode in S, U and M mode, TOR from entry 0 and with an
-unaligned top, NA4 and small NAPOT regions, two overlapping entries in both
-orders, a block into the next page, locked entries and the address below a
-locked TOR entry ignoring writes and holding M mode, and reset clearing the
-locks. The random phases draw a new configuration at every mode change.
+registers through its port, waiting for ``csr_ready_o``, and keeps its own
+shadows with the lock rules. An NA4 write is kept as OFF, and a pmpaddr read
+gives bits 2:0 as ones in NAPOT and bits 3:0 as zeros otherwise. The line
+check is written from the privileged architecture as byte ranges on these
+read values, apart from the RTL's masks and comparators, and every answer's
+``pmp_deny0`` and ``pmp_deny1`` are compared with it. The next line is
+checked only when a 32-byte block and a straddling parcel from the start
+reach it, and the line probes start at offsets 0, 30, 32 and 62. Directed
+cases cover each address mode in S, U and M mode, TOR from entry 0 and with
+an unaligned top, an NA4 write and an eight-byte NAPOT region, NAPOT
+addresses with none to four trailing ones and bit 3 clear and set (1011
+reads as 1111 and covers 128 bytes), a TOR entry above a NAPOT entry, one
+address read through every mode, two overlapping entries in both orders, a
+block into the next page, locked entries (one written as NA4) and the
+address below a locked TOR entry ignoring writes and holding M mode, and
+reset clearing the locks. The random phases draw a new configuration at
+every mode change, with NAPOT addresses that are often not a region size.
 
 A second set of fence checks looks at what a fence leaves behind. We fill the
 TLB with 4 KiB, 2 MiB and 1 GiB pages of two ASIDs and with global pages, each

@@ -6,6 +6,8 @@ module cu_tb_itlb;
   localparam int unsigned RandomRequests = 8000;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RequestTimeout = 500;
+  // an access waits one cycle after reset and none otherwise
+  localparam int unsigned CsrWaitCycles = 2;
   localparam logic [16:0] GlobalKey = 17'h1_0000;
 
   typedef logic [VpnWidth-1:0] vpn_t;
@@ -46,6 +48,7 @@ module cu_tb_itlb;
   csr_req_t csr_i = '0;
   logic csr_resp_valid_o;
   csr_resp_t csr_resp_o;
+  logic csr_fire_q = 1'b0;
   satp_t csr_satp;
   priv_e csr_priv;
   ctrl_t csr_ctrl;
@@ -68,11 +71,26 @@ module cu_tb_itlb;
       .event_inc_i     ('0)
   );
 
+  always @(posedge clk_i) csr_fire_q <= csr_valid_i && csr_ready_o;
+
   // PMP reference: shadows with the lock rules, and the line check written
   // from the privileged architecture as byte ranges at a 64-byte grain
   logic [7:0] ref_cfg[PmpEntries];
   logic [PmpAddrWidth-1:0] ref_addr[PmpEntries];
   int unsigned pmp_denied = 0, pmp_checked = 0;
+
+  // NA4 is not selectable at this grain, so a write of it stores OFF
+  function automatic logic [7:0] ref_cfg_stored(logic [7:0] value);
+    logic [7:0] stored = value & 8'h9F;
+    if (stored[4:3] == 2'(PmpNa4)) stored[4:3] = 2'(PmpOff);
+    return stored;
+  endfunction
+
+  // the read value, which is also what fetch is checked against
+  function automatic logic [PmpAddrWidth-1:0] ref_addr_view(int i);
+    if (ref_cfg[i][4:3] == 2'(PmpNapot)) return ref_addr[i] | PmpAddrWidth'(4'h7);
+    return ref_addr[i] & ~PmpAddrWidth'(4'hF);
+  endfunction
 
   function automatic void ref_pmp_reset();
     foreach (ref_cfg[i]) ref_cfg[i] = '0;
@@ -88,21 +106,21 @@ module cu_tb_itlb;
     longint unsigned base = longint'(line) << 6;
     for (int i = 0; i < PmpEntries; i++) begin
       longint unsigned lo, hi, size;
+      logic [PmpAddrWidth-1:0] view = ref_addr_view(i);
       bit hit = 0;
       int ones = 0;
       case (ref_cfg[i][4:3])
         2'd1: begin
-          lo  = i == 0 ? 0 : (longint'(ref_addr[i-1]) << 2) & ~longint'(63);
-          hi  = (longint'(ref_addr[i]) << 2) & ~longint'(63);
+          lo  = i == 0 ? 0 : (longint'(ref_addr_view(i - 1)) << 2) & ~longint'(63);
+          hi  = (longint'(view) << 2) & ~longint'(63);
           hit = base >= lo && base < hi;
         end
-        2'd2: hit = ((longint'(ref_addr[i]) << 2) & ~longint'(63)) == base;
+        // the read value ends in at least three ones, so a line or more
         2'd3: begin
-          while (ones < PmpAddrWidth && ref_addr[i][ones]) ones++;
+          while (ones < PmpAddrWidth && view[ones]) ones++;
           size = 64'd1 << (ones + 3);
-          if (size < 64) size = 64;
-          lo  = (longint'(ref_addr[i]) << 2) & ~(size - 1);
-          hit = base >= lo && base - lo < size;
+          lo   = (longint'(view) << 2) & ~(size - 1);
+          hit  = base >= lo && base - lo < size;
         end
         default: hit = 0;
       endcase
@@ -114,23 +132,31 @@ module cu_tb_itlb;
   // one register access through the port, its answer checked against the reference
   task automatic csr_access(bit write, logic [CsrAddrWidth-1:0] addr, logic [Xlen-1:0] data);
     logic [Xlen-1:0] want;
+    int unsigned waited = 0;
     want = '0;
     if (addr == CsrPmpcfg0 || addr == CsrPmpcfg2) begin
       int first = addr == CsrPmpcfg2 ? 8 : 0;
       for (int b = 0; b < 8; b++) begin
-        if (write && !ref_cfg[first+b][7]) ref_cfg[first+b] = data[b*8+:8] & 8'h9F;
+        if (write && !ref_cfg[first+b][7]) ref_cfg[first+b] = ref_cfg_stored(data[b*8+:8]);
         if (!write) want[b*8+:8] = ref_cfg[first+b];
       end
     end else begin
       int i = int'(addr[3:0]);
       if (write && !ref_addr_locked(i)) ref_addr[i] = data[PmpAddrWidth-1:0];
-      if (!write) want = Xlen'(ref_addr[i]);
+      if (!write) want = Xlen'(ref_addr_view(i));
     end
     csr_valid_i = 1'b1;
     csr_i.addr  = addr;
     csr_i.write = write;
     csr_i.wdata = data;
     tick(0, '0);
+    while (!csr_fire_q) begin
+      if (csr_resp_valid_o) $fatal(1, "register response without an access (cycle %0d)", cycle);
+      waited++;
+      if (waited > CsrWaitCycles)
+        $fatal(1, "access of %h not taken in %0d cycles (cycle %0d)", addr, waited, cycle);
+      tick(0, '0);
+    end
     csr_valid_i = 1'b0;
     csr_i = '0;
     if (!csr_resp_valid_o || csr_resp_o.error || csr_resp_o.rdata != want)
@@ -154,6 +180,15 @@ module cu_tb_itlb;
     for (int b = 0; b < 8; b++) word[b*8+:8] = ref_cfg[(i/8)*8+b];
     word[(i%8)*8+:8] = cfg;
     csr_access(1, i < 8 ? CsrPmpcfg0 : CsrPmpcfg2, word);
+  endtask
+
+  // a new mode on the stored address, which is read back
+  task automatic pmp_set_mode(int i, logic [7:0] cfg);
+    logic [Xlen-1:0] word = '0;
+    for (int b = 0; b < 8; b++) word[b*8+:8] = ref_cfg[(i/8)*8+b];
+    word[(i%8)*8+:8] = cfg;
+    csr_access(1, i < 8 ? CsrPmpcfg0 : CsrPmpcfg2, word);
+    csr_access(0, CsrPmpaddrBase + 12'(i), '0);
   endtask
 
   task automatic pmp_clear();
@@ -833,6 +868,9 @@ module cu_tb_itlb;
   task automatic case_pmp_modes();
     localparam logic [PaddrWidth-1:0] Base = 48'h0000_8000_0000;
     localparam logic [7:0] CfgX = 8'h04, CfgTor = 8'h08, CfgNa4 = 8'h10, CfgNapot = 8'h18;
+    localparam logic [3:0] NapotLow[8] = '{
+        4'b0000, 4'b1000, 4'b0001, 4'b1001, 4'b0011, 4'b1011, 4'b0111, 4'b1111
+    };
     pmp_clear();
     pmp_probe_lines(Base, 2);
     // TOR from the address of entry 0, with a top that is not line aligned
@@ -845,12 +883,34 @@ module cu_tb_itlb;
     pmp_set(0, CfgTor | CfgX, PmpAddrWidth'(Base >> 2));
     pmp_probe_lines(Base - 48'h80, 3);
     request(make_req(48'h0));
-    // NA4 and a NAPOT region of eight bytes take their whole line
+    // an NA4 write leaves entry 2 OFF, and a NAPOT region of eight bytes
+    // reads back as its whole line
     pmp_clear();
     pmp_set(2, CfgNa4 | CfgX, PmpAddrWidth'((Base + 48'h2024) >> 2));
     pmp_set(3, CfgNapot | CfgX, napot(Base + 48'h3008, 3));
     pmp_probe_lines(Base + 48'h2000, 1);
     pmp_probe_lines(Base + 48'h3000, 1);
+    pmp_read_all();
+    // 1011 in the low bits reads back as 1111, a region of 128 bytes, and a
+    // TOR entry above it starts at its line
+    pmp_clear();
+    pmp_set(7, CfgNapot | CfgX, PmpAddrWidth'((Base + 48'h6000) >> 2) | PmpAddrWidth'(4'b1011));
+    pmp_set(8, CfgTor, PmpAddrWidth'((Base + 48'h6200) >> 2));
+    pmp_probe_lines(Base + 48'h6000, 8);
+    // the same stored address through every mode, and back
+    pmp_set_mode(7, CfgTor | CfgX);
+    pmp_probe_lines(Base + 48'h5FC0, 3);
+    pmp_set_mode(7, CfgNa4 | CfgX);
+    pmp_set_mode(7, 8'h00);
+    pmp_set_mode(7, CfgNapot);
+    pmp_probe_lines(Base + 48'h6000, 3);
+    // zero to four trailing ones, bit 3 clear and set
+    pmp_clear();
+    foreach (NapotLow[k])
+      pmp_set(k, CfgNapot | CfgX, PmpAddrWidth'((Base + 48'h10000 + 48'(k) * 48'h1000) >> 2) |
+              PmpAddrWidth'(NapotLow[k]));
+    pmp_read_all();
+    foreach (NapotLow[k]) pmp_probe_lines(Base + 48'h10000 + 48'(k) * 48'h1000, 2);
     // a 4 KiB region without X inside an 8 KiB one with X: the lower entry wins
     pmp_clear();
     pmp_set(4, CfgNapot, napot(Base + 48'h4000, 12));
@@ -879,16 +939,22 @@ module cu_tb_itlb;
     pmp_set(8, 8'h98, napot(Base, 12));
     pmp_set(9, 8'h8D, PmpAddrWidth'((Base + 48'h2000) >> 2));
     pmp_set(10, 8'h1C, napot(Base + 48'h3000, 12));
+    // an NA4 write with L set leaves a locked OFF entry
+    pmp_set(11, 8'h94, PmpAddrWidth'((Base + 48'h4010) >> 2));
     pmp_probe_lines(Base + 48'h0FC0, 2);
     pmp_probe_lines(Base + 48'h1FC0, 2);
     pmp_probe_lines(Base + 48'h2FC0, 2);
-    // rewrites of entries 8 and 9 and of address 8 below the locked TOR are ignored
-    csr_access(1, CsrPmpcfg2, 64'h0000_0000_001F_1F1F);
+    pmp_probe_lines(Base + 48'h4000, 1);
+    // rewrites of entries 8, 9 and 11 and of address 8 below the locked TOR
+    // are ignored
+    csr_access(1, CsrPmpcfg2, 64'h0000_0000_1F1F_1F1F);
     csr_access(1, CsrPmpaddrBase + 12'd8, 64'h0);
     csr_access(1, CsrPmpaddrBase + 12'd9, 64'h0);
     csr_access(1, CsrPmpaddrBase + 12'd10, Xlen'(napot(Base + 48'h8000, 12)));
+    csr_access(1, CsrPmpaddrBase + 12'd11, Xlen'(napot(Base + 48'h4000, 12)));
     pmp_read_all();
     pmp_probe_lines(Base + 48'h0FC0, 2);
+    pmp_probe_lines(Base + 48'h4000, 1);
     pmp_probe_lines(Base + 48'h7FC0, 2);
     do_reset();
     pmp_read_all();
@@ -903,7 +969,8 @@ module cu_tb_itlb;
       logic [PaddrWidth-1:0] a = rand_va();
       if (($urandom() % 16) == 0) cfg[7] = 1'b1;
       if (($urandom() % 3) == 0) cfg[4:3] = 2'd0;
-      if (cfg[4:3] == 2'd3) pmp_set(i, cfg, napot(a, 6 + $urandom() % 20));
+      // NAPOT from a region size, or from any address with its low bits as they come
+      if (cfg[4:3] == 2'd3 && ($urandom() % 3) != 0) pmp_set(i, cfg, napot(a, 6 + $urandom() % 20));
       else pmp_set(i, cfg, PmpAddrWidth'(a >> 2));
     end
     if ($urandom() % 2) pmp_set(15, 8'h1C, {PmpAddrWidth{1'b1}});

@@ -404,17 +404,17 @@ between clock edges N times in mid-traffic, each at a random point of the
 program. All agents restart, and the program runs again from
 ``reset_pc_i``. A test that asks for resets fails if fewer happen.
 
-After every reset, ``csr_ready_o``, ``inval_ready_o`` and ``m_axi_rready_o``
-must still be low in the first cycle, which ends at the first rising edge
-with ``rst_ni`` high, and must be high in the second. Every valid output
-must be low in the first cycle, and ``csr_resp_valid_o`` in the second. With
-``+reset_first_access=1`` the second cycle carries a register read of
-``cuctrl``, an invalidation and ``deliver_ready_i``, and both transfers
-must happen there. The L2 then answers the first line request after reset
-in the cycle after its AR handshake, the first cycle in which an R beat is
-legal, and that beat must be taken. The Verilator model is built with
-``-x-initial unique`` and run with ``+verilator+rand+reset+2``, so storage
-without reset starts random.
+After every reset, with the cycles numbered as in :doc:`interface` (Clock,
+reset and build options), ``csr_ready_o``, ``inval_ready_o`` and
+``m_axi_rready_o`` must be low in cycle 0 and high in cycle 1. Every valid
+output must be low in cycle 0, and ``csr_resp_valid_o`` in cycle 1 as well.
+With ``+reset_first_access=1`` cycle 1 carries a register read of
+``cuctrl`` and an invalidation, and both must be taken there, while
+``deliver_ready_i`` is high from cycle 0. The L2 then answers the first line
+request after reset in the cycle after its AR handshake, the first cycle in
+which an R beat is legal, and that beat must be taken. The Verilator model
+is built with ``-x-initial unique`` and run with ``+verilator+rand+reset+2``,
+so storage without reset starts random.
 
 Tests
 -----
@@ -458,7 +458,7 @@ Test                              What it checks
 ``reset_alone``                   300 cycles of reset, then the program
 ``reset_from_time_zero``          ``rst_ni`` low from time zero without a falling edge
 ``reset_mid_traffic``             three resets while the program runs
-``reset_first_access``            an access on each port in the first cycle that may carry one
+``reset_first_access``            an access on each port in cycle 1 after reset
 ``csr_regs``                      random register reads and writes
 ``decode_wrong_path``             random words on the wrong path, decoded and compared
 ``steady_loop``                   no override or redirect in a trained loop, see below

@@ -1,6 +1,6 @@
 // Line request rules seen at the AXI, invalidation and delivery ports:
 // redundant reads, prefetch behind a demand miss, refetch after fence.i and
-// the one demand a stale fill may serve
+// the fill that served each delivered block
 class cu_line_checker;
 
   typedef struct {
@@ -19,15 +19,23 @@ class cu_line_checker;
     longint filled_at;
   } filled_t;
 
-  // a line whose pending fill was invalidated, and the block being delivered then
+  // One line response. It is stale when an invalidation of its line came
+  // between its AR and its last beat, both cycles included, and is then
+  // never installed. Otherwise the line is valid from the last beat up to the
+  // next invalidation.
   typedef struct {
-    int blocks;
-    ftq_ptr_t last_ftq;
-    bit any;
-    ftq_ptr_t exempt_ftq;
-    bit exempt;
-    longint at;
-  } stale_t;
+    int id;
+    longint unsigned line;
+    longint requested;
+    longint returned;
+    longint inval_at;
+    bit error;
+    // the one block a stale fill serves
+    bit served;
+    int served_ftq;
+    longint unsigned served_pc;
+    longint served_at;
+  } fill_t;
 
   typedef struct {
     longint at;
@@ -35,8 +43,6 @@ class cu_line_checker;
     longint unsigned last_line;
   } traced_t;
 
-  // a block's cache read may start this many cycles before its trace
-  localparam longint TraceLag = 2;
   // blocks traced this many cycles before a miss returns are exempt
   localparam int PrefetchLag = 8;
   // lines past the demand line that must be requested before it returns
@@ -65,11 +71,18 @@ class cu_line_checker;
   longint inval_at[longint unsigned];
   longint requested_epoch[longint unsigned];
 
-  stale_t stale_lines[longint unsigned];
-  // cycle of the last trace of each FTQ entry
-  longint traced_at[int];
-  ftq_ptr_t delivering_ftq;
-  bit delivering_valid;
+  // fills since the last fence.i or reset, open ones by id, returned ones
+  // per line in order
+  fill_t open_fills[int];
+  fill_t fills[longint unsigned][$];
+  bit fence_next;
+
+  // the current block of each FTQ entry: its trace and first delivery
+  longint block_traced[int];
+  longint block_first[int];
+  longint block_first_of[int];
+  // block and line already matched, with the block's trace cycle
+  longint matched[longint unsigned];
 
   // prefetch behind the first demand miss after reset
   bit behind_active;
@@ -87,7 +100,8 @@ class cu_line_checker;
   int errors;
   int rereads_checked;
   int refetch_checked;
-  int stale_checked;
+  int blocks_matched;
+  int stale_served;
   int behind_checked;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg);
@@ -116,9 +130,13 @@ class cu_line_checker;
     fence_at = -UnsentWindow - 1;
     requests_since_fence = NumMshrs;
     inval_at.delete();
-    stale_lines.delete();
-    traced_at.delete();
-    delivering_valid = 0;
+    open_fills.delete();
+    fills.delete();
+    fence_next = 0;
+    block_traced.delete();
+    block_first.delete();
+    block_first_of.delete();
+    matched.delete();
     behind_active = cfg.check_behind_miss != 0;
     behind_seen = 0;
     behind_line = longint'(vif.reset_pc) >> 6;
@@ -167,10 +185,18 @@ class cu_line_checker;
     open_by_id[int'(ar.id)] = o;
     requested_epoch[line] = fence_epoch;
     requested_since_reset[line] = 1;
-    if (stale_lines.exists(line)) begin
-      stale_checked++;
-      stale_lines.delete(line);
-    end
+    open_fills[int'(ar.id)] = '{
+        id: int'(ar.id),
+        line: line,
+        requested: now,
+        returned: -1,
+        inval_at: -1,
+        error: 0,
+        served: 0,
+        served_ftq: 0,
+        served_pc: 0,
+        served_at: -1
+    };
     if (behind_active && !behind_seen && line == behind_line) begin
       behind_seen = 1;
       behind_id   = int'(ar.id);
@@ -181,6 +207,14 @@ class cu_line_checker;
     open_t o;
     int id;
     id = int'(r.id);
+    if (open_fills.exists(id)) begin
+      if (r.resp != AxiRespOkay) open_fills[id].error = 1;
+      if (r.last) begin
+        open_fills[id].returned = now;
+        fills[open_fills[id].line].push_back(open_fills[id]);
+        open_fills.delete(id);
+      end
+    end
     if (!open_by_id.exists(id)) return;
     if (r.resp != AxiRespOkay) open_by_id[id].had_error = 1;
     if (!r.last) return;
@@ -204,26 +238,23 @@ class cu_line_checker;
   endfunction
 
   function void take_inval(longint unsigned line);
-    bit pending;
-    pending = 0;
     if (debug && line == debug_line) $display("lines: cycle %0d invalidation", now);
     filled.delete(line);
     inval_at[line] = now;
     foreach (open_by_id[id]) begin
-      if (open_by_id[id].line == line) begin
-        open_by_id[id].stale = 1;
-        pending = 1;
+      if (open_by_id[id].line == line) open_by_id[id].stale = 1;
+    end
+
+    // the first invalidation after each request ends that fill's life
+    foreach (open_fills[id]) begin
+      if (open_fills[id].line == line && open_fills[id].inval_at < 0) open_fills[id].inval_at = now;
+    end
+    if (fills.exists(line)) begin
+      for (int i = fills[line].size() - 1; i >= 0; i--) begin
+        if (fills[line][i].inval_at >= 0) break;
+        fills[line][i].inval_at = now;
       end
     end
-    if (pending && bare() && (cfg.inval_every_fill != 0 || cfg.inval_ahead != 0))
-      stale_lines[line] = '{
-          blocks: 0,
-          last_ftq: '0,
-          any: 0,
-          exempt_ftq: delivering_ftq,
-          exempt: delivering_valid,
-          at: now
-      };
   endfunction
 
   function void fence_i();
@@ -233,6 +264,15 @@ class cu_line_checker;
     fence_epoch++;
     fence_at = now;
     requests_since_fence = 0;
+    fence_next = 1;
+  endfunction
+
+  // The fence acts at the end of the cycle after its redirect, and a
+  // request outstanding then serves no block, an AR of that cycle included.
+  function void fence_fills();
+    fence_next = 0;
+    open_fills.delete();
+    fills.delete();
   endfunction
 
   // Lines of blocks traced well before the demand miss returned must already
@@ -264,10 +304,20 @@ class cu_line_checker;
   endfunction
 
   // every delivered line was requested since the last reset or fence.i, and
-  // a stale fill serves at most one block
+  // came from a fill that could serve its block
   function void take_uop(uop_t u);
     longint unsigned first, last;
+    int ptr;
     if (u.uclass == UcFault || !bare()) return;
+    ptr = int'(u.ftq);
+    if (!block_traced.exists(ptr)) begin
+      fail($sformatf("micro-op at %h of FTQ entry %0d delivered without a trace record", u.pc, ptr));
+      return;
+    end
+    if (!block_first_of.exists(ptr) || block_first_of[ptr] != block_traced[ptr]) begin
+      block_first[ptr] = now;
+      block_first_of[ptr] = block_traced[ptr];
+    end
     first = longint'(u.pc[47:0]) >> 6;
     last  = (longint'(u.pc[47:0]) + (u.rvc ? 1 : 3)) >> 6;
     for (longint unsigned l = first; l <= last; l++) begin
@@ -278,24 +328,107 @@ class cu_line_checker;
              u.pc,
              l << 6
              ));
-      // A block traced before the handshake may have read the line before it
-      // and still be waiting in the queue, so only blocks traced later count.
-      if (stale_lines.exists(
-              l
-          ) && !(stale_lines[l].exempt && u.ftq == stale_lines[l].exempt_ftq) &&
-          traced_at.exists(int'(u.ftq)) && traced_at[int'(u.ftq)] > stale_lines[l].at + TraceLag) begin
-        if (!stale_lines[l].any || stale_lines[l].last_ftq != u.ftq) begin
-          stale_lines[l].blocks++;
-          stale_lines[l].any = 1;
-          stale_lines[l].last_ftq = u.ftq;
+      match_block(ptr, l, u);
+    end
+  endfunction
+
+  // Match a block to a fill of one of its lines. The block's cache read, or
+  // its steer for a micro-op cache hit, comes no earlier than the cycle
+  // before its trace and before its first delivery. An installed fill serves
+  // reads up to the next invalidation of its line and micro-op cache hits
+  // steered before it. A stale fill serves one slow-path read made before
+  // its invalidation. Blocks come in order of delivery, so taking the oldest
+  // free stale fill finds a match whenever one exists.
+  function void match_block(int ptr, longint unsigned line, uop_t u);
+    longint unsigned key;
+    longint earliest;
+    longint delivered;
+    bit uc;
+    bit live;
+    int pick;
+    int taken;
+    uc  = u.from_uc;
+    key = (line << 8) | longint'(ptr << 1) | longint'(uc);
+    if (matched.exists(key) && matched[key] == block_traced[ptr]) return;
+    matched[key] = block_traced[ptr];
+    blocks_matched++;
+    earliest  = block_traced[ptr] - 1;
+    delivered = block_first[ptr];
+
+    live  = 0;
+    pick  = -1;
+    taken = -1;
+    if (fills.exists(line)) begin
+      for (int i = fills[line].size() - 1; i >= 0; i--) begin
+        fill_t f;
+        f = fills[line][i];
+        if (f.returned >= delivered) continue;
+        // invalidations only move forward along the list
+        if (f.inval_at >= 0 && f.inval_at < earliest) break;
+        if (f.error) continue;
+        if (f.inval_at < 0 || f.inval_at > f.returned) begin
+          if (f.inval_at < 0 || earliest < f.inval_at || !uc) begin
+            live = 1;
+            break;
+          end
+        end else if (!uc && earliest < f.inval_at) begin
+          if (!f.served) pick = i;
+          else taken = i;
         end
-        if (stale_lines[l].blocks > 1)
-          fail($sformatf(
-               "line %h served a second block (pc %h) after its pending fill was invalidated",
-               l << 6,
-               u.pc
-               ));
       end
+    end
+    if (debug && line == debug_line)
+      $display(
+          "lines: cycle %0d FTQ entry %0d pc %h traced %0d first delivered %0d from_uc %0d: %s",
+          now,
+          ptr,
+          u.pc,
+          block_traced[ptr],
+          delivered,
+          uc,
+          live ? "installed fill" : pick >= 0 ? $sformatf(
+              "stale fill id %0d", fills[line][pick].id
+          ) : "no fill"
+      );
+    if (live) return;
+
+    if (pick >= 0) begin
+      fills[line][pick].served = 1;
+      fills[line][pick].served_ftq = ptr;
+      fills[line][pick].served_pc = u.pc;
+      fills[line][pick].served_at = now;
+      stale_served++;
+      return;
+    end
+
+    if (taken >= 0) begin
+      fill_t f;
+      f = fills[line][taken];
+      fail($sformatf(
+           "line %h: stale fill id %0d (AR at cycle %0d, invalidated at %0d, last beat at %0d) served FTQ entry %0d (pc %h) at cycle %0d and now FTQ entry %0d (pc %h, traced at %0d)",
+           line << 6,
+           f.id,
+           f.requested,
+           f.inval_at,
+           f.returned,
+           f.served_ftq,
+           f.served_pc,
+           f.served_at,
+           ptr,
+           u.pc,
+           block_traced[ptr]
+           ));
+    end else begin
+      fail($sformatf(
+           "line %h: FTQ entry %0d (pc %h, traced at cycle %0d, first delivered at %0d, from_uc %0d) has no fill that could serve it (last invalidation at %0d)",
+           line << 6,
+           ptr,
+           u.pc,
+           block_traced[ptr],
+           delivered,
+           uc,
+           inval_at.exists(line) ? inval_at[line] : -1
+           ));
     end
   endfunction
 
@@ -306,12 +439,13 @@ class cu_line_checker;
         take_uop(vif.deliver_uop[lane]);
       end
     end
-    // blocks already under way at an invalidation are not counted
-    if (vif.deliver_ready && vif.deliver_valid != 0) begin
-      delivering_ftq   = vif.deliver_uop[$countones(vif.deliver_valid)-1].ftq;
-      delivering_valid = 1;
+    if (vif.trace_valid) begin
+      block_traced[int'(vif.trace.ptr)] = now;
+      if (debug && (longint'(vif.trace.start) >> 6) == debug_line)
+        $display("lines: cycle %0d trace FTQ entry %0d start %h len %0d taken %0d target %h ras %0d",
+                 now, vif.trace.ptr, vif.trace.start, vif.trace.len, vif.trace.taken,
+                 vif.trace.target, vif.trace.ras_depth);
     end
-    if (vif.trace_valid) traced_at[int'(vif.trace.ptr)] = now;
     if (vif.trace_valid && behind_active) begin
       traced_t t;
       t.at = now;
@@ -322,13 +456,17 @@ class cu_line_checker;
     if (vif.arvalid && vif.arready) take_ar(vif.ar);
     if (vif.rvalid && vif.rready) take_beat(vif.r);
     if (vif.inval_valid && vif.inval_ready) take_inval(longint'(vif.inval_addr) >> 6);
+    if (debug && vif.be_redirect_valid)
+      $display("lines: cycle %0d redirect FTQ entry %0d cause %s target %h", now,
+               vif.be_redirect.ptr, vif.be_redirect.cause.name(), vif.be_redirect.target);
+    if (fence_next) fence_fills();
     if (vif.be_redirect_valid && vif.be_redirect.cause == CauseFenceI) fence_i();
   endfunction
 
   function void report();
     $display(
-        "lines: %0d requests checked against residency, %0d delivered lines checked, %0d stale fills followed, %0d misses with lines behind",
-        rereads_checked, refetch_checked, stale_checked, behind_checked);
+        "lines: %0d requests checked against residency, %0d delivered lines checked, %0d blocks matched to a fill (%0d to a stale one), %0d misses with lines behind",
+        rereads_checked, refetch_checked, blocks_matched, stale_served, behind_checked);
     if (cfg.check_behind_miss != 0 && behind_checked == 0)
       fail("no demand miss after reset had younger blocks to check");
   endfunction

@@ -222,16 +222,22 @@ Refetch after ``fence.i`` and reset
   stale fill installed by mistake, or a micro-op cache that kept a window,
   shows up here.
 
-A stale fill serves one block
-  In the invalidation modes below, a line whose request is outstanding at an
-  invalidation handshake may deliver at most one block before it is
-  requested again, since the stale fill serves its waiting demand once and
-  is not installed. Only blocks traced more than two cycles after the
-  handshake count, because a block traced earlier may have read the line
-  before the handshake and still wait in the queue, and a block already
-  being delivered at the handshake is not counted either. A stale fill that
-  served several blocks traced before the handshake therefore goes unseen by
-  this check.
+The response behind each block
+  In Bare mode every delivered block is matched, for each of its lines, to a
+  line response that could have served it under :doc:`interface` ("Line
+  invalidation"). A response is stale when an invalidation of its line comes
+  between its AR and its last beat, both cycles included, and is installed
+  otherwise, up to the next invalidation of the line. A block reads the
+  cache, or is steered to the micro-op cache, no earlier than the cycle
+  before its trace record, and only a response that returned before the
+  block's first delivery can serve it. An installed response serves a read
+  up to the invalidation cycle and a micro-op cache hit steered before it. A
+  stale response serves one slow-path block whose read came before the
+  invalidation. A ``fence.i`` ends every response requested up to the cycle
+  after its redirect. A block left without a response fails the test, and so
+  does a second block for a stale response. Blocks are matched in order of
+  delivery and take the oldest free stale response only when no installed
+  one fits, so a match is found whenever one exists.
 
 Prefetch behind a demand miss
   With ``+check_behind_miss=1`` the line of the reset address is the first
@@ -242,8 +248,8 @@ Prefetch behind a demand miss
   such lines.
 
 The run line ``lines:`` gives the number of requests checked against
-residency, delivered lines checked, stale fills followed to their next
-request and misses checked for the lines behind them.
+residency, delivered lines checked, blocks matched to a response (and how
+many of them to a stale one) and misses checked for the lines behind them.
 
 Randomized traffic
 ~~~~~~~~~~~~~~~~~~
@@ -1319,4 +1325,7 @@ Not covered yet
 * ``cu_line_checker`` does not trust a request to install for 200 cycles
   after an invalidation of its line or a ``fence.i``, because an MSHR whose
   AR has not gone out yet is made stale too. A re-read inside that window
-  is not caught.
+  is not caught. For the same reason the match of blocks to responses takes
+  a response whose AR follows the invalidation as installed, so a second
+  block served by such a stale response is not caught. The match runs in
+  Bare mode only.

@@ -202,3 +202,63 @@ rather than the function. The fixes changed no budget of the plan.
        miss now costs one cycle more.
      - ``unit_itlb``, ``unit_uc_fill``, ``satp_write``, the ``paging_*`` and
        ``pmp_*`` tests, and the second bottom-up run.
+   * - The register unit drove ``csr_ready_o`` from ``rst_ni``, and the top
+       gated eight valid and ready outputs with ``rst_ni``. Before placement
+       the reset net reaches about 186,000 flops unbuffered, so it sat in
+       port-to-register paths. The joined netlist showed ``csr_valid_i`` to
+       ``csr_resp_o`` at -2,547 ps through one inverter of 3,481 ps.
+     - high
+     - Every ready output comes from a flop that reset clears and that the
+       first rising edge with ``rst_ni`` high sets, every valid output from
+       flops that reset clears, and no output is gated with ``rst_ni``. The
+       first cycle of each port after reset is given in
+       :doc:`interface` ("Clock, reset and build options").
+     - ``reset_alone``, ``reset_from_time_zero``, ``reset_mid_traffic``,
+       ``reset_first_access`` and the top's ``QuietInReset`` property. The
+       joined timing has not been run on the change.
+   * - The micro-op cache's hit chose the steered block's path, the slow
+       path's request followed the choice, and the instruction cache's fill
+       yielded to that request's handshake. In one cycle the hit reached the
+       fill choice and from there the LRU state, the valid bits, the kills
+       into the micro-op cache's valid bits and the fill unit's window queue,
+       and the MSHR's completion (-1,577 ps).
+     - high
+     - The FTQ raises a second offer before the path choice, which the slow
+       path's request stage turns into a possible request. An installing
+       fill waits while a request is possible, whether or not it comes, and
+       still takes the port after four refused cycles. The offer is an
+       over-approximation of the real request, and assertions check it. The
+       review's suggestion (send every block down the slow path and cancel
+       it) was not taken, because the cancel flushes the request stage and a
+       fast-to-slow switch would cost a second bubble.
+     - ``unit_icache`` (a fill waits on offers alone), ``unit_ftq``,
+       ``unit_predecode``, the FTQ properties ``MayValid`` and
+       ``OfferMayValid`` in ``make formal``, ``uc_switch``, ``perf_redirect``,
+       the ``uc_redirect_*`` and ``inval_*`` tests. The joined timing has not
+       been run on the change, and the hit still reaches the cache's demand
+       registers and bank enables through the real request.
+
+Review of the integrated design
+-------------------------------
+
+A read of the integrated RTL against the specification found the faults
+below. They concern function rather than the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An NA4 region, or a NAPOT region smaller than a line, was widened by
+       the checker to the whole 64-byte line, so S and U mode could execute
+       up to 60 bytes that software did not name, and a read of the
+       registers did not show the region that was checked.
+     - high
+     - The register unit legalizes PMP writes for a grain of 64 bytes. A
+       configuration byte written with NA4 stores OFF, and pmpaddr reads
+       back with bits 2:0 set in NAPOT mode and bits 3:0 clear in OFF and
+       TOR mode. The checker sees exactly the value that is read back.
+     - ``csr_regs`` and the ``pmp_*`` tests, ``unit_itlb``.

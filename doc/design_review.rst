@@ -262,3 +262,15 @@ below. They concern function rather than the clock.
        back with bits 2:0 set in NAPOT mode and bits 3:0 clear in OFF and
        TOR mode. The checker sees exactly the value that is read back.
      - ``csr_regs`` and the ``pmp_*`` tests, ``unit_itlb``.
+   * - The specification said which micro-ops a micro-op cache hit steered
+       before and after an invalidation's handshake cycle delivers, but not
+       one steered in it. The stricter line checker took the gap as "new
+       micro-ops only" and ``random_calls_3`` failed: entry 18 was steered
+       in the handshake cycle of its line and delivered the old micro-ops.
+     - low
+     - The gap is closed in the specification, in line with the instruction
+       cache, whose read accepted in the handshake cycle may deliver the old
+       bytes. The kill clears the window's valid bits at the end of that
+       cycle, and the tag compare of the same cycle reads them before.
+     - ``random_calls_3`` and the line checker, which now allows exactly
+       that cycle for micro-op cache hits.

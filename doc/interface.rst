@@ -276,7 +276,10 @@ read accepted before the handshake cycle,       the old bytes may be delivered,
 waiting for a request of the line               taken once from the stale
                                                 request
 micro-op cache hit steered before the           the old micro-ops may be
-handshake cycle                                 delivered
+handshake cycle or in it                        delivered, because the tag
+                                                compare reads the valid bits
+                                                that the kill clears at the
+                                                end of the cycle
 read accepted in the handshake cycle or later,  the new bytes: the read waits
 missing the line                                until the stale request has
                                                 completed and requests the line

@@ -231,7 +231,7 @@ The response behind each block
   cache, or is steered to the micro-op cache, no earlier than the cycle
   before its trace record, and only a response that returned before the
   block's first delivery can serve it. An installed response serves a read
-  up to the invalidation cycle and a micro-op cache hit steered before it. A
+  up to the invalidation cycle and a micro-op cache hit steered up to it. A
   stale response serves one slow-path block whose read came before the
   invalidation. A ``fence.i`` ends every response requested up to the cycle
   after its redirect. A block left without a response fails the test, and so

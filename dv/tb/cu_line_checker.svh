@@ -367,7 +367,7 @@ class cu_line_checker;
         if (f.inval_at >= 0 && f.inval_at < earliest) break;
         if (f.error) continue;
         if (f.inval_at < 0 || f.inval_at > f.returned) begin
-          if (f.inval_at < 0 || earliest < f.inval_at || !uc) begin
+          if (f.inval_at < 0 || earliest <= f.inval_at || !uc) begin
             live = 1;
             break;
           end

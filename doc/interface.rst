@@ -449,8 +449,8 @@ fence.i and micro-op cache hits in flight   the hits are squashed by the fence.i
                                             that cycle
 invalidation of a line the micro-op cache   the line's windows are killed in the
 holds                                       invalidation's handshake cycle; a block
-                                            steered before may deliver the old
-                                            micro-ops
+                                            steered before it or in it may deliver
+                                            the old micro-ops
 ``cuctrl`` bit 0 written to 0               the micro-op cache is emptied and stays
                                             empty until the bit is set again
 ==========================================  ===============================================

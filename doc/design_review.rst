@@ -274,3 +274,18 @@ below. They concern function rather than the clock.
        cycle, and the tag compare of the same cycle reads them before.
      - ``random_calls_3`` and the line checker, which now allows exactly
        that cycle for micro-op cache hits.
+   * - A block reads its TAGE provider entry at prediction and writes it at
+       commit. When an older committed block allocates that entry for
+       another tag in between, the provider or useful write puts the old tag
+       back and undoes the allocation.
+     - medium
+     - The ring of recent records in ``cu_tage`` now holds allocations and
+       drops as well. The youngest record that wrote the same table and
+       index decides: another tag drops the block's counter and useful
+       writes, and the same tag makes the block train from the values that
+       record left. An allocation that has already left the eight-record
+       ring is still undone, which costs an allocation and nothing else.
+     - ``unit_tage`` (an allocation and a stale provider write on one entry,
+       and on other tables and indices), the assertions
+       ``KeptWriteFollowsRing`` and ``DroppedWriteLeavesEntry``, and the
+       ``tage_*`` accuracy tests.

@@ -162,6 +162,39 @@ times its fills on it (see :doc:`icache`, Fill choice). The tag compare and
 hit therefore reach only the two offers, the steer handshake and what
 follows them in the two paths.
 
+Prefetcher read port
+--------------------
+
+The prefetcher walks the queue ahead of the steer stage and reads one entry a
+cycle by index, on a port of its own.
+
+=====================  =========================================================
+Port                   Content
+=====================  =========================================================
+``pf_idx_i``           index of the entry, from the prefetcher's pointer
+``pf_offset_o``        page offset of the block's start
+``pf_len_o``           length in parcels
+``pf_trans_o``         translation
+``pf_final_seen_o``    the final record has been written to the entry
+``steer_ptr_o``        steer pointer
+=====================  =========================================================
+
+``pf_final_seen_o`` is the same per-entry bit that the steer stage reads for
+``provisional``, so the unit keeps a single copy of that state. A final
+record written to the entry in this cycle counts as seen, as in the steer
+stage, and its length then comes out on ``pf_len_o``. A record that names an
+entry which is no longer live is dropped here too. We merge the record into
+every entry before the read mux rather than after it, so the index still
+passes a single 48-to-1 mux. The index comes late in the cycle from the
+prefetcher's pointer select, and the data must be back in time for the walk
+to form its line addresses and step the pointer in the same cycle.
+
+The port means nothing for the tail or an entry that is not live, which the
+prefetcher never walks. For example, if P2 enqueues block B into entry 9 in
+cycle t, the prefetcher reading entry 9 in cycle t+1 sees
+``pf_final_seen_o`` high together with P3's length when B's record arrives
+in that cycle, and low with the micro-BTB's length otherwise.
+
 Squash
 ------
 

@@ -227,8 +227,9 @@ pipeline has three steps.
 Step        Work
 ==========  ================================================================
 walk        read the FTQ entry at the pointer (page offset of the start,
-            final length, translation) and form the physical addresses of
-            its one or two lines, registered as candidates
+            final length, translation, whether the final record is in) and
+            form the physical addresses of its one or two lines, registered
+            as candidates
 filter      drop a candidate already in the queue or among the recently
             probed lines, and enqueue the others into the 16-entry queue
 probe       present the head line at the probe port every cycle
@@ -245,9 +246,10 @@ and a line whose ``pmp_deny`` bit is set, is never a candidate.
 The length is the final one from P3. The entry holds the micro-BTB's guess
 until P3's record arrives, and that guess can be shorter than the block, so
 the walk stops at an entry until its record has been written or arrives in
-the same cycle, in which case the record's length is used. We keep one bit per
-FTQ entry, set by the record and cleared in the cycle after the entry is
-enqueued. Only the youngest entry can be without its record, because P2
+the same cycle. The prefetcher keeps no state of its own for this. It reads
+the FTQ's final-seen bit of the entry through its read port, where a record
+of the same cycle already counts and already supplies the length (see
+:doc:`ftq`). Only the youngest entry can be without its record, because P2
 enqueues nothing while P3 is held, so the walk loses at most the cycle in
 which it catches up with the predictor.
 

@@ -239,9 +239,9 @@ moves to the entry after ``keep_ptr``, and the steer pointer too if it was
 younger.
 
 The prefetcher has a read port of its own, which gives the page offset of
-the start, the length and the translation of the entry at its pointer,
-together with the steer pointer. It takes every block whatever its path and
-never holds the queue (see :doc:`icache`).
+the start, the length, the translation and the final-seen bit of the entry
+at its pointer, together with the steer pointer. It takes every block
+whatever its path and never holds the queue (see :doc:`icache`).
 
 Commit names the youngest committed entry. The queue trains committed
 entries one a cycle, while ``train_ready_i`` is high, and frees each after it

@@ -125,7 +125,9 @@ cycle. The last phase uses more tags than ways and drops this check.
 The prefetcher is connected to the probe port and reads blocks from a model
 of the FTQ that the bench fills one block a cycle, steers and squashes. P3's
 final length follows each block after a random delay and may differ from the
-length first written. The bench checks every
+length first written. The model answers the read port as the FTQ
+specification gives it, with the final-seen bit and, for a record of the same
+cycle, that record's length. The bench checks every
 probe and prefetch read against its own view: no read for a line it knows to
 be resident or outstanding, no probe of a line that a faulting page or a PMP
 bit excludes, no probe in an invalidation cycle, and no line probed twice
@@ -661,6 +663,8 @@ reached at least 100 times. The seed is not used.
        when the final record is late; squash keeping every position from the
        entry before the oldest uncommitted one to the tail, around the wrap;
        stale final records dropped; the read port against the model entry;
+       the prefetcher read port on a random live entry in every cycle,
+       including its final-seen bit and a final record of the same cycle;
        resolve writes; cumulative and repeated commits; the training record
        and the return-stack commit port from the resolve record or the
        predicted taken slot, with training back-pressure; blocks that wait

@@ -1139,6 +1139,10 @@ Property               Rule
                        ``enq_valid_i``
 ``TrainValid``         ``train_valid_o`` exactly while committed entries wait
 ``TrainInOrder``       training takes the entries in order
+``PrefetchFinal``      the prefetcher read port shows a live entry's final-seen
+                       bit, set when its final record came or comes in this
+                       cycle
+``PrefetchLength``     and for such an entry ``pf_len_o`` is the final length
 =====================  ============================================================
 
 The interface rules are these. P2 enqueues a block only after the final
@@ -1187,6 +1191,8 @@ Cover point                 Reached when
                             the lookup names another block
 ``LookupOfP2``              the youngest entry is offered and the lookup names the
                             P2 block
+``PrefetchReadsRecord``     the prefetcher reads the entry whose final record
+                            comes in this cycle
 ==========================  ========================================================
 
 Results
@@ -1214,6 +1220,15 @@ Task                     Result                                              Tim
 ``uopq`` ``cover8``      all six cover points reached at 8 entries, the      27 s
                          deepest (``HeadWraps``) at depth 4
 =======================  ==================================================  ==========
+
+When the prefetcher read port gained its final-seen bit, only the ``ftq``
+tasks were run again (``scripts/formal.sh ftq``, 64 s on the loaded
+machine): all 24 properties proved, unbounded, and all ten cover points
+reached. Two planted faults in a copy of ``cu_ftq`` showed that the new
+properties bite. A port that leaves out a final record of the same cycle
+fails ``PrefetchFinal`` at depth 2 and leaves ``PrefetchReadsRecord``
+unreached, and one that returns the entry's old length fails
+``PrefetchLength`` at depth 2. ``unit_ftq`` fails on both.
 
 The first runs of the FTQ proof found two counterexamples. A provisional
 block whose first instruction is cached is offered to both paths, and with

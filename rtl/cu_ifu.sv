@@ -423,6 +423,7 @@ module cu_ifu
   logic     [PageOffsetWidth-1:0] pf_offset;
   logic     [  BlockLenWidth-1:0] pf_len;
   trans_t                         pf_trans;
+  logic                           pf_final_seen;
   ftq_ptr_t                       steer_ptr;
 
   cu_ftq u_ftq (
@@ -442,6 +443,7 @@ module cu_ifu
       .pf_offset_o       (pf_offset),
       .pf_len_o          (pf_len),
       .pf_trans_o        (pf_trans),
+      .pf_final_seen_o   (pf_final_seen),
       .steer_ptr_o       (steer_ptr),
       .fast_valid_o      (fast_valid),
       .fast_ready_i      (fast_ready),
@@ -553,34 +555,32 @@ module cu_ifu
   // ---------------------------------------------------------------------------
   if (PREFETCH_EN) begin : gen_prefetch
     cu_prefetch u_prefetch (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .enable_i     (ctrl.prefetch_en),
-        .ftq_idx_o    (pf_idx),
-        .ftq_offset_i (pf_offset),
-        .ftq_len_i    (pf_len),
-        .ftq_trans_i  (pf_trans),
-        .steer_ptr_i  (steer_ptr),
-        .tail_ptr_i   (ftq_enq_ptr),
-        .squash_i     (squash),
-        .final_valid_i(ftq_final_valid),
-        .final_ptr_i  (ftq_final.ptr),
-        .final_len_i  (ftq_final.len),
-        .inval_fire_i (inval_valid_i && inval_ready_o),
-        .inval_line_i (inval_addr_i[PaddrWidth-1:LineOffsetWidth]),
-        .fencei_i     (fencei),
-        .probe_valid_o(pf_probe_valid),
-        .probe_ready_i(pf_probe_ready),
-        .probe_line_o (pf_probe_line),
-        .probe_issue_i(pf_probe_issue),
-        .ev_request_o (ev_pf_request),
-        .ev_drop_o    (ev_pf_drop)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .enable_i        (ctrl.prefetch_en),
+        .ftq_idx_o       (pf_idx),
+        .ftq_offset_i    (pf_offset),
+        .ftq_len_i       (pf_len),
+        .ftq_trans_i     (pf_trans),
+        .ftq_final_seen_i(pf_final_seen),
+        .steer_ptr_i     (steer_ptr),
+        .tail_ptr_i      (ftq_enq_ptr),
+        .squash_i        (squash),
+        .inval_fire_i    (inval_valid_i && inval_ready_o),
+        .inval_line_i    (inval_addr_i[PaddrWidth-1:LineOffsetWidth]),
+        .fencei_i        (fencei),
+        .probe_valid_o   (pf_probe_valid),
+        .probe_ready_i   (pf_probe_ready),
+        .probe_line_o    (pf_probe_line),
+        .probe_issue_i   (pf_probe_issue),
+        .ev_request_o    (ev_pf_request),
+        .ev_drop_o       (ev_pf_drop)
     );
   end else begin : gen_no_prefetch
     // the FTQ read port and the probe result go unread
     logic unused_prefetch;
-    assign unused_prefetch = ^{pf_offset, pf_len, pf_trans, steer_ptr, pf_probe_ready,
-                               pf_probe_issue};
+    assign unused_prefetch = ^{pf_offset, pf_len, pf_trans, pf_final_seen, steer_ptr,
+                               pf_probe_ready, pf_probe_issue};
     assign pf_idx = '0;
     assign pf_probe_valid = 1'b0;
     assign pf_probe_line = '0;

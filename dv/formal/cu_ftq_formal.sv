@@ -53,6 +53,7 @@ module cu_ftq_formal
   logic         [PageOffsetWidth-1:0] pf_offset_o;
   logic         [  BlockLenWidth-1:0] pf_len_o;
   trans_t                             pf_trans_o;
+  logic                               pf_final_seen_o;
   ftq_ptr_t                           steer_ptr_o;
   ftq_entry_t                         rd_entry_o;
   logic                               train_valid_o;
@@ -91,6 +92,7 @@ module cu_ftq_formal
       .pf_offset_o       (pf_offset_o),
       .pf_len_o          (pf_len_o),
       .pf_trans_o        (pf_trans_o),
+      .pf_final_seen_o   (pf_final_seen_o),
       .steer_ptr_o       (steer_ptr_o),
       .rd_ptr_i          (rd_ptr_i),
       .rd_entry_o        (rd_entry_o),
@@ -140,6 +142,9 @@ module cu_ftq_formal
       .cont_valid_i     (cont_valid_i),
       .cont_i           (cont_i),
       .steer_ptr_o      (steer_ptr_o),
+      .pf_idx_i         (pf_idx_i),
+      .pf_len_o         (pf_len_o),
+      .pf_final_seen_o  (pf_final_seen_o),
       .squash_i         (squash_i),
       .commit_valid_i   (commit_valid_i),
       .commit_i         (commit_i),
@@ -273,6 +278,7 @@ module cu_ftq_formal
       TailWraps : cover (tail_ptr.wrap && train_ptr.wrap && commit_age != 0);
       TagsLostThenFast : cover (tags_lost_q && fast_valid_o && fast_ready_i);
       TagsLostThenSlow : cover (tags_lost_q && sp_valid_o && sp_ready_i && !fast_valid_o);
+      PrefetchReadsRecord : cover (final_valid_i && final_i.ptr.idx == pf_idx_i && pf_final_seen_o);
       ReadyBlockWaits :
       cover (sp_valid_o && !sp_ready_i && !fast_valid_o && uc_tags_ready_i && uc_lookup_valid_o &&
              uc_lookup_start_o[TagBits-1:0] != sp_block_o.start[TagBits-1:0]);

@@ -46,6 +46,7 @@ module cu_ftq
     output logic     [PageOffsetWidth-1:0] pf_offset_o,
     output logic     [  BlockLenWidth-1:0] pf_len_o,
     output trans_t                         pf_trans_o,
+    output logic                           pf_final_seen_o,
     output ftq_ptr_t                       steer_ptr_o,
 
     // recovery
@@ -345,11 +346,23 @@ module cu_ftq
     end
   end
 
-  // Prefetcher read port
-  assign pf_offset_o = entries_q[pf_idx_i].start[PageOffsetWidth-1:0];
-  assign pf_len_o    = entries_q[pf_idx_i].len;
-  assign pf_trans_o  = entries_q[pf_idx_i].trans;
-  assign steer_ptr_o = steer_ptr_q;
+  // Prefetcher read port. We merge a final record of this cycle into the
+  // entries ahead of the read mux, so the index still passes a single mux.
+  logic [     FtqDepth-1:0] pf_seen;
+  logic [BlockLenWidth-1:0] pf_len  [FtqDepth];
+
+  assign pf_offset_o     = entries_q[pf_idx_i].start[PageOffsetWidth-1:0];
+  assign pf_len_o        = pf_len[pf_idx_i];
+  assign pf_trans_o      = entries_q[pf_idx_i].trans;
+  assign pf_final_seen_o = pf_seen[pf_idx_i];
+  assign steer_ptr_o     = steer_ptr_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < FtqDepth; i++) begin
+      pf_seen[i] = final_seen_q[i] || final_we[i];
+      pf_len[i]  = final_we[i] ? final_i.len : entries_q[i].len;
+    end
+  end
 
   // Training walk
   assign train_valid_o = (train_ptr_q != commit_ptr_q);

@@ -22,14 +22,10 @@ module cu_prefetch
     input  logic     [PageOffsetWidth-1:0] ftq_offset_i,
     input  logic     [  BlockLenWidth-1:0] ftq_len_i,
     input  trans_t                         ftq_trans_i,
+    input  logic                           ftq_final_seen_i,
     input  ftq_ptr_t                       steer_ptr_i,
     input  ftq_ptr_t                       tail_ptr_i,
     input  squash_t                        squash_i,
-
-    // P3 final records
-    input logic                         final_valid_i,
-    input ftq_ptr_t                     final_ptr_i,
-    input logic     [BlockLenWidth-1:0] final_len_i,
 
     // invalidation handshake and fence.i of the cache
     input logic                     inval_fire_i,
@@ -59,50 +55,23 @@ module cu_prefetch
   // ---------------------------------------------------------------------------
   // Walk
   // ---------------------------------------------------------------------------
-  ftq_ptr_t                     ptr_q;
-  ftq_ptr_t                     ptr_d;
-  logic                         resync_q;
-  ftq_ptr_t                     read_ptr;
-  logic                         walk_valid;
-  logic                         walk_fire;
-  logic                         cand_advance;
-
-  // Final records seen, per FTQ entry
-  logic     [     FtqDepth-1:0] final_seen_q;
-  ftq_ptr_t                     ftq_tail_q;
-  logic                         tail_moved;
-  logic                         final_now;
-  logic                         final_known;
-  logic     [BlockLenWidth-1:0] block_len;
+  ftq_ptr_t ptr_q;
+  ftq_ptr_t ptr_d;
+  logic     resync_q;
+  ftq_ptr_t read_ptr;
+  logic     walk_valid;
+  logic     walk_fire;
+  logic     cand_advance;
 
   // The pointer never trails steer, and after a squash it restarts there.
-  assign read_ptr = (resync_q || ftq_younger(steer_ptr_i, ptr_q)) ? steer_ptr_i : ptr_q;
-  assign ftq_idx_o = read_ptr.idx;
+  assign read_ptr   = (resync_q || ftq_younger(steer_ptr_i, ptr_q)) ? steer_ptr_i : ptr_q;
+  assign ftq_idx_o  = read_ptr.idx;
 
   // The walk waits for the block's P3 record, since the micro-BTB's guess of
-  // the end can be short and would leave out the second line.
-  // The entry that the tail has just passed was enqueued in the last cycle,
-  // so its bit still belongs to the entry's previous use. The tail only steps
-  // by one on an enqueue, since a squash always moves it to an older entry.
-  assign tail_moved = tail_ptr_i == ftq_inc(ftq_tail_q);
-  assign final_now = final_valid_i && (final_ptr_i == read_ptr);
-  assign final_known = final_now ||
-      (final_seen_q[read_ptr.idx] && !(tail_moved && (read_ptr == ftq_tail_q)));
-  assign block_len = final_now ? final_len_i : ftq_len_i;
-
-  assign walk_valid = enable_i && !squash_i.valid && (read_ptr != tail_ptr_i) && final_known;
-  assign walk_fire = walk_valid && cand_advance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      final_seen_q <= '0;
-      ftq_tail_q   <= '0;
-    end else begin
-      ftq_tail_q <= tail_ptr_i;
-      if (tail_moved) final_seen_q[ftq_tail_q.idx] <= 1'b0;
-      if (final_valid_i) final_seen_q[final_ptr_i.idx] <= 1'b1;
-    end
-  end
+  // the end can be short and would leave out the second line. The FTQ's read
+  // already counts a record that arrives in this cycle, length included.
+  assign walk_valid = enable_i && !squash_i.valid && (read_ptr != tail_ptr_i) && ftq_final_seen_i;
+  assign walk_fire  = walk_valid && cand_advance;
 
   always_comb begin
     ptr_d = read_ptr;
@@ -126,7 +95,7 @@ module cu_prefetch
   logic                      next_in_page;
 
   always_comb begin
-    reach = ReachWidth'(ftq_offset_i[LineOffsetWidth-1:0]) + ReachWidth'({block_len, 1'b0}) +
+    reach = ReachWidth'(ftq_offset_i[LineOffsetWidth-1:0]) + ReachWidth'({ftq_len_i, 1'b0}) +
         ReachWidth'(ParcelBytes);
     next_in_page = ~&ftq_offset_i[PageOffsetWidth-1:LineOffsetWidth];
 

@@ -40,6 +40,10 @@ module cu_ftq_props
     input cont_redirect_t                  cont_i,
     input ftq_ptr_t                        steer_ptr_o,
 
+    input logic [  FtqIdxWidth-1:0] pf_idx_i,
+    input logic [BlockLenWidth-1:0] pf_len_o,
+    input logic                     pf_final_seen_o,
+
     input squash_t squash_i,
 
     input logic    commit_valid_i,
@@ -364,6 +368,25 @@ module cu_ftq_props
 
   `CU_FTQ_PROP(LookupAfter, !offered_ready || after_named)
   `CU_FTQ_PROP(LookupNext, offered_ready || next_named)
+
+  // Prefetcher read port. A live entry reads as final once its record is written
+  // or arrives in this cycle, and then carries the final length.
+  int                       pf_age;
+  logic                     pf_live;
+  logic                     pf_final_now;
+  logic                     pf_final;
+  logic [BlockLenWidth-1:0] pf_len;
+  always_comb begin
+    pf_age = int'(pf_idx_i) - int'(train_q.idx);
+    if (pf_age < 0) pf_age = pf_age + FtqDepth;
+    pf_live = (int'(pf_idx_i) < FtqDepth) && (pf_age < int'(tail_age));
+    pf_final_now = final_live && (final_i.ptr.idx == pf_idx_i);
+    pf_final = pf_final_now || final_seen_q[pf_idx_i];
+    pf_len = pf_final_now ? final_i.len : len_q[pf_idx_i];
+  end
+
+  `CU_FTQ_PROP(PrefetchFinal, !pf_live || pf_final_seen_o == pf_final)
+  `CU_FTQ_PROP(PrefetchLength, !(pf_live && pf_final) || pf_len_o == pf_len)
 
   // training walk
   `CU_FTQ_PROP(TrainValid, train_valid_o == (commit_age != 0))

@@ -37,11 +37,12 @@ module cu_tb_ftq;
   ras_op_e ras_commit_op_o;
   addr_t ras_commit_addr_o;
 
-  // prefetcher read port, not exercised here
+  // prefetcher read port, on a random live entry
   logic [FtqIdxWidth-1:0] pf_idx_i = '0;
   logic [PageOffsetWidth-1:0] pf_offset_o;
   logic [BlockLenWidth-1:0] pf_len_o;
   trans_t pf_trans_o;
+  logic pf_final_seen_o;
   ftq_ptr_t steer_ptr_o;
   // the micro-op cache never hits here, so every block takes the slow path
   logic fast_valid_o;
@@ -88,6 +89,7 @@ module cu_tb_ftq;
   int unsigned seen_tags_wait = 0, seen_tags_stuck = 0, seen_ready_waits = 0, seen_tags_forced = 0;
   int unsigned seen_lookup_queue = 0, seen_lookup_p2 = 0, seen_lookup_p1 = 0;
   int unsigned seen_lookup_offered = 0, seen_lookup_empty = 0, seen_lookup_squash = 0;
+  int unsigned seen_pf_waiting = 0, seen_pf_final = 0, seen_pf_bypass = 0;
   int unsigned lookup_errors = 0;
 
   always @(posedge clk_i) begin
@@ -318,7 +320,7 @@ module cu_tb_ftq;
   // One cycle of random stimulus from the knobs, checked and applied to the model
   task automatic cycle_once();
     bit enq, fin, sp_take, train_take, sq, res, com;
-    int unsigned fin_n, keep_n, res_n, com_n, rd_n;
+    int unsigned fin_n, keep_n, res_n, com_n, rd_n, pf_n;
     ftq_final_t f;
     fetch_block_t want_sp;
     bit want_sp_valid;
@@ -427,6 +429,10 @@ module cu_tb_ftq;
     end
     rd_ptr_i = to_ptr(rd_n);
 
+    pf_n = train_n;
+    if (tail_n > train_n) pf_n = train_n + $urandom() % (tail_n - train_n);
+    pf_idx_i = FtqIdxWidth'(slot(pf_n));
+
     #1;
     if ($test$plusargs("trace"))
       $display(
@@ -525,6 +531,37 @@ module cu_tb_ftq;
           )],
           cycle
       );
+
+    // prefetcher read port, which counts a final record of this cycle as seen
+    if (tail_n > train_n) begin
+      ftq_entry_t e = entry[slot(pf_n)];
+      bit done = final_done[slot(pf_n)];
+      if (fin && fin_n == pf_n) begin
+        e.len = final_i.len;
+        done  = 1;
+        seen_pf_bypass++;
+      end else if (done) begin
+        seen_pf_final++;
+      end else begin
+        seen_pf_waiting++;
+      end
+      if (pf_final_seen_o !== done || pf_len_o !== e.len ||
+          pf_offset_o !== e.start[PageOffsetWidth-1:0] || pf_trans_o !== e.trans)
+        $fatal(
+            1,
+            "prefetch read of entry %0d: final %b len %0d offset %h trans %p, expected %b %0d %h %p (cycle %0d)",
+            pf_n,
+            pf_final_seen_o,
+            pf_len_o,
+            pf_offset_o,
+            pf_trans_o,
+            done,
+            e.len,
+            e.start[PageOffsetWidth-1:0],
+            e.trans,
+            cycle
+        );
+    end
 
     // training walk and the return-stack commit port
     if (train_valid_o !== (train_n < commit_n))
@@ -732,6 +769,10 @@ module cu_tb_ftq;
         seen_lookup_offered == 0 || seen_lookup_empty == 0 || seen_lookup_squash == 0)
       $fatal(1, "lookup cases not reached");
     if (lookup_errors != 0) $fatal(1, "%0d lookup mismatches", lookup_errors);
+    $display("prefetch reads: waiting for the final record %0d, final %0d, final this cycle %0d",
+             seen_pf_waiting, seen_pf_final, seen_pf_bypass);
+    if (seen_pf_waiting == 0 || seen_pf_final == 0 || seen_pf_bypass == 0)
+      $fatal(1, "prefetch read cases not reached");
     $display("TEST PASSED");
     $finish;
   end

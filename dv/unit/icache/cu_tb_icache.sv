@@ -54,40 +54,45 @@ module cu_tb_icache;
   logic [PageOffsetWidth-1:0] ftq_offset[FtqDepth];
   logic [BlockLenWidth-1:0] ftq_len[FtqDepth];
   trans_t ftq_trans[FtqDepth];
+  logic ftq_seen[FtqDepth];
   ftq_ptr_t ftq_steer;
   ftq_ptr_t ftq_tail;
   int unsigned ftq_count;
   squash_t pf_squash;
-  logic pf_final_valid;
   ftq_ptr_t pf_final_ptr;
   logic [BlockLenWidth-1:0] pf_final_len;
+  // the record of this cycle names a live entry, and that entry is the one read
+  logic pf_final_live;
+  logic pf_final_read;
   logic pf_ev_request;
   logic [1:0] pf_ev_drop;
 
   cu_prefetch u_prefetch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (pf_enable),
-      .ftq_idx_o    (ftq_idx),
-      .ftq_offset_i (ftq_offset[ftq_idx]),
-      .ftq_len_i    (ftq_len[ftq_idx]),
-      .ftq_trans_i  (ftq_trans[ftq_idx]),
-      .steer_ptr_i  (ftq_steer),
-      .tail_ptr_i   (ftq_tail),
-      .squash_i     (pf_squash),
-      .final_valid_i(pf_final_valid),
-      .final_ptr_i  (pf_final_ptr),
-      .final_len_i  (pf_final_len),
-      .inval_fire_i (inval_valid_i && inval_ready_o),
-      .inval_line_i (inval_addr_i[PaddrWidth-1:LineOffsetWidth]),
-      .fencei_i     (fencei_i),
-      .probe_valid_o(pf_valid_i),
-      .probe_ready_i(pf_ready_o),
-      .probe_line_o (pf_line_i),
-      .probe_issue_i(pf_issue_o),
-      .ev_request_o (pf_ev_request),
-      .ev_drop_o    (pf_ev_drop)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (pf_enable),
+      .ftq_idx_o       (ftq_idx),
+      .ftq_offset_i    (ftq_offset[ftq_idx]),
+      .ftq_len_i       (pf_final_read ? pf_final_len : ftq_len[ftq_idx]),
+      .ftq_trans_i     (ftq_trans[ftq_idx]),
+      .ftq_final_seen_i(pf_final_read || ftq_seen[ftq_idx]),
+      .steer_ptr_i     (ftq_steer),
+      .tail_ptr_i      (ftq_tail),
+      .squash_i        (pf_squash),
+      .inval_fire_i    (inval_valid_i && inval_ready_o),
+      .inval_line_i    (inval_addr_i[PaddrWidth-1:LineOffsetWidth]),
+      .fencei_i        (fencei_i),
+      .probe_valid_o   (pf_valid_i),
+      .probe_ready_i   (pf_ready_o),
+      .probe_line_o    (pf_line_i),
+      .probe_issue_i   (pf_issue_o),
+      .ev_request_o    (pf_ev_request),
+      .ev_drop_o       (pf_ev_drop)
   );
+
+  // The FTQ's read port counts a final record of the same cycle as seen and
+  // returns its length.
+  assign pf_final_read = pf_final_live && (pf_final_ptr.idx == ftq_idx);
 
   int unsigned cycle = 0;
   int unsigned released_at = 0;
@@ -343,9 +348,10 @@ module cu_tb_icache;
     ftq_tail = '0;
     ftq_count = 0;
     pf_squash = '0;
-    pf_final_valid = 1'b0;
+    pf_final_live = 1'b0;
     pf_final_ptr = '0;
     pf_final_len = '0;
+    foreach (ftq_seen[i]) ftq_seen[i] = 1'b0;
     pf_enq_wait.delete();
     pf_finals.delete();
     probe_history.delete();
@@ -403,10 +409,10 @@ module cu_tb_icache;
       pf_keep_next = ftq_inc(keep_ptr);
       pf_squashes++;
     end
-    pf_final_now   = pf_finals.size() > 0 && pf_finals[0].due <= cycle;
-    pf_final_valid = pf_final_now;
-    pf_final_ptr   = pf_final_now ? pf_finals[0].ptr : '0;
-    pf_final_len   = pf_final_now ? BlockLenWidth'(pf_finals[0].len) : '0;
+    pf_final_now  = pf_finals.size() > 0 && pf_finals[0].due <= cycle;
+    pf_final_ptr  = pf_final_now ? pf_finals[0].ptr : '0;
+    pf_final_len  = pf_final_now ? BlockLenWidth'(pf_finals[0].len) : '0;
+    pf_final_live = pf_final_now && ftq_younger(ftq_tail, pf_final_ptr);
   endfunction
 
   // FTQ updates at the end of a cycle: a squash moves the tail back and beats an
@@ -417,8 +423,10 @@ module cu_tb_icache;
               ftq_tail, pf_final_ptr
           ) && !(pf_squash.valid && ftq_younger(
               pf_final_ptr, pf_squash.keep_ptr
-          )))
-        ftq_len[pf_final_ptr.idx] = pf_final_len;
+          ))) begin
+        ftq_len[pf_final_ptr.idx]  = pf_final_len;
+        ftq_seen[pf_final_ptr.idx] = 1'b1;
+      end
       void'(pf_finals.pop_front());
     end
     if (pf_squash.valid) begin
@@ -436,6 +444,7 @@ module cu_tb_icache;
       ftq_offset[ftq_tail.idx] = b.offset;
       ftq_len[ftq_tail.idx] = BlockLenWidth'(b.len);
       ftq_trans[ftq_tail.idx] = b.trans;
+      ftq_seen[ftq_tail.idx] = 1'b0;
       pf_finals.push_back('{ptr: ftq_tail, len: b.final_len,
                           due: cycle + 2 + $urandom() % (pf_final_wait + 1)});
       ftq_tail = ftq_inc(ftq_tail);

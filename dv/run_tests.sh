@@ -1,20 +1,31 @@
 #!/usr/bin/env bash
 # Build the testbench and the test programs, run every test of the list in
 # parallel and summarize. Exits non-zero on a failure not in the known issues.
+# SEEDS=N runs each selected test on the seeds SEED_BASE to SEED_BASE+N-1
+# instead, JOBS sets the number of runs side by side.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 build_root="${BUILD:-build}/tb"
 test_list=${TEST_LIST:-dv/tests/testlist.txt}
 known_list=dv/tests/known_issues.txt
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 only="${TESTS:-}"
+seeds="${SEEDS:-}"
+seed_base="${SEED_BASE:-1000}"
 # COVERAGE=1 instruments the models and keeps one data file per test
 coverage="${COVERAGE:-0}"
 coverage_flags=""
 [ "$coverage" = 1 ] && coverage_flags="--coverage-line --coverage-user dv/coverage/testbench_off.vlt"
 
 mkdir -p "$build_root"
+for value in "$jobs" ${seeds:+"$seeds" "$seed_base"}; do
+  if ! [[ $value =~ ^[1-9][0-9]{0,8}$ ]]; then
+    echo "run_tests: JOBS, SEEDS and SEED_BASE must be positive integers, got '$value'"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 for tool in verilator riscv64-unknown-elf-gcc riscv64-unknown-elf-objcopy qemu-riscv64; do
   if ! command -v "$tool" >/dev/null; then
     echo "run_tests: $tool not found"
@@ -59,10 +70,24 @@ verilate() {
 
 # the model compiles mostly in one thread, so the builds run side by side
 declare -A build_pid=()
+# a sweep runs beside other work, so it builds two models at a time
+build_limit() {
+  [ -n "$seeds" ] || return 0
+  local pid running
+  while :; do
+    running=0
+    for pid in "${build_pid[@]}"; do
+      kill -0 "$pid" 2>/dev/null && running=$((running + 1))
+    done
+    [ "$running" -lt 2 ] && return 0
+    sleep 2
+  done
+}
 builds=$(printf '%s\n' "${lines[@]}" | awk '$1 !~ /^unit_/ {print $2}' | sort -u)
 for build in $builds; do
   params="rtl/builds/${build}.f"
   [ -f "$params" ] || params=/dev/null/missing
+  build_limit
   echo "== build $build"
   verilate cu_tb_top "$build_root/obj_$build" "$build_root/build_$build.log" \
     -f "$params" dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv dv/tb/cu_tb_props.sv dv/tb/cu_pred_perf.sv dv/tb/cu_tb_top.sv &
@@ -71,6 +96,7 @@ done
 
 units=$(printf '%s\n' "${lines[@]}" | awk '$1 ~ /^unit_/ {print $1}' | sed 's/^unit_//' | sort -u)
 for unit in $units; do
+  build_limit
   echo "== build unit $unit"
   if [ -d "dv/unit/$unit" ]; then
     verilate "cu_tb_$unit" "$build_root/obj_unit_$unit" "$build_root/build_unit_$unit.log" \
@@ -110,7 +136,11 @@ run_one() {
   else
     binary="$build_root/obj_$build/sim"
   fi
-  local log="$build_root/tests/$name.log"
+  local log="$build_root/tests/$name.log" data="$build_root/coverage/$name.dat"
+  if [ -n "$seeds" ]; then
+    log="$build_root/sweep/$name/$(grep -o '+seed=[0-9]*' <<<"$args" | sed 's/+seed=//').log"
+    data="${log%.log}.dat"
+  fi
   local extra=""
   [ -n "$prog" ] && extra="+image=$build_root/progs/$prog.hex +log=$build_root/progs/$prog.trace"
   grep -q '+seed=' <<<"$args" || extra="$extra +seed=1"
@@ -120,12 +150,59 @@ run_one() {
   fi
   # shellcheck disable=SC2086
   grep -q "+verilator+seed+" <<<"$args" || extra="$extra +verilator+seed+7"
-  [ "$coverage" = 1 ] && extra="$extra +verilator+coverage+file+$build_root/coverage/$name.dat"
+  [ "$coverage" = 1 ] && extra="$extra +verilator+coverage+file+$data"
   timeout 600 "$binary" $args $extra +verilator+rand+reset+2 >"$log" 2>&1
   echo "exit $?" >>"$log"
 }
 export -f run_one
-export build_root coverage
+export build_root coverage seeds
+
+# sweep: every test once per seed, both seeds replaced, one seed after the other
+if [ -n "$seeds" ]; then
+  sweep=()
+  for ((seed = seed_base; seed < seed_base + seeds; seed++)); do
+    for line in "${lines[@]}"; do
+      mkdir -p "$build_root/sweep/${line%% *}"
+      rm -f "$build_root/sweep/${line%% *}/$seed".{log,dat}
+      grep -q '+seed=' <<<"$line" || line="$line +seed=1"
+      grep -q '+verilator+seed+' <<<"$line" || line="$line +verilator+seed+7"
+      sweep+=("$(sed -E "s/\+seed=[0-9]+/+seed=$seed/; s/\+verilator\+seed\+[0-9]+/+verilator+seed+$seed/" <<<"$line")")
+    done
+  done
+  printf '%s\n' "${sweep[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+  passed=0
+  failed=0
+  for line in "${lines[@]}"; do
+    name=${line%% *}
+    test_passed=0
+    failing=()
+    for ((seed = seed_base; seed < seed_base + seeds; seed++)); do
+      log="$build_root/sweep/$name/$seed.log"
+      if [ -f "$log" ] && grep -q '^TEST PASSED' "$log" && grep -q '^exit 0$' "$log"; then
+        test_passed=$((test_passed + 1))
+      else
+        failing+=("$seed")
+      fi
+    done
+    printf '%-32s %d passed, %d failed%s\n' "$name" "$test_passed" "${#failing[@]}" \
+      "${failing[*]:+ (seeds ${failing[*]})}"
+    for seed in "${failing[@]}"; do
+      log="$build_root/sweep/$name/$seed.log"
+      if [ -f "$log" ]; then
+        echo "    $seed: $(grep -m 1 -E 'ERROR|Error|ASSERT|exit [1-9]' "$log" || tail -n 1 "$log")"
+      else
+        echo "    $seed: no log"
+      fi
+    done
+    passed=$((passed + test_passed))
+    failed=$((failed + ${#failing[@]}))
+  done
+  echo
+  echo "seeds $seed_base to $((seed_base + seeds - 1)): $passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
 
 printf '%s\n' "${lines[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 

@@ -4,7 +4,7 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect
 export BUILD
 
-.PHONY: all ci lint elab test formal coverage mutants synth synth-units clean
+.PHONY: all ci lint elab test formal coverage mutants synth synth-units pnr clean
 
 all: lint elab test
 
@@ -37,6 +37,19 @@ synth:
 # every unit on its own, then the top over them and the joined netlists timed
 synth-units:
 	SYNTH_MODE=units scripts/synth.sh
+
+# layout of one unit (CU_UNIT=<unit>), timed at both corners and checked
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/layout.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/pnr CU_UNIT=$(CU_UNIT)
+
+# abc hangs with an unset or dumb TERM and a long TMPDIR
+pnr: export TMPDIR = /tmp
+pnr: export TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point at the OpenROAD flow scripts" >&2; exit 1; }
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_timing.tcl RUN_LOG_NAME_STEM=6_corners
+	scripts/pnr_check.py $(BUILD)/pnr $(CU_UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -146,3 +146,14 @@ longer caught by ``random_mixed_1``, whose traffic had shifted with the new
 timing. ``random_branchy_5``, ``tage_hist80``, ``tage_loop24`` and
 ``uc_redirect_branchy`` each kill it (``scripts/mutants.py run --all --test
 <test> M11``), and ``random_branchy_5`` is now its test.
+
+The reset waiver moved from every module into the waiver file, which
+shifted the lines of most rows by three to five, and the review fixes
+changed the FTQ, the instruction cache, the slow path's request stage, the
+prefetcher, the register unit and the TAGE training. ``scripts/mutants.py
+relocate`` followed 34 rows. The old text of M04, M33, M47, M49 and M50 now
+occurs twice in its file, so these rows were moved by a line map of the file
+from its previous version to the line of the same statement. M52 (the NA4
+match of ``cu_pmp``) left the table, because its line is gone: the register
+unit now stores an NA4 write as OFF, so the checker never sees NA4 and its
+NA4 arm was removed.

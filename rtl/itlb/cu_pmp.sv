@@ -58,7 +58,6 @@ module cu_pmp
     always_comb begin
       unique case (cfg_i[i].mode)
         PmpTor:   match[i] = below[i] && above_base;
-        PmpNa4:   match[i] = (line == bound[i]);
         PmpNapot: match[i] = ((line ^ bound[i]) & care) == '0;
         default:  match[i] = 1'b0;
       endcase

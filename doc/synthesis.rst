@@ -232,6 +232,32 @@ decision feeding, in the same cycle, the slow path's request and the
 instruction cache's fill arbitration and LRU update, and the CSR port path.
 These were not changed yet.
 
+Unit runs after the review fixes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The review that followed the second bottom-up run changed the register
+unit's ready output, the instruction cache's fill choice, the slow path's
+request stage, the FTQ's offers and prefetcher read port, the prefetcher, the
+TAGE training and the PMP checker (see the timing review and the review of
+the integrated design in :doc:`design_review`). The units below were mapped
+again, each with ``SYNTH_MODE=part scripts/synth.sh <unit>`` and timed inside
+as above. Slack is in ps, and area is the Liberty area of the synthesis
+report in um² (without the LEF footprint of the macros).
+
+================  =======  ======  ========  ========  =========  ===============================================
+Unit              Cells    Area    Setup WC  Setup BC  Hold (BC)  Worst path inside the unit (WC)
+================  =======  ======  ========  ========  =========  ===============================================
+``cu_csr``        12,876   1,774   +2,018    +2,394    +19        event counter carry
+``cu_predecode``  43,189   4,873   +781      +1,803    +20        fill register to ``prev_end_q``
+``cu_icache``     216,877  52,782  +1,352    +2,083    +17        MSHR fill select to the demand data
+================  =======  ======  ========  ========  =========  ===============================================
+
+The other changed units (``cu_ftq``, ``cu_prefetch``, ``cu_tage``,
+``cu_itlb`` with ``cu_pmp``, and the top) were not mapped again, and the
+joined netlist was not timed after the fixes. Whether the reset net and the
+fill choice are off the failing paths between units is therefore not shown
+yet.
+
 Earlier runs
 ------------
 

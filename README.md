@@ -54,9 +54,11 @@ prefetcher walks the queue ahead of the decode path.
   ports and every internal redirect reach recovery from registers.
 - 48-entry fully associative ITLB (Sv39, Sv48, Bare; 4 KiB, 2 MiB, 1 GiB and
   512 GiB leaves), ASID-aware sfence.vma, one walk at a time on the walker port.
-- 16-entry PMP (OFF, TOR, NA4, NAPOT, lock bit) checked at M, S and U
+- 16-entry PMP (OFF, TOR, NAPOT, lock bit) checked at M, S and U
   privilege on the start line of every block and the line after it, at a
-  64-byte grain. A denied line becomes an access-fault micro-op.
+  64-byte grain. The registers are legalized for that grain (an NA4 write
+  stores OFF, pmpaddr reads back the region that is checked). A denied line
+  becomes an access-fault micro-op.
 - 32 KiB 8-way VIPT instruction cache with 16 MSHRs on a 256-bit AXI4 read
   port, out-of-order and interleaved responses, invalidation port, fence.i.
   A fetch waiting on a line is served even when the line is invalidated
@@ -141,18 +143,17 @@ Every failing test and missed cover point is listed in
   happen, and the known-issues list gives the reason.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- The design has not been shown to meet 360 MHz. The first bottom-up run
-  (`make synth-units`, `doc/synthesis.rst`) missed the clock by 2,991 ps at
-  the WC corner on a loop from the FTQ's steer stage through the micro-op
-  cache's tag compare back into the steer decision and on into the cache's
-  tag registers and the fill unit, and by up to 361 ps on three other paths
-  between units. All four were changed in the RTL since. In the run after
-  the changes every unit meets the clock inside at both corners, the loop
-  is gone and the joined netlist meets the clock at BC (+673 ps), but it
-  misses it by 2,547 ps at WC: a CSR port path through one inverter whose
-  delay is unexplained, and the steer decision running on into the slow
-  path's request and the instruction cache's fill choice and LRU update in
-  the same cycle (-1,577 ps). Place and route was not run.
+- The design has not been shown to meet 360 MHz. In the second bottom-up
+  run (`make synth-units`, `doc/synthesis.rst`) every unit met the clock
+  inside at both corners, and the joined netlist met it at BC (+673 ps) but
+  missed it at WC by 2,547 ps: on a CSR port path through the unbuffered
+  reset net, and on the steer decision running on into the instruction
+  cache's fill choice and LRU update in the same cycle (-1,577 ps). Both
+  were changed in the RTL since (no output is driven from `rst_ni`, and a
+  fill yields to a possible request that does not depend on the micro-op
+  cache's hit). The changed units that were mapped again meet the clock
+  inside, but the joined netlist has not been timed after the change.
+  Place and route of the whole block was not run.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -92,7 +92,8 @@ Row  Unit      Line                                                     Now
 ===  ========  =======================================================  ======================
 M31  uc        reset value of the line valid bits (all ones)            killed by ``unit_uc``
 M33  uc        clear of the fill tag-read wait counter                  killed by ``unit_uc``
-M36  uc        width of the start parcel in the lane position           not settled, see below
+M36  uc        width of the start parcel in the lane position           proved equivalent, see
+                                                                        below
 M41  hist      reset value of a TAGE table's registered valid flag      killed by
                                                                         ``unit_tage_table``
 M47  pred      indirect table hold registers with the reset test        killed by ``unit_ind``
@@ -104,13 +105,31 @@ M36 casts the four start bits of the block to four bits instead of six before
 an addition whose result is six bits wide. SystemVerilog widens both operands
 of the addition to the six bits of the result with zeros, so the two lines
 compute the same value. ``unit_uc`` starts blocks at every parcel of a window
-and sees no difference, cycle for cycle. ``scripts/mutants.py prove M36``
-splits ``cu_uc_read`` into 8,196 partitions. In the latest run SAT proved
-8,157 of them and abc pdr 17 more of the 39 that SAT could not settle in
-120 seconds. On three partitions of the parcel positions pdr did not get
-past its first frame in about 25 minutes, and the run was stopped with
-8,174 partitions proved, none failed and 22 undecided. The row is therefore
-not proved and stays out of CI, a survivor without a waiver.
+and sees no difference, cycle for cycle. At first ``scripts/mutants.py prove
+M36`` ran eqy alone, which split ``cu_uc_read`` into 8,196 partitions. SAT
+proved 8,157 of them and abc pdr 17 more of the 39 that SAT could not settle
+in 120 seconds. On three partitions of the parcel positions pdr did not get
+past its first frame in about 25 minutes, and the run was stopped with 8,174
+partitions proved, none failed and 22 undecided.
+
+The script now tries Yosys' equivalence passes before eqy. Each copy of the
+module is elaborated on its own (``read_slang``, ``prep``, ``flatten``), the
+two are joined with ``equiv_make``, which matches their ports, registers and
+named wires by name, and ``equiv_struct -icells``, ``equiv_simple`` and
+``equiv_induct`` must leave no ``$equiv`` cell unproven. A proof therefore
+covers one cycle's logic with the matched registers assumed equal, which is
+enough for a change that touches no register. A row the passes cannot settle
+goes on to eqy as before, and the passes stop after 30 minutes of CPU.
+
+For M36 the scope is ``cu_uc_read`` with its ``cu_pdcheck`` flattened in.
+The two elaborated netlists are identical apart from their source locations,
+so ``equiv_struct`` pairs every cell and ``equiv_simple`` proves all 16,196
+matched signals, with none left for ``equiv_induct``. The run took 4 minutes
+33 seconds on the loaded machine (4 minutes 23 seconds of CPU). The row's
+test column now reads ``eqy``, the mark that ``scripts/mutants.py run``
+takes for a row settled by ``prove``, although the deciding tool is Yosys
+rather than eqy, and the row is in CI. As for M17, CI does not repeat the
+proof. M17 and M50 were not proved again with the new script.
 
 M50 is waived, the second of the two waivers allowed. The recent-line filter
 is a ring of eight slots that is cleared in the same branch that sets its

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -11,6 +12,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "ci"]
+# CPU limit of the structural pass of "prove", before eqy takes over
+EQUIV_CPU_SECONDS = 1800
 
 # fixed operator list: pattern, replacement
 OPERATORS = [
@@ -217,7 +220,7 @@ def relocate(args):
 
 
 def prove(args):
-    """Equivalence proof of one row with eqy, for a mutant no test can tell apart."""
+    """Equivalence proof of one row, for a mutant no test can tell apart."""
     row = next((r for r in read_table() if r["id"] == args.id), None)
     if row is None:
         sys.exit(f"mutants: no row {args.id}")
@@ -236,6 +239,44 @@ def prove(args):
                    if line.strip() and not line.startswith("//") and line.strip() != row["file"]]
     common = " ".join(sources)
     include = os.path.join(ROOT, "rtl", "include")
+    env = dict(os.environ, TMPDIR="/tmp")
+
+    # Yosys' equivalence passes come first. They match the registers of the two
+    # copies by name and prove every matched signal from one cycle's logic, with
+    # the matched state assumed equal. A change that elaborates to the same
+    # netlist is settled here, where eqy can leave the partitions of a wide cone
+    # undecided. Everything else goes on to eqy.
+    def cpu_limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (EQUIV_CPU_SECONDS, EQUIV_CPU_SECONDS))
+
+    def yosys(name, script):
+        with open(os.path.join(work, f"{name}.ys"), "w") as handle:
+            handle.write("\n".join(script) + "\n")
+        return subprocess.run(["yosys", "-q", "-l", f"{name}.log", f"{name}.ys"], cwd=work,
+                              capture_output=True, text=True, env=env,
+                              preexec_fn=cpu_limit).returncode == 0
+
+    # Each copy is elaborated in a run of its own and read back as RTLIL. With
+    # both in one run, equiv_simple had not begun its proofs of M36 after ten
+    # minutes of CPU, for a reason we did not find.
+    elaborated = all(yosys(f"{side}_elab", [
+        f"read_slang -DCU_SYNTHESIS -I{include} {common} {side}.sv --top {top}",
+        f"prep -top {top}", "flatten", "opt_clean", f"write_rtlil {side}.il"])
+        for side in ("gold", "gate"))
+    script = []
+    for side in ("gold", "gate"):
+        script += [f"read_rtlil {side}.il", f"rename {top} {side}", f"design -stash {side}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "async2sync", "equiv_make gold gate equiv", "hierarchy -top equiv",
+               "equiv_struct -icells", "equiv_simple", "equiv_induct", "equiv_status -assert"]
+    settled = elaborated and yosys("equiv", script)
+    if settled:
+        with open(os.path.join(work, "equiv.log")) as handle:
+            settled = "Equivalence successfully proven!" in handle.read()
+    if settled:
+        print(f"{row['id']} proved equivalent (yosys equiv_simple and equiv_induct, top {top})")
+        sys.exit(0)
+
     design = {}
     for side in ("gold", "gate"):
         design[side] = (f"read_slang -DCU_SYNTHESIS -I{include} {common} {side}.sv --top {top}\n"
@@ -246,7 +287,7 @@ def prove(args):
                      "[strategy deep]\nuse sby\ndepth 5\nengine abc pdr\n")
     jobs = os.environ.get("EQY_JOBS", str(os.cpu_count() or 2))
     result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", jobs], cwd=work,
-                            capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
+                            capture_output=True, text=True, env=env)
     proved = "Successfully proved designs equivalent" in result.stdout
     print(f"{row['id']} {'proved equivalent' if proved else 'not proved'} (eqy, top {top})")
     sys.exit(0 if proved else 1)

@@ -289,3 +289,16 @@ below. They concern function rather than the clock.
        and on other tables and indices), the assertions
        ``KeptWriteFollowsRing`` and ``DroppedWriteLeavesEntry``, and the
        ``tage_*`` accuracy tests.
+   * - The prefetcher kept its own copy of the FTQ's final-seen bits with its
+       own tail tracking. The copy was set by every P3 record, also one that
+       the FTQ drops for an entry that is no longer live, and relied on the
+       tail moving one entry per enqueue, so it could drift from the FTQ's
+       bit. No failure was seen.
+     - low
+     - The FTQ's prefetcher read port returns the entry's own bit and the
+       final length, with a record of the same cycle merged before the read
+       mux. The copy, its tail register and the prefetcher's final-record
+       ports are gone.
+     - ``unit_ftq`` (the port is checked every cycle), the FTQ properties
+       ``PrefetchFinal`` and ``PrefetchLength`` in ``make formal``,
+       ``perf_prefetch`` and ``prefetch_behind_miss``.

@@ -161,9 +161,8 @@ Every failing test and missed cover point is listed in
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.
 - Mutants M15 and M50 are waived with their reasons in `doc/mutants.rst`.
-  M17 was proved equivalent with eqy outside CI. M36 computes the same value
-  as its line by SystemVerilog's width rules, but its eqy proof did not
-  finish, so it is a survivor and not in CI.
+  M17 (eqy) and M36 (Yosys equivalence passes on `cu_uc_read`) were proved
+  equivalent with `scripts/mutants.py prove` outside CI.
 
 ## Layout
 

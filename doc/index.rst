@@ -23,4 +23,5 @@ verified.
    unit_benches
    mutants
    synthesis
+   layout
    design_review

@@ -524,6 +524,42 @@ Test                              What it checks
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
 
+Seed sweep
+----------
+
+Every test of the list runs on one fixed seed in CI. Outside CI the runner
+repeats the selected tests on further seeds, for example::
+
+   SEEDS=100 SEED_BASE=1000 JOBS=3 TESTS='random_.*|unit_.*' dv/run_tests.sh
+
+Each run replaces ``+seed`` (and ``+verilator+seed+`` where the row sets it)
+with the sweep's seed and logs to ``build/tb/sweep/<test>/<seed>.log``. A
+failing seed is kept as a row ``<test>_s<seed>`` of the list and as a known
+issue until its cause is fixed. A row ``unit_<bench>_s<seed>`` runs the bench
+``unit_<bench>``.
+
+The sweep below ran on the RTL as it was before the review fixes of the same
+landing (the reset ready, the fill choice, the PMP legalization, the TAGE
+training and the prefetcher read port), with the testbench of that time.
+
+==========================================  ==========  =================  ======
+Tests                                       Seeds       Runs passed        Failed
+==========================================  ==========  =================  ======
+the nine ``random_*`` tests                 1000-1099   900 of 900         0
+the 12 unit benches other than ``unit_uc``  1000-1099   1,200 of 1,200     0
+``unit_uc``                                 1000-1099   97 of 100          3
+``uc_fencei``                               1000-1027   18 of 28           10
+14 other tests with random traffic          1000-1027   392 of 392         0
+==========================================  ==========  =================  ======
+
+The three ``unit_uc`` seeds (1059, 1065 and 1084) fail on the same check:
+the fast path allocates one micro-op fewer than the bench's model for a block
+whose last instruction straddles into the next window. Its cause was not
+found. On ten seeds of ``uc_fencei`` no fence.i meets micro-op cache hits in
+flight, so the test's own expectation of that case fails. Every failing seed
+is a row of the list and a known issue. The sweep was not repeated on the RTL
+after the fixes.
+
 Coverage
 --------
 

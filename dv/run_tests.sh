@@ -94,7 +94,9 @@ for build in $builds; do
   build_pid[$build]=$!
 done
 
-units=$(printf '%s\n' "${lines[@]}" | awk '$1 ~ /^unit_/ {print $1}' | sed 's/^unit_//' | sort -u)
+# a row named unit_<bench>_s<seed> keeps a failing seed of that bench
+units=$(printf '%s\n' "${lines[@]}" | awk '$1 ~ /^unit_/ {print $1}' | sed -E 's/^unit_//; s/_s[0-9]+$//' |
+  sort -u)
 for unit in $units; do
   build_limit
   echo "== build unit $unit"
@@ -132,7 +134,7 @@ run_one() {
   read -r name build args <<<"$line"
   prog=$(grep -o '+prog=[A-Za-z0-9_]*' <<<"$args" | sed 's/+prog=//')
   if [[ $name == unit_* ]]; then
-    binary="$build_root/obj_$name/sim"
+    binary="$build_root/obj_$(sed -E 's/_s[0-9]+$//' <<<"$name")/sim"
   else
     binary="$build_root/obj_$build/sim"
   fi

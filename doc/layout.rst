@@ -1,0 +1,156 @@
+Layout
+======
+
+We lay out the fetch unit one unit at a time with the stock OpenROAD flow
+scripts (ORFS) on ASAP7 at 2,778 ps. The joined netlist of the bottom-up
+synthesis has about two million cells (see :doc:`synthesis`), which is far
+more than one layout run can take on our machines, so a unit is synthesized,
+floorplanned, placed, given its clock tree, routed and timed on its own. A
+layout is started with::
+
+   make pnr CU_UNIT=cu_prefetch
+
+``$FLOW_HOME`` must point at the ORFS ``flow`` folder, and every output goes
+to ``build/pnr`` (the ORFS logs, reports and results of the unit sit in the
+folders of its flow variant, ``asap7/cu_ifu/<unit>``). The layout is not part
+of CI. ``NUM_CORES`` sets the threads of OpenROAD, and on a shared machine we
+run it as ``nice -n 15 make pnr CU_UNIT=<unit> NUM_CORES=2``.
+
+Configuration
+-------------
+
+``syn/layout.mk`` selects the unit with ``CU_UNIT`` and includes
+``syn/units.mk``, which includes ``syn/config.mk``. The unit is therefore
+synthesized exactly as in the bottom-up run, with the same sources, defines,
+build parameters, macros and corners. The memory macros are the platform's
+fakeram, placed with ``MACRO_PLACE_HALO = 2 2``, and ``GDS_ALLOW_EMPTY``
+lets the GDS merge pass without their layouts. Two settings differ from
+synthesis:
+
+=====================  ========================================================
+Setting                Layout
+=====================  ========================================================
+``SDC_FILE``           ``syn/layout.sdc``, which reads ``syn/constraint.sdc``
+                       and removes its false path from ``rst_ni``. The reset
+                       net is buffered at placement, so its recovery and
+                       removal checks are timed in the layout.
+``CORE_UTILIZATION``   40 % as in synthesis, except for a unit whose pins do
+                       not fit around a core of that size. ``cu_recovery``
+                       has 1,439 pins on 112 um² of cells and uses 8 %, so
+                       that ``place_pins`` finds a position for every pin at
+                       its default spacing of two tracks.
+=====================  ========================================================
+
+Unlike the unit runs of synthesis, the layout keeps every port delay of the
+constraint file, so a path from a unit's input to its output has 2,778 ps
+less the 50 ps of setup uncertainty and the 833 ps on each side, which leaves
+1,062 ps inside the unit. Every input except ``clk_i`` has a maximum delay of
+833 ps and a minimum of 100 ps, and every output a maximum of 833 ps and a
+minimum of 0 ps. We checked that the constraint file applies this way to the
+ports of every unit laid out, by reading the canonical constraints that the
+flow wrote for the routed design (``6_final.sdc``) against the ports of the
+routed netlist.
+
+Note that abc maps every netlist of the flow without a delay target, in the
+layout as in synthesis. The flow takes the clock period for abc from the
+first ``-period`` argument in the constraint file, which is the Tcl variable
+``$clock_period``, and the period file of every run is empty.
+
+Checks
+------
+
+After the flow's last step, ``syn/layout_timing.tcl`` loads the routed
+database (``6_final.odb``) with the parasitics that the final report
+extracted, because that report gives the worst slack over both corners
+together. It reports whether every net is routed, runs ``check_setup`` and
+prints the worst setup and hold slack and the total negative slack at each
+corner, followed by the worst path of each path group. ``scripts/pnr_check.py``
+then reads the reports of the run and passes it only if all of the following
+hold:
+
+=====================================  ========================================
+Check                                  Report
+=====================================  ========================================
+every net routed                       ``6_corners.log``
+no warning of ``check_setup`` (an      ``6_corners.log``
+unclocked flop, a port without a
+delay, a loop)
+no negative setup or hold slack, at    ``6_corners.log``
+WC and at BC, and a timed path in
+each case
+no DRC violation after detailed        ``5_route_drc.rpt`` and
+routing, with both counts equal        ``5_2_route.json``
+no setup, hold, maximum slew or        ``6_finish.rpt``
+maximum capacitance violation
+=====================================  ========================================
+
+A missing report or section, a line that does not parse and a timing log
+older than the routed database fail the check as well. The script also
+prints the size and utilization of the unit from the final report's cell
+type report and design area.
+
+Results
+-------
+
+Every unit below was laid out at full size in the default build, one at a
+time on a machine shared with a synthesis run and several simulator builds,
+with ``NUM_CORES=2`` under ``nice -n 15``. Cells are the final cells without
+fill and tap cells, so they include the flow's port, timing and clock
+buffers. The utilization is the final one of the final report. Slack is in ps
+and the run time is the wall time of ``make pnr``, synthesis included.
+
+================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
+Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold WC  Hold BC  DRC  Run time  Result
+================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
+``cu_early_arb``  392     0      0       74 %         +524      +810      +157     +118     0    9 min     pass
+``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    pass
+``cu_prefetch``   10,953  1,197  0       42 %         +486      +805      +20      +18      0    49 min    pass
+================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
+
+Each was run as ``make pnr CU_UNIT=<unit>``, on the RTL as it was before the
+review fixes of the same landing, so the ``cu_prefetch`` figures are those
+of the prefetcher that still kept its own copy of the final-seen bits. A
+layout of ``cu_csr`` was started and had not finished when these figures
+were recorded, and ``cu_ras`` was not run. The worst paths are:
+
+================  ===================================  ===================================
+Unit              Worst setup path (WC)                Worst hold path
+================  ===================================  ===================================
+``cu_early_arb``  ``fast_i`` through the choice into   ``fast_i`` to ``early_o`` through
+                  ``early_o``                          one gate (WC)
+``cu_recovery``   ``be_redirect_valid_i`` into         removal check from ``rst_ni`` at
+                  ``restart_o``                        the continuity register (WC)
+``cu_prefetch``   ``steer_ptr_i`` into ``ftq_idx_o``   ``ftq_trans_i`` into the candidate
+                                                       line register (WC)
+================  ===================================  ===================================
+
+The worst setup path of every unit so far runs from an input to an output,
+because only those paths carry both port delays. None of them comes close
+to the 1,062 ps that the constraints leave for it.
+
+The small arbiter reaches 74 % because the flow puts a buffer on each of its
+217 data ports, which more than doubles its 200 cells of logic. The recovery
+unit spent most of its time in detailed routing (46 minutes), while the
+machine was short of memory.
+
+Note that OpenSTA warns, when it reads the BC libraries, that the
+combinational arcs of the XOR, XNOR and half-adder cells of the BC library
+have no match in the WC library. We have not checked how it times those
+arcs at BC.
+
+Units not laid out
+------------------
+
+The large units (``cu_uc``, ``cu_uopq``, ``cu_ftq``, ``cu_icache``,
+``cu_tage``, ``cu_uc_fill`` and ``cu_pred``) have between 137,000 and
+463,000 cells each, and we would lay them out with a reduced set of sizes
+first. That set does not exist yet. Their sizes are package constants today
+(``localparam`` in ``cu_pkg`` and the unit packages, such as ``UcWays``,
+``BtbEntries`` and ``TageTableEntries``), and the units take no size
+parameters. Only the FTQ and micro-op queue depths can be changed, through
+the defines ``CU_FTQ_DEPTH`` and ``CU_UOPQ_DEPTH`` that the formal proofs
+use. A reduced build therefore needs the sizes turned into parameters or
+overridable defines first.
+
+The mid-sized units (``cu_decode``, ``cu_itlb`` and ``cu_predecode``) were
+not part of this round and were not run either.

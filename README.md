@@ -100,6 +100,7 @@ make formal      # SymbiYosys: queue order, squash and hand-off at small sizes
 make mutants     # the one-line mutants of dv/mutants/table.tsv
 make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)
 make synth-units # the same, unit by unit in parallel, then timed joined (not in CI)
+make pnr CU_UNIT=<unit>  # layout of one unit with the OpenROAD flow (not in CI, doc/layout.rst)
 ```
 
 The test programs are RV64GC assembly in `dv/tests/cases/`. Spike is not served
@@ -123,7 +124,7 @@ Each figure comes from one run of `make test` on main, seed as in
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 99.3% (783 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.22, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
-| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.1% of lines, 98.8% of branches, 206 of 207 cover points (1 missed, known issue) | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.1% of lines, 98.8% of branches, 211 of 212 cover points (1 missed, known issue) | `make coverage` |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
@@ -137,6 +138,13 @@ entries and 5 cycles at 8 entries (`doc/verification.rst`). `make mutants` runs 
 
 Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
+
+- A seed sweep outside CI (`SEEDS=100 dv/run_tests.sh`, `doc/verification.rst`,
+  "Seed sweep") found three seeds of `unit_uc` on which the fast path
+  allocates one micro-op too few for a block whose last instruction
+  straddles into the next window, a lost micro-op whose cause is not found,
+  and ten seeds of `uc_fencei` whose traffic never meets the case the test
+  expects. Each is a listed row of the test list.
 
 - One cover point of the plan is not hit (`make coverage`): a partial
   squash of the decode buffer. As the specification reads, it cannot

@@ -558,7 +558,12 @@ whose last instruction straddles into the next window. Its cause was not
 found. On ten seeds of ``uc_fencei`` no fence.i meets micro-op cache hits in
 flight, so the test's own expectation of that case fails. Every failing seed
 is a row of the list and a known issue. The sweep was not repeated on the RTL
-after the fixes.
+after the fixes. Note that ``unit_ras``, ``unit_uopq``, ``unit_ftq``,
+``unit_itlb``, ``unit_tage``, ``unit_ind`` and ``unit_pred_train`` ignore
+``+seed`` and gave the same log on every seed, and ``unit_icache`` gave two
+distinct logs, so their 100 runs repeated one or two stimuli and do not count
+as a sweep. The later seeds of ``uc_fencei`` (1030 to 1099) failed in the same
+way on 16 more seeds, which are not yet rows of the list.
 
 Coverage
 --------

@@ -288,7 +288,7 @@ def read_text(path):
 def prove_row(row, build, jobs, seconds):
     """Prove a row equivalent to the RTL: returns ("proved" or "not proved", how)."""
     deadline = time.monotonic() + seconds
-    work = os.path.join(build, "eqy", row["id"])
+    work = os.path.abspath(os.path.join(build, "eqy", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     text = mutated_text(os.path.join(ROOT, row["file"]), row)

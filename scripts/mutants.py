@@ -135,12 +135,17 @@ def draw(args):
     print(f"mutants: drew {len(new_rows)} rows")
 
 
+def same_statement(line, text):
+    """A line holds a row's text when they differ at most in spacing (Verible realigns)."""
+    return line.split() == text.split()
+
+
 def mutated_text(path, row):
     """The file's text with the row applied, or None when its line is gone."""
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or not same_statement(lines[index], row["old"]):
         return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -198,11 +203,11 @@ def run(args):
     test_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, cores // 2))
     futures = {}
     for row in rows:
-        if row["test"] == "eqy":
+        if row["test"] == "proof":
             futures[row["id"]] = proof_pool.submit(timed, prove_row, row, build, jobs,
                                                    args.proof_seconds)
     for row in rows:
-        if row["test"] != "eqy":
+        if row["test"] != "proof":
             futures[row["id"]] = test_pool.submit(timed, run_row, row, work, args.keep)
     results = [futures[row["id"]].result() for row in rows]
     proof_pool.shutdown()
@@ -239,9 +244,9 @@ def relocate(args):
         with open(os.path.join(ROOT, row["file"])) as handle:
             lines = [entry.strip() for entry in handle.read().split("\n")]
         index = int(row["line"]) - 1
-        if index < len(lines) and lines[index] == row["old"]:
+        if index < len(lines) and same_statement(lines[index], row["old"]):
             continue
-        hits = [i + 1 for i, entry in enumerate(lines) if entry == row["old"]]
+        hits = [i + 1 for i, entry in enumerate(lines) if same_statement(entry, row["old"])]
         if len(hits) == 1:
             row["line"] = str(hits[0])
             text[number] = "\t".join(row[c] for c in COLUMNS)
@@ -288,7 +293,7 @@ def read_text(path):
 def prove_row(row, build, jobs, seconds):
     """Prove a row equivalent to the RTL: returns ("proved" or "not proved", how)."""
     deadline = time.monotonic() + seconds
-    work = os.path.abspath(os.path.join(build, "eqy", row["id"]))
+    work = os.path.abspath(os.path.join(build, "proofs", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     text = mutated_text(os.path.join(ROOT, row["file"]), row)

@@ -226,6 +226,22 @@ number of cached micro-ops between the block start and the line's first
 instruction) places it there. Up to 17 micro-ops (``MaxBlockUops``) are
 selected, which covers 15 compressed instructions and an AMO at parcel 15.
 
+F1 also rebuilds the block's parcels from the lanes, each parcel from the low
+half of the instruction that starts there or the high half of a 32-bit one
+that starts just before it. Lines of one window never share a parcel, but
+span parcel 16 can belong to two lines: a line of the first window whose last
+instruction straddles into it, and a line of the second window that starts at
+its parcel 0 (the same bytes decoded from another entry). Parcel 16 is then
+taken from the straddle alone. A block that uses the second window's line is
+never covered (see "Coverage"), and that line's parcel can differ from the
+straddle's high half, because a compressed instruction is stored expanded and
+rebuilt from its class (a ``c.lw`` comes back as ``c.nop``). Merged, the two
+would change what F2 reads from the straddling instruction, such as bit 16 of
+a ``jal`` target, and with other bytes at parcel 16 the crack bit of an AMO.
+For example, with an AMO at parcel 15 of the first window and a line from
+parcel 0 in the second, the block ``[2, 14)`` allocates both halves of the
+AMO, and the block ``[2, 16)`` is not covered.
+
 F2 runs the same check as predecode (``cu_pdcheck``) on the rebuilt parcels.
 It finds the micro-op count, the first and exit PCs for the continuity check
 and the straddle into the next block, sets ``pred_taken`` and ``block_end``,

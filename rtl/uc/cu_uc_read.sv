@@ -229,14 +229,22 @@ module cu_uc_read
 
   // Block parcel q is the low half of the instruction that starts there, or the
   // high half of a full-size one that starts just before it.
+  //
+  // Span parcel 16 is the one parcel two hit lines can share, when a line of the
+  // first window straddles into it and a line of the second window starts there.
+  // We take the straddle's high half alone. No covered block uses the other line,
+  // and its parcel may not match the straddle's bytes (a compressed instruction
+  // is stored expanded), so merging it could change a jal target or a crack.
   always_comb begin
     for (int q = 0; q <= BlockParcels; q++) begin
       logic [UcPosWidth:0] at;
+      logic                straddled;
       at = (UcPosWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]) + (UcPosWidth + 1)'(q);
+      straddled = f1_first_straddles_q && (at == (UcPosWidth + 1)'(UcWindowParcels));
       parcels[q] = '0;
       for (int n = 0; n < Lanes; n++) begin
         if (lane_valid[n] && !lane_uop[n].crack_idx) begin
-          if ((UcPosWidth + 1)'(lane_pos[n]) == at) begin
+          if (!straddled && ((UcPosWidth + 1)'(lane_pos[n]) == at)) begin
             parcels[q] = parcels[q] |
                 (lane_uop[n].rvc ? rvc_parcel(lane_uop[n]) : lane_uop[n].insn[15:0]);
           end

@@ -524,7 +524,11 @@ line. A line that leaves the I-cache model gets a new version. Virtual pages
 map to scattered physical pages, among them page 0 and pages whose tags are
 all ones, and half of them have bit 47 set. Directed cases may fix the
 layout of a window (all compressed, all 32-bit, or 15 compressed
-instructions and an AMO at parcel 15).
+instructions and an AMO at parcel 15). The last of them runs after the random
+traffic, so it leaves every seed's stimulus as it was. It puts an AMO at
+parcel 15 in front of a window that holds its own line from parcel 0, in a
+low and a high window of two pages, and offers blocks that end at the straddle
+(a hit with both halves of the AMO) and one that reaches past it (a miss).
 
 The bench's fill unit reads the row through the fill port, places the window
 by the rules of :doc:`uop_fill` (chains, clashes, trimming, packing, least
@@ -769,16 +773,17 @@ reached at least 100 times. The seed is not used.
      - hit outputs of every offered block, at every parcel offset, across
        two windows and page ends, with the entry parcel; allocation, all 17
        lanes, end record and event of every fast-path block; cancel and
-       bounce of provisional blocks; chains, appends, clashes and least
-       recently used chains as the fill unit places them; owner and straddle
-       kills, fence.i and the enable bit, each against a write of the same
-       cycle; tag read answers, grant exclusion, the seven-cycle limit and
-       lookups lost to a grant; ``tags_ready_o`` from the read rows and the
-       hold copies, with a waiting block ready and hit from its hold copies,
-       a hold copy kept over a tag read and lost to a write of its row, and
-       no read for a lookup of the same window pair; ``touch_o``; reset
-       under traffic with lookups of window 0 and of an all-ones tag in the
-       first cycle after it
+       bounce of provisional blocks; a straddle from parcel 15 into a
+       window whose own line starts at parcel 0; chains, appends, clashes
+       and least recently used chains as the fill unit places them; owner
+       and straddle kills, fence.i and the enable bit, each against a write
+       of the same cycle; tag read answers, grant exclusion, the seven-cycle
+       limit and lookups lost to a grant; ``tags_ready_o`` from the read
+       rows and the hold copies, with a waiting block ready and hit from its
+       hold copies, a hold copy kept over a tag read and lost to a write of
+       its row, and no read for a lookup of the same window pair;
+       ``touch_o``; reset under traffic with lookups of window 0 and of an
+       all-ones tag in the first cycle after it
    * - ``unit_early_arb``
      - the winner and its fields against FTQ age for both, either and
        neither redirect valid, on both sides of an index wrap

@@ -2228,6 +2228,34 @@ module cu_tb_uc;
     settle();
   endtask
 
+  // An AMO at parcel 15 straddles into a window whose own line starts at parcel 0,
+  // a decode of the same parcel from another entry. Blocks that end at the
+  // straddle hit with the AMO's two micro-ops, and blocks that reach further miss.
+  // The windows lie outside the random traffic, so their bytes are the same for
+  // every seed.
+  task automatic directed_straddle_into_line();
+    int unsigned pages[2] = '{6, 7};
+    int unsigned wins [2] = '{8'h10, 8'h1b};
+    foreach (pages[i]) begin
+      foreach (wins[j]) begin
+        longint unsigned w = window_pa(pages[i], wins[j]);
+        set_layout(w, 2);
+        set_layout(w + 32, 1);
+        fill(w + 32, 0, 16);
+        fill(w, 0, 16);
+        if (lines_from(w + 32, 0) != 1)
+          fail("directed case straddle into a line: no line at parcel 0");
+        for (int s = 0; s < 16; s++) begin
+          look(make_block(pages[i], wins[j], s, 16 - s, 0), 0, 1,
+               "straddle into a line, ending there");
+        end
+        look(make_block(pages[i], wins[j], 4, 2, 1), 12, 1, "straddle into a line, provisional");
+        look(make_block(pages[i], wins[j], 2, 16, 0), 0, 0,
+             "straddle into a line, reaching past it");
+      end
+    end
+  endtask
+
   // lookups in the first cycle after reset, of physical window 0 and of a tag
   // of all ones, with a tag read in that cycle that must wait for the lookups
   function automatic void first_access();
@@ -2330,6 +2358,8 @@ module cu_tb_uc;
     ready_pct = 85;
     random_traffic(RandomCycles / 3);
     settle();
+    // after the random traffic, which it would otherwise shift
+    directed_straddle_into_line();
 
     check_cover("new chain", cov_new_chain);
     check_cover("append", cov_append);

@@ -38,6 +38,11 @@ done
 mapfile -t lines < <(grep -v '^\s*#' "$test_list" | grep -v '^\s*$')
 if [ -n "$only" ]; then
   mapfile -t lines < <(printf '%s\n' "${lines[@]}" | grep -E "^($only)\b")
+  if [ "${#lines[@]}" -eq 0 ] || [ -z "${lines[0]}" ]; then
+    echo "run_tests: no test of $test_list matches TESTS='$only'" >&2
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
 fi
 declare -A known=()
 if [ -f "$known_list" ]; then

@@ -302,3 +302,28 @@ below. They concern function rather than the clock.
      - ``unit_ftq`` (the port is checked every cycle), the FTQ properties
        ``PrefetchFinal`` and ``PrefetchLength`` in ``make formal``,
        ``perf_prefetch`` and ``prefetch_behind_miss``.
+   * - A block ended with an AMO at parcel 15 that straddled into the next
+       window, and that window held a line of its own from its parcel 0. The
+       fast path's parcel rebuild merged that line's first parcel into the
+       AMO's high half, the crack bit was lost, and the block allocated one
+       micro-op too few (seeds 1059, 1065 and 1084 of ``unit_uc``). With
+       real bytes the crack cannot flip, but a compressed instruction is
+       stored expanded, so the merge could still change a ``jal`` target
+       bit or the return hint of a ``jalr``.
+     - high
+     - When a line of the first window straddles, span parcel 16 is rebuilt
+       from the straddle's high half alone. No covered block uses the other
+       line. The choice uses F1 registers only, so the steer cycle is
+       unchanged.
+     - ``unit_uc`` (a directed straddle into a line at parcel 0, in a low
+       and a high window), ``unit_uc_s1059``, ``unit_uc_s1065`` and
+       ``unit_uc_s1084``.
+   * - The prefetcher's recent-line filter agrees with a copy whose ring is
+       turned by a slot only because the cache never takes a probe in the
+       cycle of an invalidation handshake. Found by the sequential proof of
+       mutant M50. Without the rule, a line just invalidated could be
+       remembered as probed, and one prefetch would be skipped.
+     - low
+     - None needed inside ``cu_ifu``, where the cache's conflict rule holds
+       and its assertion ``PrefetchYieldsToInval`` checks it.
+     - ``unit_icache`` and the assertion above.

@@ -16,13 +16,138 @@ fault with ``shuf`` from a fixed list of operators (``==`` and ``!=``, ``&&``
 and ``||``, ``1'b0`` and ``1'b1``, ``+`` and ``-``, a dropped ``!`` or ``~``,
 ``'0`` to ``'1``, ``>`` to ``>=`` and ``<`` to ``<=``). The table was
 committed before the first run. A row leaves the table only when it no longer
-builds or its line is gone, and later draws only add rows.
+builds or its line is gone, and later draws only add rows. A row whose test
+column reads ``proof`` is proved equivalent instead of run against a test.
+A line counts as the row's line when it holds the same text apart from
+spacing, because Verible realigns statements.
 
-``make mutants`` (``scripts/mutants.py run``) applies every CI row to its own
-copy, runs the named test through ``dv/run_tests.sh`` and reports each row as
-killed, survived or not built. The cycle watchdog of a test counts as a kill,
-a build error or a wall-clock time-out does not. It fails when any row that is
-not waived survives.
+``make mutants`` (``scripts/mutants.py run``) settles every CI row in one run.
+A row with a test is applied to its own copy of the repository, and the named
+test is run through ``dv/run_tests.sh``. A ``proof`` row is proved instead, by
+the same code as ``scripts/mutants.py prove``, in its own folder under
+``$BUILD/proofs``. The proofs start first, two at a time, and run beside the
+tests, which run four at a time on eight cores. A proof has 40 minutes of
+wall-clock time. A time-out, an undecided partition, a tool error or a crash
+of the script leaves the row not proved. The cycle watchdog of a test counts
+as a kill, a build error does not. A waived row still runs its test and is
+reported as killed or as survived (waived).
+
+The run prints one tab-separated line per row with the id, the unit, the
+outcome, the test, the seconds taken and the method or reason. Then it prints
+the count of each outcome (killed, proved, survived (waived), survived, not
+proved, not built, not run, line gone) and the waived rows of the table. It
+fails on any outcome other than killed, proved and survived (waived), and when
+the table holds more than two waived rows. No row is waived today.
+
+Proofs
+------
+
+``scripts/mutants.py prove ID`` proves one row in one of two ways, chosen by
+the row's id in the script. Most rows go to Yosys' equivalence passes and then
+to eqy, as described for M36 below. M15, M17, M50 and M59 are proved by a
+sequential miter instead, because their copies hold different register values
+in reachable states, or agree only under a rule of the module's environment.
+
+For a sequential proof, each copy of the module is elaborated and flattened on
+its own, every register is made an output with ``expose -dff``,
+``async2sync`` models the asynchronous reset, and ``miter -equiv`` drives both
+copies from the same inputs. A harness written by the script asserts reset in
+the first cycle and starts the registers without reset at equal values in both
+copies. After that the inputs are free. The harness asserts in every cycle
+that the copies agree on every output and every register, except for the
+registers a row names, for which the row gives an invariant, also as
+assertions. A row may assume a rule of the module's environment, and only one
+that the specification states. SBY proves all assertions together by
+1-induction with bitwuzla, so the invariant is proved with the rest and the
+proof holds for every cycle after reset. When the induction fails, a bounded
+search of 20 cycles from reset tells a real difference apart from an
+invariant that is too weak, and the row is not proved in either case.
+
+===  ===============  =====================================  =====================================  =====
+Row  Scope            Rule assumed                           Invariant                              Time
+===  ===============  =====================================  =====================================  =====
+M15  ``cu_itlb`` and  a walk response comes only for an      the harness's record of an open walk   110 s
+     ``cu_pmp``       accepted request not yet answered,     equals ``walk_wait_q``
+                      from its handshake cycle on, and
+                      never in reset
+M17  ``cu_itlb`` and  none                                   ``walk_owned_q`` is equal in both      113 s
+     ``cu_pmp``                                              copies, or no walk is requested or
+                                                             outstanding
+M50  ``cu_prefetch``  no probe is taken in a cycle with an   the mutant's ring of recently probed   38 s
+                      invalidation handshake                 lines is the gold ring turned by the
+                                                             pointers' distance, which is 0 or 7
+                                                             slots
+M59_ROW
+===  ===============  =====================================  =====================================  =====
+
+The times are those of ``scripts/mutants.py prove`` on the shared build
+machine with a load of about 15 on eight cores. Inside a mutant run, next to
+the M36 proof and a test, M17 took 409 seconds and M36 285 seconds.
+
+M15's rule is the walker's, from the interface specification (Clock, reset and
+build options, and Page walker) and from the ITLB's walk (ITLB and register
+unit, Lookup and walk), where the walker may answer in the handshake cycle or
+later. The walker shares the reset, so it does not answer in reset. Without the
+rule the copies differ one cycle after reset, which is the case the earlier
+waiver described.
+
+M17 was proved by eqy before. eqy now cuts ``cu_itlb`` into 8,300 partitions,
+and with two jobs on the loaded machine it proved them all in 36 minutes,
+close to the limit, so the row moved to the sequential proof.
+
+M50's rule is the cache's (Instruction cache, Invalidation and fence.i, and
+Conflict rules). An invalidation takes the probe port, and the probe waits a
+cycle. The proof needs this rule, and the search finds the copies apart four
+cycles after reset without it. After fence.i the gold ring writes its next
+probed line into slot 0 and the mutant into slot 7, and an invalidation in
+the same cycle is compared with the stale line each copy still holds in that
+slot. When it matches in one copy only, that copy forgets the line it has just
+probed, and the next walk over the line is dropped at the filter in the other
+copy alone (``ev_drop_o``). In ``cu_ifu`` the cache never takes a probe in an
+invalidation cycle, so the two rows agree there. The earlier waiver's argument
+(a turned ring holds the same lines) was therefore true only under this rule.
+
+M59_TEXT
+
+Each harness was also run against a change it must reject. Under M50's
+harness, the invalidation compare of the recent lines inverted (``==`` to
+``!=``) is found five cycles after reset. Under M15's harness, a
+``walk_outstanding`` that needs both a waiting walk and the handshake is found
+four cycles after reset.
+
+Rows that came back
+-------------------
+
+A reading of the table's history against the RTL found that seven rows had
+left it while their logic was still in the design. ``relocate`` compares
+whole lines, so a row whose statement had only been realigned (M19, M23) or
+rewritten around the same operator (M01, M06, M29, M32, M40) was reported as
+gone and dropped. All seven had been killed when they were last run, but
+their faults were no longer tested. Each came back as a new row with its
+original fault, on the line that now does the same job. No row was redrawn,
+and the old and new text of every row still in the table is the text it was
+drawn with.
+
+===  ====  ========  ============================================================  ==============
+New  Was   Unit      Line now                                                      Test
+===  ====  ========  ============================================================  ==============
+M53  M01   pred      the P3 stall for a push into a full return stack, which has  random_mixed_1
+                     gained the hold term in front
+M54  M06   hist      the return stack's live count (its free pointer was renamed) unit_ras
+M55  M19   icache    the valid bit of a new MSHR entry (realigned only)           random_mixed_1
+M56  M23   icache    the clear of a new MSHR entry (realigned only)               random_mixed_1
+M57  M29   decode    the decode buffer write enable, which no longer tests the    random_mixed_1
+                     instruction valid
+M58  M32   uc        the row compare of the offered block, now in the function   uc_k_copy
+                     ``is_row``, which the lookup and the hold copies share
+M59  M40   uc_fill   the empty test of the trimmed fill, now written as           see below
+                     ``trm_empty``
+===  ====  ========  ============================================================  ==============
+
+M07 and M08 (the return stack's rewind and its pre-freed operations) and M52
+(the NA4 match of ``cu_pmp``) stay out, because their logic is gone: the
+return stack holds a restart push until a commit frees an entry instead of
+rewinding, and the register unit stores an NA4 write as OFF.
 
 Results
 -------
@@ -39,28 +164,24 @@ M05  pred    a garbage second slot written into the BTB                   ``rand
                                                                           checks were added
 M09  hist    reset value of the history buffer (the folds go wrong)       ``unit_tage``
 M14  ftq     return address pushed on the committed stack                 ``unit_ftq``
-M15  itlb    walk response accepted with no walk outstanding              waived (see below)
+M15  itlb    walk response accepted with no walk outstanding              waived, now proved
 M16  itlb    sfence.vma removing entries it does not name                 ``unit_itlb``
-M17  itlb    reset value of a walk flag that is written before use        proved equivalent (eqy)
+M17  itlb    reset value of a walk flag that is written before use        proved equivalent
 M26  slow    continuity record after a partial squash                     ``unit_uopq``
 M27  slow    the second-half flag of a fault micro-op                     ``unit_predecode``
 M30  decode  destination of the second half of a cracked AMO              ``amo_17_uops``
 ===  ======  ===========================================================  ==========================
 
-M17 was proved equivalent with ``scripts/mutants.py prove M17``, which runs
-eqy on the module with and without the change. The script gives the SAT pass
-120 seconds a partition and hands what it cannot settle to abc pdr, an
-unbounded proof. After the ITLB moved its search to P1, the proof was run
-again on the new ``cu_itlb`` and proved the row equivalent. It takes about
-five minutes on eight cores and longer on a loaded machine, so CI does not
-repeat it.
+M17 was then proved equivalent by eqy on the module with and without the
+change, with 120 seconds of SAT a partition and abc pdr for the rest, and
+again after the ITLB moved its search to P1. CI did not repeat that proof.
+It is now a sequential proof that every mutant run repeats (see Proofs).
 
-One row is waived.
-
-* M15. The changed line only decides whether a walk response counts when no
-  walk is outstanding, and the interface forbids the walker to answer then,
-  so no legal stimulus can tell the two apart. eqy cannot prove it either,
-  because it does not know the walker's rule.
+M15 was waived. The changed line only decides whether a walk response counts
+when no walk is outstanding, and the interface forbids the walker to answer
+then, so no legal stimulus can tell the two apart. eqy could not prove it,
+because it does not know the walker's rule. The sequential proof states that
+rule as its one assumption.
 
 M03 was waived until the training-path bench ``unit_pred_train`` existed. That
 bench trains one block twice while both records wait in the update buffer and
@@ -98,7 +219,7 @@ M41  hist      reset value of a TAGE table's registered valid flag      killed b
                                                                         ``unit_tage_table``
 M47  pred      indirect table hold registers with the reset test        killed by ``unit_ind``
                inverted
-M50  prefetch  recent-line filter pointer after a full squash           waived, see below
+M50  prefetch  recent-line filter pointer after a full squash           waived, now proved
 ===  ========  =======================================================  ======================
 
 M36 casts the four start bits of the block to four bits instead of six before
@@ -125,20 +246,17 @@ For M36 the scope is ``cu_uc_read`` with its ``cu_pdcheck`` flattened in.
 The two elaborated netlists are identical apart from their source locations,
 so ``equiv_struct`` pairs every cell and ``equiv_simple`` proves all 16,196
 matched signals, with none left for ``equiv_induct``. The run took 4 minutes
-33 seconds on the loaded machine (4 minutes 23 seconds of CPU). The row's
-test column now reads ``eqy``, the mark that ``scripts/mutants.py run``
-takes for a row settled by ``prove``, although the deciding tool is Yosys
-rather than eqy, and the row is in CI. As for M17, CI does not repeat the
-proof. M17 and M50 were not proved again with the new script.
+33 seconds on the loaded machine (4 minutes 23 seconds of CPU). The row
+joined CI as proved, and every mutant run now repeats the proof.
 
-M50 is waived, the second of the two waivers allowed. The recent-line filter
+M50 was waived, the second of the two waivers allowed. The recent-line filter
 is a ring of eight slots that is cleared in the same branch that sets its
-insert pointer, and it is only ever searched as a set. A ring that starts
-one slot further on holds the same lines, so no port can tell the two apart.
-``scripts/mutants.py prove M50`` proved 128 of the 129 partitions equivalent
-and could not decide the pointer itself, because eqy does not find the
-rotation as an invariant, so the row stays waived and is not counted as
-proved.
+insert pointer, and it is only ever searched as a set, so a ring that starts
+one slot further on was taken to hold the same lines. eqy proved 128 of the
+129 partitions equivalent and could not decide the pointer itself, because
+it does not find the rotation as an invariant. The sequential proof found
+that the argument holds only under the cache's rule that a probe waits for
+an invalidation (see Proofs).
 
 Later, the decoders were restructured for timing and the fill unit's writer
 was split into more stages. The lines of M29 (a decode buffer write enable)

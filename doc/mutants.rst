@@ -42,10 +42,12 @@ the table holds more than two waived rows. No row is waived today.
 Proofs
 ------
 
-``scripts/mutants.py prove ID`` proves one row in one of two ways, chosen by
-the row's id in the script. Most rows go to Yosys' equivalence passes and then
-to eqy, as described for M36 below. M15, M17, M50 and M59 are proved by a
-sequential miter instead, because their copies hold different register values
+``scripts/mutants.py prove ID`` proves one row in one of three ways. A row
+with a harness of its own under ``dv/formal/mutants/<id>`` runs that harness
+(M59). The rows named in the script's table of sequential proofs (M15, M17
+and M50) get a sequential miter that the script writes. Every other row goes
+to Yosys' equivalence passes and then to eqy, as described for M36 below. The
+sequential proofs are needed where the copies hold different register values
 in reachable states, or agree only under a rule of the module's environment.
 
 For a sequential proof, each copy of the module is elaborated and flattened on
@@ -77,7 +79,6 @@ M50  ``cu_prefetch``  no probe is taken in a cycle with an   the mutant's ring o
                       invalidation handshake                 lines is the gold ring turned by the
                                                              pointers' distance, which is 0 or 7
                                                              slots
-M59_ROW
 ===  ===============  =====================================  =====================================  =====
 
 The times are those of ``scripts/mutants.py prove`` on the shared build
@@ -107,7 +108,31 @@ copy alone (``ev_drop_o``). In ``cu_ifu`` the cache never takes a probe in an
 invalidation cycle, so the two rows agree there. The earlier waiver's argument
 (a turned ring holds the same lines) was therefore true only under this rule.
 
-M59_TEXT
+M59 changes the test that decides whether anything of a fill is left after
+the trim, from ``trm_lo < trm_hi`` to ``trm_lo <= trm_hi``. The two differ
+only when the ends of the trimmed fill meet with no kept line across them,
+and the rules on the writer's inputs never allow that. Its harness
+(``dv/formal/mutants/m59/run.sh``) applies the row to a copy of
+``cu_uc_fill_write`` and runs SymbiYosys on the writer and the copy side by
+side with the same inputs, reset in the first cycle and the same power-up
+value in every register. Every output must match in every cycle, and the line
+write fields whenever a write is requested. The inputs are free except for
+five rules. The tag response comes in the cycle after a grant
+(``ResponseAfterGrant``). A window has at most three lines
+(``AtMostThreeLines``), and they never overlap (``ReadLinesDisjoint``). These
+three are the writer's own assertions on its inputs. Every line holds at least
+one instruction (the tag fields in Micro-op cache, "Organization"), and every
+closed window holds at least one instruction, which follows from the scan in
+Micro-op cache fill, "The scan", although no document states the comparison
+itself. The proof is by induction over one step with smtbmc and bitwuzla, so
+it is unbounded, and it proves as assertions the invariants the induction
+needs: both copies hold the same value in every register, and each stage of
+the writer keeps these facts about its window and lines. Three covers show
+that the rules still let kept chains trim both ends of a fill, cover a fill
+whole and let a line write through. It took 92 seconds on the loaded machine.
+The proof fails without the rule on windows or the rule on lines, and it also
+fails for a copy whose line drops the check for a kept chain inside the fill
+(runs by hand, not kept).
 
 Each harness was also run against a change it must reject. Under M50's
 harness, the invalidation compare of the recent lines inverted (``==`` to
@@ -119,30 +144,32 @@ Rows that came back
 -------------------
 
 A reading of the table's history against the RTL found that seven rows had
-left it while their logic was still in the design. ``relocate`` compares
-whole lines, so a row whose statement had only been realigned (M19, M23) or
+left it while their logic was still in the design. ``relocate`` compared
+whole lines then (it now ignores spacing), so a row whose statement had only been realigned (M19, M23) or
 rewritten around the same operator (M01, M06, M29, M32, M40) was reported as
 gone and dropped. All seven had been killed when they were last run, but
 their faults were no longer tested. Each came back as a new row with its
-original fault, on the line that now does the same job. No row was redrawn,
+original fault, on the line that now does the same job, and was run against
+the test of the row it replaces. Six were killed. M59 survived
+``unit_uc_fill`` and is proved equivalent (see Proofs). No row was redrawn,
 and the old and new text of every row still in the table is the text it was
 drawn with.
 
-===  ====  ========  ============================================================  ==============
-New  Was   Unit      Line now                                                      Test
-===  ====  ========  ============================================================  ==============
-M53  M01   pred      the P3 stall for a push into a full return stack, which has  random_mixed_1
-                     gained the hold term in front
-M54  M06   hist      the return stack's live count (its free pointer was renamed) unit_ras
-M55  M19   icache    the valid bit of a new MSHR entry (realigned only)           random_mixed_1
-M56  M23   icache    the clear of a new MSHR entry (realigned only)               random_mixed_1
-M57  M29   decode    the decode buffer write enable, which no longer tests the    random_mixed_1
-                     instruction valid
-M58  M32   uc        the row compare of the offered block, now in the function   uc_k_copy
-                     ``is_row``, which the lookup and the hold copies share
-M59  M40   uc_fill   the empty test of the trimmed fill, now written as           see below
-                     ``trm_empty``
-===  ====  ========  ============================================================  ==============
+===  ===  =======  ============================================================  ==============
+New  Was  Unit     Line now                                                      Test
+===  ===  =======  ============================================================  ==============
+M53  M01  pred     the P3 stall for a push into a full return stack, which has   random_mixed_1
+                   gained the hold term in front
+M54  M06  hist     the return stack's live count (its free pointer was renamed)  unit_ras
+M55  M19  icache   the valid bit of a new MSHR entry (realigned only)            random_mixed_1
+M56  M23  icache   the clear of a new MSHR entry (realigned only)                random_mixed_1
+M57  M29  decode   the decode buffer write enable, which no longer tests the     random_mixed_1
+                   instruction valid
+M58  M32  uc       the row compare of the offered block, now in the function     uc_k_copy
+                   ``is_row``, which the lookup and the hold copies share
+M59  M40  uc_fill  the empty test of the trimmed fill, now written as            proof
+                   ``trm_empty``
+===  ===  =======  ============================================================  ==============
 
 M07 and M08 (the return stack's rewind and its pre-freed operations) and M52
 (the NA4 match of ``cu_pmp``) stay out, because their logic is gone: the

@@ -299,6 +299,17 @@ def prove_row(row, build, jobs, seconds):
     text = mutated_text(os.path.join(ROOT, row["file"]), row)
     if text is None:
         return "not proved", "line gone"
+    # a row with a harness of its own under dv/formal/mutants runs that instead
+    harness = os.path.join(ROOT, "dv", "formal", "mutants", row["id"].lower(), "run.sh")
+    if os.path.exists(harness):
+        env = dict(os.environ, TMPDIR="/tmp", BUILD=work, FORMAL_TIMEOUT=str(seconds))
+        code = call([harness], ROOT, deadline, os.path.join(work, "harness.out"), env)
+        log = read_text(os.path.join(work, "harness.out"))
+        if code is None:
+            return "not proved", f"time-out after {seconds} s in {harness[len(ROOT) + 1:]}"
+        if code == 0 and f"{row['id']} proved equivalent" in log:
+            return "proved", f"own harness, {log.strip().splitlines()[-1]}"
+        return "not proved", f"own harness returned {code}"
     top = re.search(r"^module\s+(\w+)", text, re.M).group(1)
     shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gold.sv"))
     with open(os.path.join(work, "gate.sv"), "w") as handle:

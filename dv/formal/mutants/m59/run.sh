@@ -4,7 +4,12 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../../.." && pwd)"
 cd "$root"
-out="$root/${BUILD:-build}/formal/mutants/m59"
+build="${BUILD:-build}"
+case "$build" in
+  /*) ;;
+  *) build="$root/$build" ;;
+esac
+out="$build/formal/mutants/m59"
 limit=${FORMAL_TIMEOUT:-1200}
 export TMPDIR=/tmp
 

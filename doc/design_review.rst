@@ -327,3 +327,12 @@ below. They concern function rather than the clock.
      - None needed inside ``cu_ifu``, where the cache's conflict rule holds
        and its assertion ``PrefetchYieldsToInval`` checks it.
      - ``unit_icache`` and the assertion above.
+   * - After a fill of three lines the fill writer's line index moved one
+       past the last line, so its idle read of the line array (the write
+       port's line fields and ``read_ptr_o``) left the array while
+       ``wr_valid_o`` was low. Nothing used those fields then. Found by the
+       proof of mutant M59.
+     - low
+     - The index stays on the last line after the last grant.
+     - ``unit_uc_fill`` and the M59 proof, which compares the write fields
+       whenever a write is requested.

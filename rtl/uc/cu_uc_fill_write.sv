@@ -601,7 +601,8 @@ module cu_uc_fill_write
         write_idx_q  <= '0;
       end else begin
         write_inv_q <= 1'b0;
-        if (write_grant) write_idx_q <= write_idx_q + 1'b1;
+        // the index stays on the last line, so the idle line read stays in range
+        if (write_grant && !write_last) write_idx_q <= write_idx_q + 1'b1;
         // a kill, fence.i or disable withdraws the remaining lines
         if ((write_grant && write_last) || flush_i || (write_busy_q && killed(
                 write_window_q

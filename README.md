@@ -131,8 +131,11 @@ random traffic, checked against the reference model, and the assertion-macro
 check, with coverage collected in the same run. `make formal` proves the
 FTQ's steer, hold and pointer properties unbounded and checks the micro-op
 queue's order, squash and delivery properties to a depth of 4 cycles at 32
-entries and 5 cycles at 8 entries (`doc/verification.rst`). `make mutants` runs the mutant rows marked for CI in
-`dv/mutants/table.tsv` (`doc/mutants.rst`).
+entries and 5 cycles at 8 entries (`doc/verification.rst`). `make mutants` settles every row of
+`dv/mutants/table.tsv` (`doc/mutants.rst`): it runs each row's test on its own
+mutated copy, repeats the equivalence proof of each `proof` row, prints one
+line per row and the count of each outcome, and fails on any survivor. No
+row is waived.
 
 ## Known issues
 
@@ -168,9 +171,10 @@ Every failing test and missed cover point is listed in
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.
-- Mutants M15 and M50 are waived with their reasons in `doc/mutants.rst`.
-  M17 (eqy) and M36 (Yosys equivalence passes on `cu_uc_read`) were proved
-  equivalent with `scripts/mutants.py prove` outside CI.
+- Mutants M15, M50 and M59 are proved equivalent only under rules of their
+  module's environment that the specification states (the walker's response
+  rule, the cache's probe rule, and the fill writer's input rules), not for
+  any input (`doc/mutants.rst`, "Proofs").
 
 ## Layout
 

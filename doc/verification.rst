@@ -884,8 +884,9 @@ Test                            Checks
 ``uc_switch_redirect``          the same loop with injected redirects, stalls and
                                 short redirect delays; ``switch_redirect``
 ``uc_no_uop_cache_switch``      the same loop in the ``no_uop_cache`` build
-``uc_fencei``                   ``fence.i`` in another line after a loop that runs
-                                from the micro-op cache, and injected ``fence.i``;
+``uc_fencei``                   ``fence.i`` as the last instruction of a block
+                                whose next block is a loop of one window held in
+                                the micro-op cache, and injected ``fence.i``;
                                 inclusion, ``fencei_in_flight``
 ``uc_kill_inval``               invalidations of the line that holds both windows
                                 of a resident loop; inclusion, ``kill_both``

@@ -9,10 +9,11 @@ slow path, the micro-op cache, its fill unit, the predictor's training
 path and the early redirect arbiter. Each bench sits in
 ``dv/unit/<unit>/cu_tb_<unit>.sv`` with top module ``cu_tb_<unit>``. It drives the unit's ports from the specification alone and
 compares every output with its own model of the unit, cycle by cycle. Every
-bench starts with directed cases, then runs random traffic on a fixed seed
-with random back-pressure, resets in the middle of that traffic and sends an
-access in the first cycle after the reset. A cycle watchdog ends a bench that
-hangs. A bench prints ``TEST PASSED`` at the end and stops with ``$fatal`` at
+bench starts with directed cases, then runs random traffic with random
+back-pressure, resets in the middle of that traffic and sends an access in
+the first cycle after the reset. The random choices are seeded from
+``+seed``, and a bench run without it takes the seed of its row in the test
+list. A cycle watchdog ends a bench that hangs. A bench prints ``TEST PASSED`` at the end and stops with ``$fatal`` at
 the first mismatch.
 
 The runner builds them as tests named ``unit_<unit>``. To run one on its own::
@@ -398,8 +399,9 @@ rewritten, and a decrement that stops at 0. Two ways with one tag must give
 the lower way, and once that way is replaced the tag must miss, which shows
 that the lookup cleared the higher copy.
 
-Random traffic runs in three phases on the seeds 101, 202 and 303, first
-with P2 stalling 30% of the cycles and then 70%. Between the two halves of
+Random traffic runs in three phases, each seeded again with one, two and
+three times the run's seed (101, 202 and 303 in the test list), first with
+P2 stalling 30% of the cycles and then 70%. Between the two halves of
 each phase the bench resets in the middle of a cycle in which P2 holds a
 hit, and for one to three cycles in reset drives writes to way 0 of that
 set, counter changes and lookups. ``hit_o`` must stay low in reset. After

@@ -2,7 +2,7 @@
 module cu_tb_ftq;
   import cu_pkg::*;
 
-  localparam int unsigned Seed = 32'd37;
+  localparam int unsigned DefaultSeed = 32'd37;
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -720,7 +720,10 @@ module cu_tb_ftq;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     idle();
     do_reset();
 

@@ -2,7 +2,7 @@
 module cu_tb_icache;
   import cu_pkg::*;
 
-  localparam int unsigned Seed = 32'd41;
+  localparam int unsigned DefaultSeed = 32'd41;
   localparam int unsigned RandomRequests = 3000;
   localparam int unsigned WatchdogCycles = 400000;
   // cycles a single request may take before we call the cache stuck
@@ -1064,7 +1064,10 @@ module cu_tb_icache;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     for (int t = 0; t < PoolTags; t++) pool_tag[t] = {$urandom(), $urandom()} & ~line_t'(0) >> 1;
     // two lines of the pool answer with an AXI error
     err_line[line_of(pool_addr(7, 1))]  = 1;

@@ -5,7 +5,7 @@ module cu_tb_ind;
 
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned PhaseCycles = 15000;
-  localparam int unsigned PhaseSeeds[3] = '{32'd101, 32'd202, 32'd303};
+  localparam int unsigned DefaultSeed = 32'd101;
   localparam int unsigned StartPool = 6;
   localparam int unsigned HotSets = 6;
   localparam int unsigned ContextsPerHotSet = 7;
@@ -863,7 +863,10 @@ module cu_tb_ind;
   endtask
 
   initial begin
-    void'($urandom(PhaseSeeds[0]));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     for (int i = 0; i < StartPool; i++) begin
       start_pool[i] = {$urandom(), $urandom()};
       start_pool[i][0] = 1'b0;
@@ -893,8 +896,9 @@ module cu_tb_ind;
     case_meet();
     case_replacement();
     case_duplicates();
+    // each phase starts from its own seed, a multiple of the bench's
     for (int i = 0; i < 3; i++) begin
-      void'($urandom(PhaseSeeds[i]));
+      void'($urandom(seed * (i + 1)));
       random_phase(PhaseCycles / 2, 30);
       case_reset_in_traffic(1 + i);
       random_phase(PhaseCycles / 2, 70);

@@ -2,7 +2,7 @@
 module cu_tb_itlb;
   import cu_pkg::*;
 
-  localparam int unsigned Seed = 32'd53;
+  localparam int unsigned DefaultSeed = 32'd53;
   localparam int unsigned RandomRequests = 8000;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RequestTimeout = 500;
@@ -1013,7 +1013,10 @@ module cu_tb_itlb;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     for (int i = 0; i < 8; i++) region_base[i] = {$urandom(), $urandom()};
     idle();
     set_mode(SatpSv39, 16'h1, PrivS);

@@ -3,7 +3,7 @@ module cu_tb_pred_train;
   import cu_pkg::*;
   import cu_pred_pkg::*;
 
-  localparam int unsigned Seed = 32'd61;
+  localparam int unsigned DefaultSeed = 32'd61;
   localparam int unsigned RandomPhases = 1600;
   // a reset and new planted entries every so many phases, new code more often
   localparam int unsigned ResetEvery = 80;
@@ -1013,7 +1013,10 @@ module cu_tb_pred_train;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     idle_inputs();
     make_pool();
     foreach (chk_change_of[i]) chk_change_of[i] = 0;

@@ -2,7 +2,7 @@
 module cu_tb_ras;
   import cu_pkg::*;
 
-  localparam int unsigned Seed = 32'd11;
+  localparam int unsigned DefaultSeed = 32'd11;
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -597,7 +597,10 @@ module cu_tb_ras;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     idle();
     case_first_cycle();
     case_depth_rules();

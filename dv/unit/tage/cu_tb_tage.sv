@@ -2,7 +2,7 @@
 module cu_tb_tage;
   import cu_pkg::*;
 
-  localparam int unsigned Seed = 32'd29;
+  localparam int unsigned DefaultSeed = 32'd29;
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned WrongPathBits = 96;
@@ -1199,16 +1199,12 @@ module cu_tb_tage;
     end
   endtask
 
-  // Slot 0 predicted not taken went taken, with no tagged provider and only
-  // table t free, so the record allocates in t. The fields are fixed, so a
-  // repeated record writes the same RAM words. The base counter is already
-  // taken and saturated, so a copy that the ring brings up to date writes the
-  // same words as the first.
-  function automatic train_t alloc_record(logic [VaddrWidth-1:0] start, int t);
+  // A full block whose only slot, a conditional branch in slot 0, was
+  // predicted not taken and went taken, with zero metadata
+  function automatic train_t slot0_taken_record(logic [VaddrWidth-1:0] start, hist_ckpt_t hist);
     train_t r = rand_train();
-    plan_t  p;
     r.entry.start = start;
-    r.entry.hist = '0;
+    r.entry.hist = hist;
     r.entry.len = BlockLenWidth'(BlockParcels);
     r.entry.slots = '0;
     r.entry.slots[0].valid = 1'b1;
@@ -1216,12 +1212,23 @@ module cu_tb_tage;
     r.entry.taken = 1'b0;
     r.entry.taken_slot = 1'b0;
     r.entry.meta = '0;
-    r.entry.meta.bim_ctr[0] = 2'd3;
-    r.entry.meta.tage.free = TageTables'(1 << t);
     r.entry.resolve = '0;
     r.entry.resolve.valid = 1'b1;
     r.entry.resolve.br_type = BrCond;
     r.entry.resolve.taken = 1'b1;
+    return r;
+  endfunction
+
+  // Slot 0 predicted not taken went taken, with no tagged provider and only
+  // table t free, so the record allocates in t. The fields are fixed, so a
+  // repeated record writes the same RAM words. The base counter is already
+  // taken and saturated, so a copy that the ring brings up to date writes the
+  // same words as the first.
+  function automatic train_t alloc_record(logic [VaddrWidth-1:0] start, int t);
+    train_t r = slot0_taken_record(start, '0);
+    plan_t  p;
+    r.entry.meta.bim_ctr[0] = 2'd3;
+    r.entry.meta.tage.free = TageTables'(1 << t);
     p = model_plan(r.entry);
     if (p.alloc_table != t)
       $fatal(1, "bench: allocation record for table %0d goes to %0d", t, p.alloc_table);
@@ -1347,23 +1354,10 @@ module cu_tb_tage;
   // A block that P3 found in a tagged table, whose slot 0 was predicted not
   // taken on the alternate's word and went taken, so the provider was right
   function automatic train_t taken_record(pred_t p);
-    train_t r = rand_train();
-    r.entry.start = p.start;
-    r.entry.hist = p.hist;
-    r.entry.len = BlockLenWidth'(BlockParcels);
-    r.entry.slots = '0;
-    r.entry.slots[0].valid = 1'b1;
-    r.entry.slots[0].br_type = BrCond;
-    r.entry.taken = 1'b0;
-    r.entry.taken_slot = 1'b0;
-    r.entry.meta = '0;
+    train_t r = slot0_taken_record(p.start, p.hist);
     r.entry.meta.bim_ctr = p.bim_known ? p.bim : '0;
     r.entry.meta.tage = p.meta;
     r.entry.meta.tage.alt_taken = '0;
-    r.entry.resolve = '0;
-    r.entry.resolve.valid = 1'b1;
-    r.entry.resolve.br_type = BrCond;
-    r.entry.resolve.taken = 1'b1;
     return r;
   endfunction
 
@@ -1505,7 +1499,10 @@ module cu_tb_tage;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     for (int i = 0; i < StartPool; i++) begin
       start_pool[i] = {$urandom(), $urandom()};
       start_pool[i][0] = 1'b0;

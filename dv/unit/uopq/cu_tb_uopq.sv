@@ -2,7 +2,7 @@
 module cu_tb_uopq;
   import cu_pkg::*;
 
-  localparam int unsigned Seed = 32'd23;
+  localparam int unsigned DefaultSeed = 32'd23;
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned EvUopsWidth = $clog2(DeliverWidth + 1);
@@ -566,7 +566,10 @@ module cu_tb_uopq;
   endtask
 
   initial begin
-    void'($urandom(Seed));
+    int unsigned seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     idle();
     $display("%0t case_first_cycle", $time);
     case_first_cycle();

@@ -119,7 +119,8 @@ a response cycle. Two pool lines answer with an AXI error, and their halves
 must come back with the error flag.
 
 Lines come from a pool of eight tags in each of the 64 sets, so nothing is
-evicted while the pool is in use. A request whose lines the bench saw
+evicted while the pool is in use. A request or FTQ block that crosses a page
+continues on a page of the pool. A request whose lines the bench saw
 delivered, with no invalidation or fence.i since, must be answered in the next
 cycle. The last phase uses more tags than ways and drops this check.
 
@@ -133,7 +134,8 @@ probe and prefetch read against its own view: no read for a line it knows to
 be resident or outstanding, no probe of a line that a faulting page or a PMP
 bit excludes, no probe in an invalidation cycle, and no line probed twice
 within eight probes unless a squash with ``all``, a disable, fence.i or an
-invalidation of that line came between.
+invalidation of that line came between. An invalidated line still counts as
+one of the eight.
 Directed cases count the reads: none for present, in-flight or recently
 probed lines, two for a block over two lines, twelve and no more while
 responses are held, after which four demand misses still go out. An

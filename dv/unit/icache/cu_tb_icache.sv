@@ -335,6 +335,8 @@ module cu_tb_icache;
   } pf_final_t;
 
   line_t probe_history[$];
+  // an invalidated line keeps its place among the last probes, marked cleared
+  bit probe_cleared[$];
   bit pf_forbidden[line_t];
   pf_block_t pf_enq_wait[$];
   pf_final_t pf_finals[$];
@@ -355,6 +357,7 @@ module cu_tb_icache;
     pf_enq_wait.delete();
     pf_finals.delete();
     probe_history.delete();
+    probe_cleared.delete();
   endfunction
 
   // A block of len parcels at a physical address, with its translation. The
@@ -368,7 +371,9 @@ module cu_tb_icache;
     t.ppn0 = pa[PaddrWidth-1:PageOffsetWidth];
     t.fault0 = fault ? FaultPage : FaultNone;
     t.crosses = 32'(pa[11:0]) + 2 * BlockParcels + ParcelBytes > 4096;
-    if (t.crosses) t.ppn1 = t.ppn0 + 1'b1;
+    // The second page is a pool page, as for a demand request. The next page
+    // up would put a line outside the pool into set 0 and evict a pool line.
+    if (t.crosses) t.ppn1 = pool_tag[0][LineAddrWidth-1:IcacheSetWidth];
     t.pmp_deny0 = deny0;
     t.pmp_deny1 = deny1;
     b.offset = pa[PageOffsetWidth-1:0];
@@ -378,7 +383,7 @@ module cu_tb_icache;
     pf_enq_wait.push_back(b);
     // lines that the translation forbids are never probed
     if (fault || deny0) pf_forbidden[line_of(pa)] = 1;
-    if (fault || deny1) pf_forbidden[line_of(pa)+1] = 1;
+    if (fault || deny1) pf_forbidden[t.crosses ? {t.ppn1, IcacheSetWidth'(0)} : line_of(pa)+1] = 1;
     return 1;
   endfunction
 
@@ -457,12 +462,16 @@ module cu_tb_icache;
     if (pf_valid_i && pf_ready_o) begin
       line_t line = pf_line_i;
       for (int i = 0; i < probe_history.size(); i++) begin
-        if (probe_history[i] == line)
+        if (probe_history[i] == line && !probe_cleared[i])
           $fatal(1, "line %h probed again within %0d probes (cycle %0d)", line, RecentLines, cycle);
       end
       if (pf_forbidden.exists(line)) $fatal(1, "forbidden line %h probed (cycle %0d)", line, cycle);
       probe_history.push_back(line);
-      if (probe_history.size() > RecentLines) void'(probe_history.pop_front());
+      probe_cleared.push_back(1'b0);
+      if (probe_history.size() > RecentLines) begin
+        void'(probe_history.pop_front());
+        void'(probe_cleared.pop_front());
+      end
       pf_probes++;
       if (pf_issue_o) begin
         if (track_resident && resident.exists(line))
@@ -476,11 +485,12 @@ module cu_tb_icache;
       $fatal(1, "issue without a probe (cycle %0d)", cycle);
     if (pf_valid_i && inval_valid_i && pf_ready_o)
       $fatal(1, "probe taken in an invalidation cycle (cycle %0d)", cycle);
-    if ((pf_squash.valid && pf_squash.all) || !pf_enable || fencei_i) probe_history.delete();
+    if ((pf_squash.valid && pf_squash.all) || !pf_enable || fencei_i) begin
+      probe_history.delete();
+      probe_cleared.delete();
+    end
     if (inval_valid_i && inval_ready_o) begin
-      for (int i = probe_history.size() - 1; i >= 0; i--) begin
-        if (probe_history[i] == line_of(inval_addr_i)) probe_history.delete(i);
-      end
+      foreach (probe_history[i]) if (probe_history[i] == line_of(inval_addr_i)) probe_cleared[i] = 1'b1;
     end
   endfunction
 

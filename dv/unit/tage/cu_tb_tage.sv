@@ -1257,7 +1257,19 @@ module cu_tb_tage;
     localparam int Starts = 4;
     stim_t s;
     logic [VaddrWidth-1:0] starts[Starts];
-    for (int n = 0; n < Starts; n++) starts[n] = start_pool[n];
+    int found = 0;
+    // On that history every table indexes a start alike, so the starts must
+    // differ in index, or one would take the other's entries.
+    for (int i = 0; i < StartPool && found < Starts; i++) begin
+      bit clash = 0;
+      for (int n = 0; n < found; n++)
+      if (tagged_idx(0, start_pool[i], '0) == tagged_idx(0, starts[n], '0)) clash = 1;
+      if (!clash) begin
+        starts[found] = start_pool[i];
+        found++;
+      end
+    end
+    if (found < Starts) $fatal(1, "bench: no %0d starts with distinct indexes", Starts);
     do_reset(2);
 
     // read port idle, only records taken and written, history and checks compared

@@ -530,40 +530,95 @@ Seed sweep
 Every test of the list runs on one fixed seed in CI. Outside CI the runner
 repeats the selected tests on further seeds, for example::
 
-   SEEDS=100 SEED_BASE=1000 JOBS=3 TESTS='random_.*|unit_.*' dv/run_tests.sh
+   SEEDS=100 SEED_BASE=1000 JOBS=1 TESTS='unit_ras' dv/run_tests.sh
 
-Each run replaces ``+seed`` (and ``+verilator+seed+`` where the row sets it)
-with the sweep's seed and logs to ``build/tb/sweep/<test>/<seed>.log``. A
-failing seed is kept as a row ``<test>_s<seed>`` of the list and as a known
-issue until its cause is fixed. A row ``unit_<bench>_s<seed>`` runs the bench
-``unit_<bench>``.
+Each run replaces ``+seed`` and ``+verilator+seed+`` with the sweep's seed and
+logs to ``build/tb/sweep/<test>/<seed>.log``. A failing seed is kept as a row
+``<test>_s<seed>`` of the list and as a known issue until its cause is fixed.
+A row ``unit_<bench>_s<seed>`` runs the bench ``unit_<bench>``.
 
-The sweep below ran on the RTL as it was before the review fixes of the same
-landing (the reset ready, the fill choice, the PMP legalization, the TAGE
-training and the prefetcher read port), with the testbench of that time.
+The last sweeps ran on the RTL of commit ``314aa9b``, which has the review
+fixes of this landing (the reset ready, the fill choice, the PMP
+legalization, the TAGE training and the prefetcher read port). Every unit
+bench of the table reads ``+seed``, and ``uc_fencei`` runs the program
+given in the tests of "Fast path and prediction".
 
-==========================================  ==========  =================  ======
-Tests                                       Seeds       Runs passed        Failed
-==========================================  ==========  =================  ======
-the nine ``random_*`` tests                 1000-1099   900 of 900         0
-the 12 unit benches other than ``unit_uc``  1000-1099   1,200 of 1,200     0
-``unit_uc``                                 1000-1099   97 of 100          3
-``uc_fencei``                               1000-1027   18 of 28           10
-14 other tests with random traffic          1000-1027   392 of 392         0
-==========================================  ==========  =================  ======
+=====================  ==========  ===========  ======
+Test                   Seeds       Runs passed  Failed
+=====================  ==========  ===========  ======
+``unit_ras``           1000-1099   100 of 100   0
+``unit_uopq``          1000-1099   100 of 100   0
+``unit_ftq``           1000-1099   100 of 100   0
+``unit_itlb``          1000-1099   100 of 100   0
+``unit_tage``          1000-1099   100 of 100   0
+``unit_ind``           1000-1099   100 of 100   0
+``unit_pred_train``    1000-1099   100 of 100   0
+``unit_icache``        1000-1099   98 of 100    2
+``uc_fencei``          1000-1099   100 of 100   0
+=====================  ==========  ===========  ======
 
-The three ``unit_uc`` seeds (1059, 1065 and 1084) fail on the same check:
-the fast path allocates one micro-op fewer than the bench's model for a block
-whose last instruction straddles into the next window. Its cause was not
-found. On ten seeds of ``uc_fencei`` no fence.i meets micro-op cache hits in
-flight, so the test's own expectation of that case fails. Every failing seed
-is a row of the list and a known issue. The sweep was not repeated on the RTL
-after the fixes. Note that ``unit_ras``, ``unit_uopq``, ``unit_ftq``,
-``unit_itlb``, ``unit_tage``, ``unit_ind`` and ``unit_pred_train`` ignore
-``+seed`` and gave the same log on every seed, and ``unit_icache`` gave two
-distinct logs, so their 100 runs repeated one or two stimuli and do not count
-as a sweep. The later seeds of ``uc_fencei`` (1030 to 1099) failed in the same
-way on 16 more seeds, which are not yet rows of the list.
+The 100 logs of each of the eight benches all differ once the line that
+names the seed is left out. On the seed of its row a bench draws the random values it drew
+before it read ``+seed``. For ``unit_ras``, ``unit_uopq`` and ``unit_ftq``
+the log of that seed was compared with the old bench's and is the same apart
+from that line. The fixes to ``unit_icache`` and ``unit_tage`` described
+next came before the runs of the table.
+
+``unit_icache`` first failed on 29 of the seeds 1000 to 1080, where that
+sweep was stopped, 22 times on the probe check and seven times on residency.
+Two of the bench's models were at fault. A prefetched block that crossed a
+page went on to the next page up, outside the pool, so set 0 could evict a
+pool line that the bench still held resident. And an invalidated line was
+dropped from the bench's list of the last eight probes, which then reached
+back past eight probes. With both fixed, seeds 1008 and 1074 still fail. On
+both the prefetcher probes a line again while it is the oldest of the last
+eight probed lines, with no squash with ``all``, fence.i, disable or
+invalidation of it in between, which the filter of :doc:`icache` does not
+allow. The line was present, so no read went out. Both seeds are rows of the
+list and known issues. Their rows set ``+verilator+seed+`` as well, because
+the bench's log also depends on the random initial values: seed 1008 passes
+with the ``+verilator+seed+7`` of a plain row and gives another log from the
+first directed case on. Where that dependence comes from was not found. The
+two distinct logs that the old bench gave, while it ignored ``+seed``, fit
+it. Because a crossing block now stays in the pool, the row of
+``unit_icache`` sends other prefetch traffic than before on its own seed.
+
+``unit_tage`` first failed on seed 1081 in its directed reset case. The case
+took the first four starts of its pool, two of which shared an index on the
+reset history, so one took the other's entries and the expected hit in the
+longest table could not happen. The case now takes the first four starts
+with distinct indexes. The other 99 seeds give the same logs as before that
+change.
+
+``uc_fencei`` met a fence.i with hits in flight 11 to 38 times a run (28 in
+the median run).
+
+An earlier sweep ran on the RTL before the review fixes and was not repeated
+on the present RTL:
+
+==========================================  ==========  ===========  ======
+Tests                                       Seeds       Runs passed  Failed
+==========================================  ==========  ===========  ======
+the nine ``random_*`` tests                 1000-1099   900 of 900   0
+four unit benches, listed below             1000-1099   400 of 400   0
+``unit_uc``                                 1000-1099   97 of 100    3
+``uc_fencei``, the old program              1000-1099   74 of 100    26
+14 other tests with random traffic          1000-1027   392 of 392   0
+==========================================  ==========  ===========  ======
+
+The four benches are ``unit_predecode``, ``unit_uc_fill``,
+``unit_tage_table`` and ``unit_early_arb``. The three ``unit_uc`` seeds
+(1059, 1065 and 1084) fail on the same check: the fast path allocates one
+micro-op fewer than the bench's model for a block whose last instruction
+straddles into the next window. Its cause was not found, and the seeds are
+rows of the list and known issues. On the 26 seeds of ``uc_fencei`` no
+fence.i met micro-op cache hits in flight. A trace of seed 1000 with the old
+program on the present RTL shows why. The fetch behind the program's fence.i
+fell through into code that the micro-op cache did not hold, because the
+fence.i redirect always ends its block there and the predictor never learns
+the branch after it. The eight benches of the first table ran in that sweep
+too, but they ignored ``+seed`` then, so those runs repeated one or two
+stimuli and are not counted.
 
 Coverage
 --------

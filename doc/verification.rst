@@ -610,8 +610,12 @@ The four benches are ``unit_predecode``, ``unit_uc_fill``,
 ``unit_tage_table`` and ``unit_early_arb``. The three ``unit_uc`` seeds
 (1059, 1065 and 1084) fail on the same check: the fast path allocates one
 micro-op fewer than the bench's model for a block whose last instruction
-straddles into the next window. Its cause was not found, and the seeds are
-rows of the list and known issues. On the 26 seeds of ``uc_fencei`` no
+straddles into the next window. The cause was in the fast path: its parcel
+rebuild merged the next window's line at parcel 16 into the high half of an
+AMO straddling from parcel 15, which lost the crack (:doc:`design_review`,
+"Review of the integrated design"). After the fix the three rows pass, and
+``unit_uc`` passed all 100 seeds 1000 to 1099 again (``SEEDS=100
+SEED_BASE=1000 JOBS=1 TESTS='unit_uc' dv/run_tests.sh``). On the 26 seeds of ``uc_fencei`` no
 fence.i met micro-op cache hits in flight. A trace of seed 1000 with the old
 program on the present RTL shows why. The fetch behind the program's fence.i
 fell through into code that the micro-op cache did not hold, because the

@@ -46,10 +46,8 @@ constraint file, so a path from a unit's input to its output has 2,778 ps
 less the 50 ps of setup uncertainty and the 833 ps on each side, which leaves
 1,062 ps inside the unit. Every input except ``clk_i`` has a maximum delay of
 833 ps and a minimum of 100 ps, and every output a maximum of 833 ps and a
-minimum of 0 ps. We checked that the constraint file applies this way to the
-ports of every unit laid out, by reading the canonical constraints that the
-flow wrote for the routed design (``6_final.sdc``) against the ports of the
-routed netlist.
+minimum of 0 ps. The check of every layout reads these delays back from the
+timer on the routed design (see Checks below).
 
 Note that abc maps every netlist of the flow without a delay target, in the
 layout as in synthesis. The flow takes the clock period for abc from the
@@ -62,11 +60,14 @@ Checks
 After the flow's last step, ``syn/layout_timing.tcl`` loads the routed
 database (``6_final.odb``) with the parasitics that the final report
 extracted, because that report gives the worst slack over both corners
-together. It reports whether every net is routed, runs ``check_setup`` and
-prints the worst setup and hold slack and the total negative slack at each
-corner, followed by the worst path of each path group. ``scripts/pnr_check.py``
-then reads the reports of the run and passes it only if all of the following
-hold:
+together. It reports whether every net is routed and runs ``check_setup``.
+It then reports the arrival time at every input and the required time at
+every output, at both corners, which OpenSTA prints as a minimum and a
+maximum for the rising and the falling edge, with ``---`` where no delay of
+that kind applies. Last come the worst setup and hold slack and the total
+negative slack at each corner and the worst path of each path group.
+``scripts/pnr_check.py`` then reads the reports of the run and passes it only
+if all of the following hold:
 
 =====================================  ========================================
 Check                                  Report
@@ -75,6 +76,12 @@ every net routed                       ``6_corners.log``
 no warning of ``check_setup`` (an      ``6_corners.log``
 unclocked flop, a port without a
 delay, a loop)
+a minimum and a maximum input delay    ``6_corners.log``
+at every input except the clock,
+and a minimum and a maximum output
+delay at every output, at WC and BC
+no STA warning other than the two      ``6_corners.log`` and
+below                                  ``6_report.log``
 no negative setup or hold slack, at    ``6_corners.log``
 WC and at BC, and a timed path in
 each case
@@ -88,6 +95,33 @@ A missing report or section, a line that does not parse and a timing log
 older than the routed database fail the check as well. The script also
 prints the size and utilization of the unit from the final report's cell
 type report and design area.
+
+The delays are read from the timer rather than from the constraint file, so
+a port is checked with the constraints as OpenSTA applied them. Note that a
+required time needs a path, so an output is also flagged when its minimum or
+maximum arrival is missing, for example when it is fed only by an input that
+lacks that delay. An output tied to a constant has no path and no required
+time at all. The script then checks with ``report_constant`` that it is tied
+to 0 or 1, lists it as not checked and does not fail on it. ``cu_csr`` has 32
+such outputs, the two reserved bits of each of its 16 PMP configuration
+fields.
+
+Two STA warnings are known and harmless, and the script accepts exactly
+these:
+
+* ``STA-1111`` for the arcs of the XOR, XNOR and half-adder cells
+  (``XOR2xp5``, ``XOR2x1``, ``XOR2x2``, ``XNOR2xp5``, ``XNOR2x1``,
+  ``XNOR2x2`` and ``HAxp5``) from either input to ``Y`` or ``SN``. The FF
+  ``SIMPLE`` library of the platform (release ``250407``, linked under the
+  name of release ``211120``) gives these cells an unconditional non-unate
+  arc next to the two arcs conditioned on the other input, and the SS library
+  has only the conditioned ones. OpenSTA builds its timing graph from the WC
+  cells and maps each conditioned arc to the FF arc of the same condition,
+  so the unconditional arc is unused. We checked with ``report_dcalc`` on
+  every arc of these seven cells that BC takes its delays from the FF
+  tables (0.77 V, 0 °C) and WC from the SS tables (0.63 V, 100 °C).
+* ``STA-1140`` for the three fakeram libraries, which are read once for each
+  corner. Both reads are of the same file, which has one set of tables.
 
 Results
 -------
@@ -133,10 +167,6 @@ The small arbiter reaches 74 % because the flow puts a buffer on each of its
 unit spent most of its time in detailed routing (46 minutes), while the
 machine was short of memory.
 
-Note that OpenSTA warns, when it reads the BC libraries, that the
-combinational arcs of the XOR, XNOR and half-adder cells of the BC library
-have no match in the WC library. We have not checked how it times those
-arcs at BC.
 
 Units not laid out
 ------------------

@@ -12,6 +12,27 @@ NUMBER = r"(-?\d+(?:\.\d+)?)"
 NO_PATH = 1e29
 
 
+# STA warnings of the timing logs that are known and harmless. The FF
+# library of ORFS (SIMPLE 250407, linked under the 211120 name) gives these
+# cells an unconditional non-unate arc beside the two arcs conditioned on the
+# other input, and the SS library has only the conditioned ones. OpenSTA
+# builds the graph from the WC cells and maps both conditioned arcs to their
+# FF tables, so BC times every arc with FF data and the extra arc goes unused.
+ODD_ARCS = {(cell, pin, "Y") for cell in ("XOR2xp5", "XOR2x1", "XOR2x2", "XNOR2xp5",
+                                          "XNOR2x1", "XNOR2x2") for pin in "AB"}
+ODD_ARCS |= {("HAxp5", "A", "SN"), ("HAxp5", "B", "SN")}
+ODD_ARC = re.compile(r"\[WARNING STA-1111\] cell asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407/"
+                     r"(\w+)_ASAP7_75t_R (\w+) -> (\w+) timing group combinational not found in"
+                     r" cell asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120/\1_ASAP7_75t_R\.")
+# The macro libraries have one set of tables and are read for both corners.
+MACRO_LIBRARY = re.compile(r"\[WARNING STA-1140\] \S+/(fakeram7_64x256|fakeram_256x128|"
+                           r"fakeram_512x8)\.lib line 1, library \1 already exists\.")
+
+PORT_DELAY = re.compile(r"(input|output) (\S+) (\w+): (.*)")
+DELAY = r"(-?\d+\.\d+|---)"
+ARRIVAL = re.compile(rf"\((\S+) [\^v]\) r {DELAY}:{DELAY} f {DELAY}:{DELAY}")
+
+
 class CheckError(Exception):
     pass
 
@@ -87,6 +108,74 @@ def corner_timing(lines):
     return warnings, timing
 
 
+def port_delays(lines):
+    # report_arrival at each input and report_required at each output, min:max
+    if lines.count("port delays begin") != 1 or lines.count("port delays end") != 1:
+        raise CheckError("missing port delay section in 6_corners.log")
+    body = lines[lines.index("port delays begin") + 1:lines.index("port delays end")]
+    counts = re.fullmatch(r"ports inputs (\d+) outputs (\d+)", body[0]) if body else None
+    if not counts:
+        raise CheckError("no port count in the port delay section")
+
+    clocks, clock_ports, reports = set(), set(), {}
+    for line in body[1:]:
+        match = re.fullmatch(r"clock (\S+) sources (.+)", line)
+        if match:
+            clocks.add(match.group(1))
+            clock_ports.update(match.group(2).split())
+            continue
+        match = PORT_DELAY.fullmatch(line)
+        if not match:
+            raise CheckError(f"unparsed line in the port delay section: '{line}'")
+        direction, port, corner, text = match.groups()
+        reports.setdefault((direction, port), {}).setdefault(corner, []).append(text)
+    if not clocks:
+        raise CheckError("no clock in the port delay section")
+
+    failures, constants = [], set()
+    for direction, total in zip(("input", "output"), map(int, counts.groups())):
+        ports = [port for kind, port in reports if kind == direction]
+        clocked = len(clock_ports) if direction == "input" else 0
+        if len(ports) + clocked != total:
+            raise CheckError(f"{len(ports)} of {total - clocked} {direction}s in the port"
+                             " delay section")
+        kind = "input delay" if direction == "input" else "output delay"
+        for port in ports:
+            for corner in CORNERS:
+                texts = reports[(direction, port)].get(corner)
+                if not texts:
+                    raise CheckError(f"no {corner} delays of {direction} {port}")
+                for text in texts:
+                    match = ARRIVAL.fullmatch(text)
+                    tied = re.fullmatch(r"none, constant ([01])", text)
+                    if tied and direction == "output":
+                        constants.add(port)
+                    elif text.startswith("none"):
+                        failures.append(f"{direction} {port} has no timed {kind} at {corner}")
+                    elif re.fullmatch(rf"r {DELAY}:{DELAY} f {DELAY}:{DELAY}", text):
+                        failures.append(f"{direction} {port} has no {kind} at {corner}")
+                    elif not match:
+                        raise CheckError(f"unparsed delays of {direction} {port}: '{text}'")
+                    elif match.group(1) not in clocks:
+                        raise CheckError(f"unknown clock of {direction} {port}: '{text}'")
+                    elif "---" in match.groups()[1:]:
+                        failures.append(f"{direction} {port} lacks a minimum or maximum"
+                                        f" {kind} at {corner}: {text}")
+    return failures, sorted(constants)
+
+
+def sta_warnings(lines, log):
+    failures = []
+    for line in lines:
+        if "[WARNING STA-" not in line:
+            continue
+        odd = ODD_ARC.fullmatch(line.strip())
+        if odd and odd.groups() in ODD_ARCS or MACRO_LIBRARY.fullmatch(line.strip()):
+            continue
+        failures.append(f"{log}: {line.strip()}")
+    return failures
+
+
 def check(work, unit):
     logs = work / "logs/asap7/cu_ifu" / unit
     reports = work / "reports/asap7/cu_ifu" / unit
@@ -97,7 +186,9 @@ def check(work, unit):
     if not corners.is_file() or corners.stat().st_mtime < final.stat().st_mtime:
         raise CheckError("6_corners.log is missing or older than 6_final.odb")
 
-    warnings, timing = corner_timing(read(corners))
+    corner_log = read(corners)
+    warnings, timing = corner_timing(corner_log)
+    delay_failures, constants = port_delays(corner_log)
     report = read(logs / "6_report.log")
     usage = cell_usage(report)
     areas = [re.fullmatch(rf"Design area {NUMBER} um\^2 {NUMBER}% utilization\.", line)
@@ -125,7 +216,13 @@ def check(work, unit):
         print(f"{unit}: {corner} setup {setup:.1f} ps (total {setup_total:.1f})"
               f" hold {hold:.1f} ps (total {hold_total:.1f})")
 
-    failures = [f"check_setup: {line}" for line in warnings]
+    # A tied output has no path to time, so its delays cannot be read back
+    if constants:
+        print(f"{unit}: delays not checked at {len(constants)} outputs tied to a constant:"
+              f" {' '.join(constants)}")
+
+    failures = [f"check_setup: {line}" for line in warnings] + delay_failures
+    failures += sta_warnings(corner_log, "6_corners.log") + sta_warnings(report, "6_report.log")
     for corner in CORNERS:
         for kind, slack in zip(("setup", "hold"), timing[corner][0::2]):
             if slack >= NO_PATH:

@@ -128,7 +128,8 @@ Results
 
 Every unit below was laid out at full size in the default build, one at a
 time on a machine shared with a synthesis run and several simulator builds,
-with ``NUM_CORES=2`` under ``nice -n 15``. Cells are the final cells without
+with ``NUM_CORES=2`` under ``nice -n 15`` (the first three) or ``nice -n 10``
+(the others). Cells are the final cells without
 fill and tap cells, so they include the flow's port, timing and clock
 buffers. The utilization is the final one of the final report. Slack is in ps
 and the run time is the wall time of ``make pnr``, synthesis included.
@@ -139,13 +140,18 @@ Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold W
 ``cu_early_arb``  392     0      0       74 %         +524      +810      +157     +118     0    9 min     pass
 ``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    pass
 ``cu_prefetch``   10,953  1,197  0       42 %         +486      +805      +20      +18      0    49 min    pass
+``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    pass
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
 
-Each was run as ``make pnr CU_UNIT=<unit>``, on the RTL as it was before the
-review fixes of the same landing, so the ``cu_prefetch`` figures are those
-of the prefetcher that still kept its own copy of the final-seen bits. A
-layout of ``cu_csr`` was started and had not finished when these figures
-were recorded, and ``cu_ras`` was not run. The worst paths are:
+Each was run as ``make pnr CU_UNIT=<unit>``. The first three ran on the RTL
+as it was before the review fixes of the same landing, so the ``cu_prefetch``
+figures are those of the prefetcher that still kept its own copy of the
+final-seen bits. Their result is also that of the check as it was then,
+without the port delay and STA warning checks. ``cu_csr`` ran on the RTL with
+its ready flop and its PMP registers legalized at the 64-byte grain. The
+kernel killed its detailed router for lack of memory after 27 minutes, and a
+second ``make pnr`` started detailed routing again, so its run time is the sum
+of both runs and includes the lost routing. The worst paths are:
 
 ================  ===================================  ===================================
 Unit              Worst setup path (WC)                Worst hold path
@@ -156,17 +162,21 @@ Unit              Worst setup path (WC)                Worst hold path
                   ``restart_o``                        the continuity register (WC)
 ``cu_prefetch``   ``steer_ptr_i`` into ``ftq_idx_o``   ``ftq_trans_i`` into the candidate
                                                        line register (WC)
+``cu_csr``        ``csr_i`` address bit into the read  ``event_inc_i`` into an event
+                  data register (``csr_resp_o``)       counter register (WC)
 ================  ===================================  ===================================
 
-The worst setup path of every unit so far runs from an input to an output,
-because only those paths carry both port delays. None of them comes close
-to the 1,062 ps that the constraints leave for it.
+The worst setup path of the first three units runs from an input to an
+output, because only those paths carry both port delays. None of them comes
+close to the 1,062 ps that the constraints leave for it. ``cu_csr`` registers
+its outputs, so its worst path ends at a register, and two thirds of it is
+the buffer chain that placement built for an address bit with about 300
+loads (five buffers in series, 660 ps at WC).
 
 The small arbiter reaches 74 % because the flow puts a buffer on each of its
 217 data ports, which more than doubles its 200 cells of logic. The recovery
 unit spent most of its time in detailed routing (46 minutes), while the
 machine was short of memory.
-
 
 Units not laid out
 ------------------

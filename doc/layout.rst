@@ -51,8 +51,11 @@ timer on the routed design (see Checks below).
 
 Note that abc maps every netlist of the flow without a delay target, in the
 layout as in synthesis. The flow takes the clock period for abc from the
-first ``-period`` argument in the constraint file, which is the Tcl variable
-``$clock_period``, and the period file of every run is empty.
+first ``set clk_period`` or ``-period`` argument in the file that
+``SDC_FILE`` names, and it does not follow ``source``. The layout names
+``syn/layout.sdc``, which has neither, and the period of
+``syn/constraint.sdc`` is the Tcl variable ``$clock_period``, so the period
+file of every run is empty.
 
 Checks
 ------

@@ -181,6 +181,11 @@ The small arbiter reaches 74 % because the flow puts a buffer on each of its
 unit spent most of its time in detailed routing (46 minutes), while the
 machine was short of memory.
 
+``cu_ras`` was run twice on the current RTL and did not finish. The kernel
+killed the first run in synthesis and the second in detailed routing, both
+for lack of memory. The router had run for 32 minutes and had reached 7.1 GB
+in its second pass, after the first pass ended with 6,371 violations.
+
 Units not laid out
 ------------------
 

@@ -132,9 +132,8 @@ Results
 Every unit below was laid out at full size in the default build, one at a
 time on a machine shared with a synthesis run and several simulator builds,
 with ``NUM_CORES=2`` under ``nice -n 15`` (the first three) or ``nice -n 10``
-(the others). Cells are the final cells without
-fill and tap cells, so they include the flow's port, timing and clock
-buffers. The utilization is the final one of the final report. Slack is in ps
+(``cu_csr``). Cells are the final cells without fill and tap cells, so they
+include the flow's port, timing and clock buffers. The utilization is the final one of the final report. Slack is in ps
 and the run time is the wall time of ``make pnr``, synthesis included.
 
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======

@@ -570,17 +570,20 @@ Two of the bench's models were at fault. A prefetched block that crossed a
 page went on to the next page up, outside the pool, so set 0 could evict a
 pool line that the bench still held resident. And an invalidated line was
 dropped from the bench's list of the last eight probes, which then reached
-back past eight probes. With both fixed, seeds 1008 and 1074 still fail. On
-both the prefetcher probes a line again while it is the oldest of the last
-eight probed lines, with no squash with ``all``, fence.i, disable or
-invalidation of it in between, which the filter of :doc:`icache` does not
-allow. The line was present, so no read went out. Both seeds are rows of the
-list and known issues. Their rows set ``+verilator+seed+`` as well, because
-the bench's log also depends on the random initial values: seed 1008 passes
-with the ``+verilator+seed+7`` of a plain row and gives another log from the
-first directed case on. Where that dependence comes from was not found. The
-two distinct logs that the old bench gave, while it ignored ``+seed``, fit
-it. Because a crossing block now stays in the pool, the row of
+back past eight probes. With both fixed, seeds 1008 and 1074 still failed:
+the prefetcher probed a line again while the bench held it as one of the
+last eight probed lines. A read of the RTL and a trace of the ring found a
+third fault of the bench. It counted the probe handshake before it drew the
+cycle's fetch flush, and a flush lets a probe that waits on a demand
+allocation go in the same cycle, as :doc:`icache` states, so that probe was
+never counted. The bench now counts the probe after the last input change of
+the cycle, and both seeds pass. Their rows set ``+verilator+seed+`` as well,
+because the bench's log also depended on Verilator's seed: the request of
+its first directed case was built by an initializer that ran at time zero,
+before the bench seeded its random numbers and filled its page pool. It is
+now assigned after seeding. No control register of the instruction cache or
+the prefetcher was found without a reset. Because a crossing block now stays
+in the pool, the row of
 ``unit_icache`` sends other prefetch traffic than before on its own seed.
 
 ``unit_tage`` first failed on seed 1081 in its directed reset case. The case

@@ -541,8 +541,6 @@ module cu_tb_icache;
     pf_drive();
     #1;
 
-    pf_check();
-
     // Outside reset, ready is low only while a request waits or in the cycle a fill
     // takes from fetch, which follows FillWaitCycles cycles that could have taken a
     // request. A response cycle counts as one, because a response that repeats a
@@ -609,6 +607,11 @@ module cu_tb_icache;
       hits_checked += cur_must_hit;
       cur_accept_cycle = cycle;
     end
+
+    // a flush drawn above can let a waiting probe go, so the probe is counted
+    // after the last input change of the cycle
+    #1;
+    pf_check();
 
     @(posedge clk_i);
     axi_sample();
@@ -1086,7 +1089,9 @@ module cu_tb_icache;
     do_reset();
     // request in the first cycle after reset
     begin
-      ic_req_t r = make_req(pool_addr(3, 3));
+      // assigned after seeding, because an initializer runs at time zero
+      ic_req_t r;
+      r = make_req(pool_addr(3, 3));
       r.need_lo = 1'b1;
       request(r);
       request(r);

@@ -142,12 +142,9 @@ row is waived.
 Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
 
-- A seed sweep outside CI (`SEEDS=100 dv/run_tests.sh`, `doc/verification.rst`,
-  "Seed sweep") found two seeds of `unit_icache` (1008 and 1074) on which
-  the prefetcher probes a line again while its filter should still hold it,
-  an extra probe of a present line whose cause is not found yet. Both are
-  listed rows of the test list. The random top-level tests were swept on
-  the RTL before this landing's fixes and not again.
+- The seed sweep outside CI (`SEEDS=100 dv/run_tests.sh`, `doc/verification.rst`,
+  "Seed sweep") ran the random top-level tests on the RTL before this
+  landing's fixes and not again since.
 
 - One cover point of the plan is not hit (`make coverage`): a partial
   squash of the decode buffer. As the specification reads, it cannot

@@ -553,7 +553,7 @@ Test                   Seeds       Runs passed  Failed
 ``unit_tage``          1000-1099   100 of 100   0
 ``unit_ind``           1000-1099   100 of 100   0
 ``unit_pred_train``    1000-1099   100 of 100   0
-``unit_icache``        1000-1099   98 of 100    2
+``unit_icache``        1000-1099   100 of 100   0
 ``uc_fencei``          1000-1099   100 of 100   0
 =====================  ==========  ===========  ======
 
@@ -577,7 +577,7 @@ third fault of the bench. It counted the probe handshake before it drew the
 cycle's fetch flush, and a flush lets a probe that waits on a demand
 allocation go in the same cycle, as :doc:`icache` states, so that probe was
 never counted. The bench now counts the probe after the last input change of
-the cycle, and both seeds pass. Their rows set ``+verilator+seed+`` as well,
+the cycle, and both seeds pass. The table gives the sweep after this fix. Their rows set ``+verilator+seed+`` as well,
 because the bench's log also depended on Verilator's seed: the request of
 its first directed case was built by an initializer that ran at time zero,
 before the bench seeded its random numbers and filled its page pool. It is

@@ -70,8 +70,9 @@ values are the build's, and the unit runs use the same ones.
 A unit run is timed alone with its port delays removed, so its figure covers
 the paths inside the unit only (register or macro to register or macro).
 The paths between units are timed in the joined netlist with the full
-constraints. Note that abc maps each unit with the clock period alone and
-without its neighbours, and nothing is optimized across a unit boundary.
+constraints. Note that abc maps each unit against the clock period alone,
+without its neighbours' delays, and nothing is optimized across a unit
+boundary.
 
 Memory macros
 -------------
@@ -144,6 +145,20 @@ output load            2 fF                   every output
 The only exception is a false path from ``rst_ni``. The reset net reaches
 every flop unbuffered until placement builds its tree, so its recovery and
 removal checks are left for after placement.
+
+The flow gives abc its delay target (``-D``) from the text of the constraint
+file. It takes the value of the first line ``set clk_period <value>`` or of
+the first literal ``-period <value>``, writes it to ``clock_period.txt`` in
+the results of the run, and Yosys logs "Setting clock period to 2778" in
+``1_2_yosys.log``. The file used to name its variable ``clock_period`` and
+pass ``-period $clock_period``, which matches neither pattern. The period
+file of every earlier run was therefore empty, and abc mapped every netlist
+described under Results of the bottom-up run, Earlier runs and Unit runs
+without a delay target. OpenSTA read the clock from the same file, so the
+slack figures of those runs hold for the netlists that abc built. The
+variable is now ``clk_period``. ``syn/layout.sdc``
+sources the constraint file but repeats the line, because the flow reads only
+the text of the file it is given.
 
 Results of the bottom-up run
 ----------------------------
@@ -367,7 +382,7 @@ were those of ``syn/constraint.sdc``. A port fed by a register of another
 unit arrived at 250 ps and an output had 833 ps, except for the ports listed
 in the table. These configurations are not kept in the repository. A netlist
 was timed again with other port delays without a new synthesis, because abc
-maps with the clock period alone.
+mapped without a delay target and never saw the port delays.
 
 Note that abc buffers a net of high fanout as a chain of buffers of about ten
 loads each, about 50 ps per buffer, so a select that drives a few hundred

@@ -1,12 +1,12 @@
 # Fetch unit constraints, one 360 MHz clock, times in ps
 
-set clock_period 2778
+set clk_period 2778
 set input_max 833
 set input_min 100
 set output_max 833
 set output_min 0
 
-create_clock -name clk_i -period $clock_period [get_ports clk_i]
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk_i]
 set_clock_uncertainty -hold 20 [get_clocks clk_i]
 

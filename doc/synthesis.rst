@@ -160,6 +160,33 @@ variable is now ``clk_period``. ``syn/layout.sdc``
 sources the constraint file but repeats the line, because the flow reads only
 the text of the file it is given.
 
+Bottom-up run with the delay target
+-----------------------------------
+
+This run maps the current RTL of the default build with abc's delay target
+of 2,778 ps, the specification's 360 MHz. The parts were started by hand, as
+``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>`` for the top and each
+of the 15 units, at most three at once under ``nice`` on a shared machine,
+and the joined netlist was then timed with the ``joined`` part of the same
+mode (``SYNTH_MODE=part NUM_CORES=2 scripts/synth.sh joined``). It was not
+started as one ``make synth-units``. Every log of the run contains "Setting
+clock period to 2778", and every ``clock_period.txt`` holds 2778.
+
+Every unit is timed inside only, as in the earlier runs, with an ideal clock
+and no wires. Slack is in ps, and area is the Liberty area of the synthesis
+report in um² (the macros included, without their LEF footprint). The last
+column names the worst path inside the unit at WC.
+
+================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
+Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold WC  Hold BC  Worst path inside the unit (WC)
+================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
+``cu_ftq``        251,207  28,549  0       29,708  +1,435    +2,104    +64      +19      training record to the slow path block register
+``cu_uopq``       354,213  13,151  0       37,885  +1,689    +2,226    +59      +17      head pointer to the next pointer
+``cu_icache``     216,877  29,067  16      52,782  +1,352    +2,083    +60      +17      MSHR fill select to the demand data
+``cu_pred``       137,059  19,615  20      45,313  +569      +1,692    +54      +15      update buffer tail to itself
+``cu_early_arb``  200      0       0       20      none      none      none     none     no register inside
+================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
+
 Results of the bottom-up run
 ----------------------------
 

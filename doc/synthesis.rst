@@ -183,7 +183,10 @@ Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold WC  
 ``cu_ftq``        251,207  28,549  0       29,708  +1,435    +2,104    +64      +19      training record to the slow path block register
 ``cu_uopq``       354,213  13,151  0       37,885  +1,689    +2,226    +59      +17      head pointer to the next pointer
 ``cu_icache``     216,877  29,067  16      52,782  +1,352    +2,083    +60      +17      MSHR fill select to the demand data
+``cu_uc_fill``    155,710  9,885   0       16,829  +168      +1,478    +72      +23      collector record to the window queue
 ``cu_pred``       137,059  19,615  20      45,313  +569      +1,692    +54      +15      update buffer tail to itself
+``cu_tage``       202,219  20,109  40      31,653  +1,286    +2,040    +56      +15      ring of recent records to itself
+``cu_decode``     55,061   3,596   0       6,488   +786      +1,803    +88      +33      ring head to ``count_q``
 ``cu_early_arb``  200      0       0       20      none      none      none     none     no register inside
 ================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
 

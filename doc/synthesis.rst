@@ -146,26 +146,38 @@ The only exception is a false path from ``rst_ni``. The reset net reaches
 every flop unbuffered until placement builds its tree, so its recovery and
 removal checks are left for after placement.
 
-The flow gives abc its delay target (``-D``) from the text of the constraint
-file. It takes the value of the first line ``set clk_period <value>`` or of
-the first literal ``-period <value>``, writes it to ``clock_period.txt`` in
-the results of the run, and Yosys logs "Setting clock period to 2778" in
-``1_2_yosys.log``. The file used to name its variable ``clock_period`` and
-pass ``-period $clock_period``, which matches neither pattern. The period
-file of every earlier run was therefore empty, and abc mapped every netlist
-described under Results of the bottom-up run, Earlier runs and Unit runs
-without a delay target. OpenSTA read the clock from the same file, so the
-slack figures of those runs hold for the netlists that abc built. The
-variable is now ``clk_period``. ``syn/layout.sdc``
-sources the constraint file but repeats the line, because the flow reads only
-the text of the file it is given.
+The flow reads a clock period for abc from the text of the constraint file.
+It takes the value of the first line ``set clk_period <value>`` or of the
+first literal ``-period <value>``, writes it to ``clock_period.txt`` in the
+results of the run and passes it to Yosys's ``abc`` command as ``-D``, and
+Yosys logs "Setting clock period to 2778" in ``1_2_yosys.log``. The file used
+to name its variable ``clock_period`` and pass ``-period $clock_period``,
+which matches neither pattern. The period file of every earlier run was
+therefore empty, and abc was given no delay target in any run described under
+Results of the bottom-up run, Earlier runs and Unit runs. The variable is now
+``clk_period``. ``syn/layout.sdc`` sources the constraint file but repeats
+the line, because the flow reads only the text of the file it is given.
 
-Bottom-up run with the delay target
------------------------------------
+Note that the period still does not reach abc's commands. Yosys puts its
+``-D`` value only into its own built-in abc scripts (in place of ``{D}``),
+and the flow hands abc a script file of its own (``abc_speed.script``), whose
+buffering and sizing commands (``buffer -c``, ``upsize -c``, ``dnsize -c``)
+carry no delay target. The abc script that Yosys wrote for ``cu_uc`` in the
+run below reads the netlist, the libraries and the driver and load of
+``abc.constr``, sources that file and writes the result, and nothing else.
+The units whose RTL had not changed came out of that run with the same cell
+count, area and slack as before. The run below was therefore mapped as the
+earlier ones were, without a delay target in effect. OpenSTA read the clock
+from the constraint file in every run, so the slack figures of all runs hold
+for the netlists that abc built.
 
-This run maps the current RTL of the default build with abc's delay target
-of 2,778 ps, the specification's 360 MHz. The parts were started by hand, as
-``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>`` for the top and each
+Bottom-up run of the current RTL
+--------------------------------
+
+This run maps the current RTL of the default build against the
+specification's 360 MHz (2,778 ps), with the period passed to abc as ``-D``,
+which the flow's abc script does not use (see Constraints). The parts were
+started by hand, as ``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>`` for the top and each
 of the 15 units, at most three at once under ``nice`` on a shared machine,
 and the joined netlist was then timed with the ``joined`` part of the same
 mode (``SYNTH_MODE=part NUM_CORES=2 scripts/synth.sh joined``). It was not

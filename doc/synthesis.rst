@@ -199,7 +199,14 @@ Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold WC  
 ``cu_pred``       137,059  19,615  20      45,313  +569      +1,692    +54      +15      update buffer tail to itself
 ``cu_tage``       202,219  20,109  40      31,653  +1,286    +2,040    +56      +15      ring of recent records to itself
 ``cu_decode``     55,061   3,596   0       6,488   +786      +1,803    +88      +33      ring head to ``count_q``
+``cu_itlb``       60,320   5,067   0       7,680   +897      +1,862    +59      +17      search valid to the registered answer
+``cu_predecode``  43,189   1,532   0       4,873   +781      +1,803    +65      +20      fill register to ``prev_end_q``
+``cu_ras``        22,636   3,642   0       3,068   +1,119    +1,955    +82      +27      allocation pointer to ``top_addr_o``
+``cu_csr``        12,876   2,071   0       1,774   +2,018    +2,394    +63      +19      event counter carry
+``cu_prefetch``   10,565   1,142   0       1,432   +1,886    +2,327    +71      +23      candidate line to the queue valid bits
+``cu_recovery``   1,181    8       0       112     +1,972    +2,372    +106     +42      continuity register to itself
 ``cu_early_arb``  200      0       0       20      none      none      none     none     no register inside
+top (``cu_ifu``)  942      239     0       149                                           timed only in the join
 ================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
 
 Results of the bottom-up run

@@ -174,40 +174,65 @@ for the netlists that abc built.
 Bottom-up run of the current RTL
 --------------------------------
 
-This run maps the current RTL of the default build against the
-specification's 360 MHz (2,778 ps), with the period passed to abc as ``-D``,
-which the flow's abc script does not use (see Constraints). The parts were
-started by hand, as ``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>`` for the top and each
-of the 15 units, at most three at once under ``nice`` on a shared machine,
-and the joined netlist was then timed with the ``joined`` part of the same
-mode (``SYNTH_MODE=part NUM_CORES=2 scripts/synth.sh joined``). It was not
-started as one ``make synth-units``. Every log of the run contains "Setting
-clock period to 2778", and every ``clock_period.txt`` holds 2778.
+This run maps the current RTL of the default build against the specification's
+360 MHz (2,778 ps), with the period passed to abc as ``-D``, which the flow's
+abc script does not use (see Constraints). The parts were started by hand, as
+``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>`` for the top and each
+of the 15 units, at most three at once under ``nice`` on a shared machine, and
+the joined netlist was then timed with the ``joined`` part of the same mode
+(``SYNTH_MODE=part NUM_CORES=2 scripts/synth.sh joined``). It was not started
+as one ``make synth-units``. The Yosys log of the top and of every unit
+contains "Setting clock period to 2778", and every ``clock_period.txt`` of the
+run holds 2778.
 
 Every unit is timed inside only, as in the earlier runs, with an ideal clock
 and no wires. Slack is in ps, and area is the Liberty area of the synthesis
 report in um² (the macros included, without their LEF footprint). The last
 column names the worst path inside the unit at WC.
 
-================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
-Unit              Cells    Flops   Macros  Area    Setup WC  Setup BC  Hold WC  Hold BC  Worst path inside the unit (WC)
-================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
-``cu_ftq``        251,207  28,549  0       29,708  +1,435    +2,104    +64      +19      training record to the slow path block register
-``cu_uopq``       354,213  13,151  0       37,885  +1,689    +2,226    +59      +17      head pointer to the next pointer
-``cu_icache``     216,877  29,067  16      52,782  +1,352    +2,083    +60      +17      MSHR fill select to the demand data
-``cu_uc_fill``    155,710  9,885   0       16,829  +168      +1,478    +72      +23      collector record to the window queue
-``cu_pred``       137,059  19,615  20      45,313  +569      +1,692    +54      +15      update buffer tail to itself
-``cu_tage``       202,219  20,109  40      31,653  +1,286    +2,040    +56      +15      ring of recent records to itself
-``cu_decode``     55,061   3,596   0       6,488   +786      +1,803    +88      +33      ring head to ``count_q``
-``cu_itlb``       60,320   5,067   0       7,680   +897      +1,862    +59      +17      search valid to the registered answer
-``cu_predecode``  43,189   1,532   0       4,873   +781      +1,803    +65      +20      fill register to ``prev_end_q``
-``cu_ras``        22,636   3,642   0       3,068   +1,119    +1,955    +82      +27      allocation pointer to ``top_addr_o``
-``cu_csr``        12,876   2,071   0       1,774   +2,018    +2,394    +63      +19      event counter carry
-``cu_prefetch``   10,565   1,142   0       1,432   +1,886    +2,327    +71      +23      candidate line to the queue valid bits
-``cu_recovery``   1,181    8       0       112     +1,972    +2,372    +106     +42      continuity register to itself
-``cu_early_arb``  200      0       0       20      none      none      none     none     no register inside
-top (``cu_ifu``)  942      239     0       149                                           timed only in the join
-================  =======  ======  ======  ======  ========  ========  =======  =======  ===============================================
+================  =======  ======  ======  =======  ========  ========  =======  =======  ===============================================
+Unit              Cells    Flops   Macros  Area     Setup WC  Setup BC  Hold WC  Hold BC  Worst path inside the unit (WC)
+================  =======  ======  ======  =======  ========  ========  =======  =======  ===============================================
+``cu_ftq``        251,207  28,549  0       29,708   +1,435    +2,104    +64      +19      training record to the slow path block register
+``cu_uopq``       354,213  13,151  0       37,885   +1,689    +2,226    +59      +17      head pointer to the next pointer
+``cu_icache``     216,877  29,067  16      52,782   +1,352    +2,083    +60      +17      MSHR fill select to the demand data
+``cu_uc_fill``    155,710  9,885   0       16,829   +168      +1,478    +72      +23      collector record to the window queue
+``cu_pred``       137,059  19,615  20      45,313   +569      +1,692    +54      +15      update buffer tail to itself
+``cu_tage``       202,219  20,109  40      31,653   +1,286    +2,040    +56      +15      ring of recent records to itself
+``cu_decode``     55,061   3,596   0       6,488    +786      +1,803    +88      +33      ring head to ``count_q``
+``cu_itlb``       60,320   5,067   0       7,680    +897      +1,862    +59      +17      search valid to the registered answer
+``cu_predecode``  43,189   1,532   0       4,873    +781      +1,803    +65      +20      fill register to ``prev_end_q``
+``cu_ras``        22,636   3,642   0       3,068    +1,119    +1,955    +82      +27      allocation pointer to ``top_addr_o``
+``cu_csr``        12,876   2,071   0       1,774    +2,018    +2,394    +63      +19      event counter carry
+``cu_prefetch``   10,565   1,142   0       1,432    +1,886    +2,327    +71      +23      candidate line to the queue valid bits
+``cu_recovery``   1,181    8       0       112      +1,972    +2,372    +106     +42      continuity register to itself
+``cu_early_arb``  200      0       0       20       none      none      none     none     no register inside
+top (``cu_ifu``)  942      239     0       149                                            timed only in the join
+``cu_uc``         504,750  48,739  64      157,575  +154      +1,503    +64      +19      tag read register to the read stage's slot base
+================  =======  ======  ======  =======  ========  ========  =======  =======  ===============================================
+
+No unit has a negative setup or hold slack inside, and total negative slack is
+zero in every one. The worst hold slack of every unit is at BC. The micro-op
+cache took 2 hours 36 minutes in Yosys on one core, of which about 17 minutes
+were spent stopped while other work on the machine held its memory.
+
+Because no run had a delay target in effect, the figures compare directly with
+the earlier unit runs where the source is the same. The micro-op queue, the
+instruction cache, the predictor, the fill unit, the decoders, predecode, the
+return stack, the register unit, recovery and the early arbiter have the same
+RTL as in their last record (for the instruction cache, predecode and the
+register unit, the run after the review fixes), and they came out with the
+same cells and slack. Against their last records, the FTQ moved from 252,985
+to 251,207 cells and from +1,581 to +1,435 ps at WC, and TAGE from 201,120 to
+202,219 cells and from +1,538 to +1,286 ps, after the review fixes to the
+FTQ's offers and the TAGE training. The ITLB with PMP grew from 59,888 to
+60,320 cells and moved from +960 to +897 ps, the prefetcher shrank from 10,915
+to 10,565 cells, and the top from 952 to 942. The micro-op cache has had no
+change but in comments since the second bottom-up run, yet it came out with
+504,750 cells instead of 462,561, 48,739 flops instead of 48,743 and +154 ps
+at WC instead of +208. The flops differ before abc, so the netlist of the
+second run was not built from the same source or tools as this one. The cause
+was not traced, and the two figures are not compared further.
 
 Results of the bottom-up run
 ----------------------------

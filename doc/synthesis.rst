@@ -234,6 +234,55 @@ at WC instead of +208. The flops differ before abc, so the netlist of the
 second run was not built from the same source or tools as this one. The cause
 was not traced, and the two figures are not compared further.
 
+Joined netlist of the current RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``joined`` part timed the top and the 15 unit netlists above as one
+design with the full constraints. The area is that of OpenROAD's design area
+report and includes the LEF footprint of the macros, as in the earlier joined
+records.
+
+==============================  ===================================
+Figure (joined, default build)  Value
+==============================  ===================================
+cells                           2,028,990, of which 186,412 flops
+                                and 140 macros
+area                            401,150 um² (159,600 um² in macros)
+worst setup slack, WC           -1,140 ps
+total negative setup slack, WC  -45,513,975 ps
+worst setup slack, BC           +883 ps
+worst hold slack, WC and BC     +54 ps and +15 ps
+==============================  ===================================
+
+Every one of the 3,000 worst endpoints at WC lies on one chain between the
+micro-op cache and the micro-op queue. It starts at the block register of the
+cache's F2 stage (``u_read.f2_block_q``), which the F2 check turns into the
+block's micro-op count in the allocation request (``alloc_o.count``, 2,257 ps
+inside ``cu_uc``). The queue turns the count into its ready for the fast path
+(``fast_ready_o``, 333 ps), and back in the cache that ready fires F2, moves
+F1 and enables the next read (1,228 ps, of which about 390 ps is a chain of
+buffers on the enable).
+
+=========  ===========  ==========================================  =========================================
+Endpoints  Worst slack  Units passed                                Path
+=========  ===========  ==========================================  =========================================
+2,609      -1,140 ps    ``cu_uc``, ``cu_uopq``, ``cu_uc``           F2 block, micro-op count, free-entry
+                                                                    check and read advance into the chip
+                                                                    enables of the data macros
+384        -1,005 ps    as above, ending in ``cu_uc_fill``          the same chain into the fill unit's
+                                                                    collector queue
+7          -1,006 ps    as above, ending in ``cu_ftq``              the same chain into the FTQ's slow path
+                                                                    block register (``sp_block_o``)
+=========  ===========  ==========================================  =========================================
+
+The design therefore still misses 360 MHz at WC by 1,140 ps and meets it at
+BC. Against the second bottom-up run, whose joined netlist was also mapped
+without a delay target, the worst setup slack at WC moved from -2,547 to
+-1,140 ps, the total from -61,685,031 to -45,513,975 ps and the BC slack from
++673 to +883 ps. The CSR port path and the chain from the steer decision into
+the instruction cache's fill choice, which led that run, are not among the
+3,000 worst endpoints of this one.
+
 Results of the bottom-up run
 ----------------------------
 

@@ -283,6 +283,49 @@ without a delay target, the worst setup slack at WC moved from -2,547 to
 the instruction cache's fill choice, which led that run, are not among the
 3,000 worst endpoints of this one.
 
+The failing endpoints beyond the worst 3,000 were grouped once more on the
+same database, with the grouping of ``syn/timing.tcl`` run by hand over the
+60,000 worst of the 73,992 endpoints that fail at WC. The 13,992 endpoints
+left out all have a slack between -268 ps and zero and were not grouped.
+
+=========  ===========  ==================================================  ===========================================
+Endpoints  Worst slack  Units passed                                        Path
+=========  ===========  ==================================================  ===========================================
+47,427     -1,140 ps    ``cu_uc``, ``cu_uopq``, ``cu_uc``                   count, ready and read advance as above
+3,692      -1,005 ps    as above, then ``cu_uc_fill``                       into the fill unit's collector queue
+9          -1,006 ps    as above, then ``cu_ftq``                           into the FTQ's slow path block register
+29         -864 ps      ``cu_ftq``, ``cu_uc``                               the FTQ's offered block into the read
+                                                                            stage's slot base
+9          -709 ps      ``cu_uc``, ``cu_uopq``, ``cu_uc``, ``cu_ftq``,      the allocation chain through the FTQ into
+                        ``cu_uc``                                           the cache's ``prev_ptr_q``
+129        -702 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``,                  the steer chain: offered block, tag
+                        ``cu_predecode``, ``cu_icache``                     compare and hit, path choice and the slow
+                                                                            path's request into the cache's demand
+                                                                            register
+912        -606 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``,                  the steer chain into the aligner's entry
+                        ``cu_predecode``                                    parcels
+247        -600 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``, ``cu_uc``        the steer chain into the read stage's F1
+                                                                            block
+64         -596 ps      ``cu_uc``, ``cu_uopq``, ``cu_uc``, ``cu_ftq``,      the allocation chain into the aligner's
+                        ``cu_predecode``                                    entry block
+875        -512 ps      ``cu_uc``, ``cu_uopq``, ``cu_predecode``,           the queue's ready into predecode and the
+                        ``cu_uc_fill``                                      fill unit's collector valid bits
+6          -458 ps      ``cu_uc``, ``cu_uopq``, ``cu_predecode``,           the same into the decoders' ``count_q``
+                        ``cu_decode``
+52         -417 ps      ``cu_uc``, ``cu_uopq``, ``cu_uc``, ``cu_csr``       the allocation chain into the event
+                                                                            counters
+6,549      -268 ps      ``cu_uc``, ``cu_uopq``                              the count into the queue's ``next_ptr_q``
+=========  ===========  ==================================================  ===========================================
+
+Two chains remain. The new one runs from the micro-op cache's F2 allocation
+through the queue's ready back into the cache and on into the units it
+drives. The steer chain, through which a hit chooses the path and the slow
+path's request follows in the same cycle, still reaches the instruction
+cache's demand register at -702 ps after its second fix. The chain from
+predecode through recovery into the FTQ restart does not appear among the
+grouped endpoints. Whether any of it is among the 13,992 endpoints left out
+was not checked.
+
 Results of the bottom-up run
 ----------------------------
 

@@ -308,8 +308,9 @@ Endpoints  Worst slack  Units passed                                        Path
                                                                             block
 64         -596 ps      ``cu_uc``, ``cu_uopq``, ``cu_uc``, ``cu_ftq``,      the allocation chain into the aligner's
                         ``cu_predecode``                                    entry block
-875        -512 ps      ``cu_uc``, ``cu_uopq``, ``cu_predecode``,           the queue's ready into predecode and the
-                        ``cu_uc_fill``                                      fill unit's collector valid bits
+875        -512 ps      ``cu_uc``, ``cu_uopq``, ``cu_predecode``,           the allocation chain through the queue
+                        ``cu_uc_fill``                                      and predecode into the fill unit's
+                                                                            collector valid bits
 6          -458 ps      ``cu_uc``, ``cu_uopq``, ``cu_predecode``,           the same into the decoders' ``count_q``
                         ``cu_decode``
 52         -417 ps      ``cu_uc``, ``cu_uopq``, ``cu_uc``, ``cu_csr``       the allocation chain into the event

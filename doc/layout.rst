@@ -50,12 +50,13 @@ minimum of 0 ps. The check of every layout reads these delays back from the
 timer on the routed design (see Checks below).
 
 Note that abc maps every netlist of the flow without a delay target, in the
-layout as in synthesis. The flow takes the clock period for abc from the
-first ``set clk_period`` or ``-period`` argument in the file that
-``SDC_FILE`` names, and it does not follow ``source``. The layout names
-``syn/layout.sdc``, which has neither, and the period of
-``syn/constraint.sdc`` is the Tcl variable ``$clock_period``, so the period
-file of every run is empty.
+layout as in synthesis. The flow takes the clock period from the first
+``set clk_period`` or ``-period`` argument in the file that ``SDC_FILE``
+names and does not follow ``source``, so ``syn/layout.sdc`` repeats the
+``set clk_period`` of ``syn/constraint.sdc``. Yosys then receives the period
+as ``abc -D``, but the flow's own abc script has no place for it, so the
+mapping is the same as without it (see :doc:`synthesis`). The layouts above
+ran before the period was named ``clk_period``, with an empty period file.
 
 Checks
 ------

@@ -151,17 +151,20 @@ Every failing test and missed cover point is listed in
   happen, and the known-issues list gives the reason.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- The design has not been shown to meet 360 MHz. In the second bottom-up
-  run (`make synth-units`, `doc/synthesis.rst`) every unit met the clock
-  inside at both corners, and the joined netlist met it at BC (+673 ps) but
-  missed it at WC by 2,547 ps: on a CSR port path through the unbuffered
-  reset net, and on the steer decision running on into the instruction
-  cache's fill choice and LRU update in the same cycle (-1,577 ps). Both
-  were changed in the RTL since (no output is driven from `rst_ni`, and a
-  fill yields to a possible request that does not depend on the micro-op
-  cache's hit). The changed units that were mapped again meet the clock
-  inside, but the joined netlist has not been timed after the change.
-  Place and route of the whole block was not run.
+- The design misses 360 MHz at WC. In the bottom-up run of the current RTL
+  (`SYNTH_MODE=part scripts/synth.sh` for every part, then `joined`, which is
+  what `make synth-units` runs; `doc/synthesis.rst`) every unit meets the
+  clock inside at both corners, and the joined netlist meets it at BC
+  (+883 ps) but misses it at WC by 1,140 ps. The worst chain is new: the
+  micro-op cache's F2 allocation count runs through the micro-op queue's
+  fast-path ready back into the cache's read advance and the data macros'
+  enables in one cycle (-1,140 ps, 47,427 endpoints). No RTL change has been
+  tried on it yet. The steer chain (a micro-op cache hit choosing the path
+  and the slow path's request following in the same cycle) still misses by
+  702 ps into the instruction cache's demand register after two RTL
+  attempts, which is its best figure. abc maps without a delay target,
+  because the flow's abc script ignores the period Yosys passes it. Place and
+  route of the whole block was not run.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -1023,16 +1023,20 @@ that the base misses each bound. Both runs use the same seeds.
 Test                      With TAGE and    Base alone    Bound
                           indirect table
 ========================  ===============  ============  ===============
-``tage_corr``             37.66            76.77         46.1 (600 / 13)
+``tage_corr``             37.22            76.77         46.1 (600 / 13)
 ``tage_loop24``           0.00             13.94         1
 ``tage_hist80``           0.00             5.00          1
 ``ind_path``              0.00             48.52         1
-``ind_path_no_indirect``  67.56            not run       report only
+``ind_path_no_indirect``  67.78            not run       report only
 ========================  ===============  ============  ===============
 
-The figures are mispredictions per 1,000 instructions. ``tage_corr`` runs 13
-instructions an iteration on average, and its first branch is random, so no
-predictor can go below about 38.5 there.
+The figures are mispredictions per 1,000 instructions. The first column is
+from the ``make test`` run of ``.ci/run`` on this landing's tree, the base
+alone from an earlier run on the same seeds. ``tage_corr`` runs 13
+instructions an iteration on average, and its first branch comes from a
+pseudo-random generator, so a fair coin would give about 38.5 there. The run
+measures 37.22, so the generator's sequence is not fully unpredictable over
+the 18,002 instructions of the run, which we have not examined further.
 
 The prefetch figure comes from ``make test`` (pseudo-test
 ``prefetch_benefit``). Its last run, of the prefetch and invalidation tests

@@ -675,24 +675,24 @@ Figures
 
 The figures below were measured by ``dv/scripts/coverage.py`` (the script of
 ``make coverage``) on the data of one ``make test`` run of the whole list,
-from ``.ci/run`` on an eight-core machine. All 103 tests with coverage data
-passed and are counted.
+from ``.ci/run`` on an eight-core machine, on this landing's tree. All 109
+tests with coverage data passed and are counted.
 
 ===========  ===================  ===================  ============
 Unit         Lines                Branches             Cover points
 ===========  ===================  ===================  ============
 ``decode``   96.0 % (474/494)     96.0 % (48/50)       4 of 5
-``ftq``      100 % (253/253)      100 % (66/66)        19 of 19
-``hist``     99.3 % (442/445)     99.3 % (151/152)     19 of 19
-``icache``   100 % (365/365)      100 % (130/130)      12 of 12
-``itlb``     100 % (336/336)      100 % (114/114)      17 of 17
+``ftq``      100 % (257/257)      100 % (68/68)        19 of 19
+``hist``     99.4 % (486/489)     99.4 % (171/172)     22 of 22
+``icache``   100 % (356/356)      100 % (122/122)      13 of 13
+``itlb``     100 % (349/349)      100 % (120/120)      18 of 18
 ``mem``      100 % (8/8)          100 % (4/4)          none
 ``pred``     98.7 % (551/558)     98.3 % (177/180)     15 of 15
 ``slow``     99.6 % (493/495)     98.7 % (148/150)     19 of 19
-``uc``       99.7 % (1017/1020)   98.0 % (292/298)     15 of 15
-top          100 % (45/45)        100 % (22/22)        2 of 2
+``uc``       99.7 % (1019/1022)   98.0 % (292/298)     15 of 15
+top          100 % (48/48)        100 % (22/22)        2 of 2
 testbench                                              84 of 84
-all          99.1 % (3984/4019)   98.8 % (1152/1166)   206 of 207
+all          99.1 % (4041/4076)   98.8 % (1172/1186)   211 of 212
 ===========  ===================  ===================  ============
 
 Line and branch coverage meet the target. The one cover point missed,

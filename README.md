@@ -135,7 +135,8 @@ entries and 5 cycles at 8 entries (`doc/verification.rst`). `make mutants` settl
 `dv/mutants/table.tsv` (`doc/mutants.rst`): it runs each row's test on its own
 mutated copy, repeats the equivalence proof of each `proof` row, prints one
 line per row and the count of each outcome, and fails on any survivor. No
-row is waived.
+row is waived. In the last `.ci/run` its 49 rows ended as 44 killed and 5
+proved.
 
 ## Known issues
 

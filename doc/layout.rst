@@ -131,11 +131,13 @@ Results
 -------
 
 Every unit below was laid out at full size in the default build, one at a
-time on a machine shared with a synthesis run and several simulator builds,
-with ``NUM_CORES=2`` under ``nice -n 15`` (the first three) or ``nice -n 10``
-(``cu_csr``). Cells are the final cells without fill and tap cells, so they
-include the flow's port, timing and clock buffers. The utilization is the final one of the final report. Slack is in ps
-and the run time is the wall time of ``make pnr``, synthesis included.
+time. The first four ran on a machine shared with a synthesis run and several
+simulator builds, with ``NUM_CORES=2`` under ``nice -n 15`` (the first three)
+or ``nice -n 10`` (``cu_csr``), and ``cu_ras`` ran alone with
+``NUM_CORES=4``. Cells are the final cells without fill and tap cells, so
+they include the flow's port, timing and clock buffers. The utilization is
+the final one of the final report. Slack is in ps and the run time is the
+wall time of ``make pnr``, synthesis included.
 
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
 Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold WC  Hold BC  DRC  Run time  Result
@@ -144,6 +146,7 @@ Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold W
 ``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    pass
 ``cu_prefetch``   10,953  1,197  0       42 %         +486      +805      +20      +18      0    49 min    pass
 ``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    pass
+``cu_ras``        22,438  3,642  0       42 %         +413      +1,471    +47      +28      0    41 min    pass
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
 
 Each was run as ``make pnr CU_UNIT=<unit>``. The first three ran on the RTL
@@ -167,6 +170,8 @@ Unit              Worst setup path (WC)                Worst hold path
                                                        line register (WC)
 ``cu_csr``        ``csr_i`` address bit into the read  ``event_inc_i`` into an event
                   data register (``csr_resp_o``)       counter register (WC)
+``cu_ras``        a restart register into the          ``p3_push_addr_i`` into an entry
+                  ``top_addr_o`` register              address register (WC)
 ================  ===================================  ===================================
 
 The worst setup path of the first three units runs from an input to an
@@ -181,10 +186,12 @@ The small arbiter reaches 74 % because the flow puts a buffer on each of its
 unit spent most of its time in detailed routing (46 minutes), while the
 machine was short of memory.
 
-``cu_ras`` was run twice on the current RTL and did not finish. The kernel
-killed the first run in synthesis and the second in detailed routing, both
-for lack of memory. The router had run for 32 minutes and had reached 7.1 GB
-in its second pass, after the first pass ended with 6,371 violations.
+``cu_ras`` was run twice on the current RTL beside other work and did not
+finish: the kernel killed the first run in synthesis and the second in
+detailed routing, both for lack of memory. The third run, the one in the
+table, had the machine to itself with ``NUM_CORES=4`` under ``nice -n 5``,
+and its router peaked at about 7.9 GB. It ran after ``syn/layout.sdc`` gained
+``set clk_period``, which does not change the mapping (see Configuration).
 
 Units not laid out
 ------------------

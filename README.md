@@ -164,8 +164,13 @@ Every failing test and missed cover point is listed in
   and the slow path's request following in the same cycle) still misses by
   702 ps into the instruction cache's demand register after two RTL
   attempts, which is its best figure. abc maps without a delay target,
-  because the flow's abc script ignores the period Yosys passes it. Place and
-  route of the whole block was not run.
+  because the flow's abc script ignores the period Yosys passes it.
+- Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has run at full size
+  for `cu_early_arb`, `cu_recovery` and `cu_prefetch` (on the RTL before the
+  last review fixes), `cu_csr` and `cu_ras`, and each passed. The other
+  units have not been laid out, the larger ones need a reduced parameter set
+  that does not exist yet, and the netlist simulations of the release have
+  not been run.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -349,6 +349,17 @@ with a wrap bit. Allocation reserves ``count`` entries at the tail and clears
 their filled bits. A decoder write stores the micro-op and sets the entry's
 filled bit, so entries can be filled in any order.
 
+Only the path that holds the next block in FTQ order is served. A slow-path
+block is taken when the queue has ``count`` free entries. A fast-path block is
+taken when the queue has 17 free entries (``MaxBlockUops``), whatever its
+count, because the count comes out of the micro-op cache's F2 check late in
+the cycle and the ready goes back into the cache's read advance in the same
+cycle. The block's lanes are written into the 17 entries after the tail, and
+only the first ``count`` of them join the queue and are marked filled. A
+queue of fewer than 17 entries (the formal harness's) waits for all of its
+entries and for the count. Note that a fast block therefore waits while fewer
+than 17 entries are free, even when it would fit.
+
 Delivery reads up to eight entries from the head. Lane ``n`` is valid when
 entry ``head + n`` is allocated and filled, lane ``n - 1`` is valid, and lane
 ``n - 1`` is not a fault micro-op. With ``deliver_ready_i`` high every valid

@@ -1116,7 +1116,9 @@ The queue's lane select and room check are sized for a block of 17
 micro-ops in any queue depth, so the 8-entry tasks read the shipped RTL as it
 is. A block larger than the queue can never be allocated there, so the harness
 offers blocks of at most 8 micro-ops at that size. Lanes 8 to 16 of
-``fast_uops_i`` are therefore written only in the 32-entry tasks.
+``fast_uops_i`` are therefore written only in the 32-entry tasks, and at 8
+entries a fast block waits for an empty queue, as the specification gives
+for a queue smaller than a block.
 
 Micro-op queue
 ~~~~~~~~~~~~~~
@@ -1281,6 +1283,9 @@ Cover point                 Reached when
 ``QueueFull`` (queue)       all entries are allocated
 ``DeliverEight``            eight micro-ops leave in one cycle
 ``FastAfterSlow``           the fast path allocates behind an unfilled head entry
+                            (32 entries only)
+``FastIntoEmpty``           the fast path allocates (8 entries only, where it can
+                            only fill an empty queue)
 ``PartialSquash``           a squash without ``all`` drops allocated entries
 ``ContinuityRefused``       the continuity check refuses a block
 ``HeadWraps``               the head has wrapped and the queue holds entries

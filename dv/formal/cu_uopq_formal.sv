@@ -265,14 +265,28 @@ module cu_uopq_formal
     if (rst_ni) begin
       QueueFull : cover (used == pos_t'(UopqDepth));
       DeliverEight : cover (deliver_ready_i && deliver_count == EvUopsWidth'(DeliverWidth));
-      FastAfterSlow :
-      cover (fast_valid_i && fast_ready_o && used != '0 && !filled[head[UopqIdxWidth-1:0]]);
       PartialSquash :
       cover (squash_i.valid && !squash_i.all && used != '0 && ftq_younger(
           owner[UopqIdxWidth'(tail-1'b1)], squash_i.keep_ptr
       ));
       ContinuityRefused : cover (cont_valid_o);
       HeadWraps : cover (head[UopqIdxWidth] && used != '0);
+    end
+  end
+
+  // a queue smaller than a block takes a fast block only when it is empty
+  if (UopqDepth >= MaxBlockUops) begin : g_fast_after_slow
+    always_comb begin
+      if (rst_ni) begin
+        FastAfterSlow :
+        cover (fast_valid_i && fast_ready_o && used != '0 && !filled[head[UopqIdxWidth-1:0]]);
+      end
+    end
+  end else begin : g_fast_into_empty
+    always_comb begin
+      if (rst_ni) begin
+        FastIntoEmpty : cover (fast_valid_i && fast_ready_o);
+      end
     end
   end
 

@@ -43,6 +43,10 @@ module cu_uopq
   localparam int unsigned PtrWidth = UopqIdxWidth + 1;
   // wide enough for a whole block in a queue smaller than one
   localparam int unsigned RoomWidth = (PtrWidth > BlockUopCntWidth ? PtrWidth : BlockUopCntWidth) + 1;
+  // room a fast block waits for; a queue smaller than the largest block (the formal
+  // harness's) also checks the count
+  localparam bit FastCountFree = UopqDepth >= MaxBlockUops;
+  localparam int unsigned FastRoom = FastCountFree ? MaxBlockUops : UopqDepth;
 
   function automatic logic [PtrWidth-1:0] ptr_bits(uopq_ptr_t ptr);
     return {ptr.wrap, ptr.idx};
@@ -78,7 +82,11 @@ module cu_uopq
   logic        fast_next;
   uopq_alloc_t alloc;
   logic        alloc_valid;
+  logic        slow_mismatch;
+  logic        fast_mismatch;
   logic        mismatch;
+  logic        slow_room_ok;
+  logic        fast_room_ok;
   logic        room_ok;
   logic        alloc_drop;
   logic        alloc_fire;
@@ -89,24 +97,37 @@ module cu_uopq
   assign alloc = fast_next ? fast_i : alloc_i;
   assign alloc_valid = slow_next || fast_next;
 
-  assign mismatch = prev_ft_q && (alloc.first_pc != prev_exit_q);
-  assign room_ok = (RoomWidth'(room) >= RoomWidth'(alloc.count)) && !mismatch;
-  assign alloc_ready_o = slow_next && room_ok;
-  assign fast_ready_o = fast_next && room_ok;
+  // The fast path's count comes out of the micro-op cache's F2 check late in the
+  // cycle, so its ready waits for room for the largest block and never looks at the
+  // count. The count only sets the tail and the filled marks. The slow path's count
+  // comes from predecode's register and is compared as it is.
+  assign slow_mismatch = prev_ft_q && (alloc_i.first_pc != prev_exit_q);
+  assign fast_mismatch = prev_ft_q && (fast_i.first_pc != prev_exit_q);
+  assign mismatch = fast_next ? fast_mismatch : slow_mismatch;
+  assign slow_room_ok = (RoomWidth'(room) >= RoomWidth'(alloc_i.count)) && !slow_mismatch;
+  assign fast_room_ok = (RoomWidth'(room) >= RoomWidth'(FastRoom)) &&
+      (FastCountFree || (RoomWidth'(room) >= RoomWidth'(fast_i.count))) && !fast_mismatch;
+  assign room_ok = fast_next ? fast_room_ok : slow_room_ok;
+  assign alloc_ready_o = slow_next && slow_room_ok;
+  assign fast_ready_o = fast_next && fast_room_ok;
   assign alloc_slot_o = tail_q;
   assign cont_valid_o = alloc_valid && mismatch;
   assign cont_o.ptr = alloc.ptr;
 
-  // the path flag only steers the write, which fast_next already does
+  // fast_next already steers the write, and each path's first PC is checked apart
   logic unused_alloc;
-  assign unused_alloc = alloc.from_fast;
+  assign unused_alloc = ^{alloc.from_fast, alloc.first_pc};
 
   assign alloc_drop = squash_i.valid && (squash_i.all || ftq_younger(alloc.ptr, squash_i.keep_ptr));
   assign alloc_fire = alloc_valid && room_ok && !alloc_drop;
   assign fast_fire = alloc_fire && fast_next;
 
-  // placeholders of this allocation
+  // Placeholders of this allocation. A fast block writes its first FastRoom lanes
+  // into the free entries after the tail, which its ready has checked, so the
+  // write enables do not wait for the count; entries past the count stay unfilled
+  // and outside the queue.
   logic [UopqDepth-1:0]                       alloc_mask;
+  logic [UopqDepth-1:0]                       fast_mask;
   logic [UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
 
   always_comb begin
@@ -114,6 +135,7 @@ module cu_uopq
       logic [UopqIdxWidth-1:0] distance;
       distance = UopqIdxWidth'(i) - tail_q.idx;
       alloc_mask[i] = alloc_fire && (RoomWidth'(distance) < RoomWidth'(alloc.count));
+      fast_mask[i] = fast_fire && (RoomWidth'(distance) < RoomWidth'(FastRoom));
       fast_lane[i] = BlockUopCntWidth'(distance);
     end
   end
@@ -245,7 +267,7 @@ module cu_uopq
       end
     end
     for (int i = 0; i < UopqDepth; i++) begin
-      if (fast_fire && alloc_mask[i]) begin
+      if (fast_mask[i]) begin
         mem_q[i] <= fast_uops_i[fast_lane[i]];
       end
     end
@@ -270,6 +292,7 @@ module cu_uopq
   `CU_ASSERT(PathsHoldDistinctBlocks,
              !(alloc_valid_i && fast_valid_i && (alloc_i.ptr == fast_i.ptr)))
   `CU_ASSERT(AllocInFtqOrder, alloc_fire |-> (alloc.ptr == next_ptr_q))
+  `CU_ASSERT(FastWritesFree, fast_fire |-> used + PtrWidth'(FastRoom) <= PtrWidth'(UopqDepth))
   `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
   `CU_ASSERT(DeliverWithinQueue, PtrWidth'(deliver_count) <= used)
   `CU_ASSERT(RestoreWithinQueue, restore |-> (ptr_bits(tail_after_q[squash_i.keep_ptr.idx]

@@ -126,15 +126,27 @@ module cu_uopq
   // into the free entries after the tail, which its ready has checked, so the
   // write enables do not wait for the count; entries past the count stay unfilled
   // and outside the queue.
-  logic [UopqDepth-1:0]                       alloc_mask;
-  logic [UopqDepth-1:0]                       fast_mask;
-  logic [UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
+  localparam int unsigned CountValues = 1 << BlockUopCntWidth;
+
+  logic [  UopqDepth-1:0]                       alloc_mask;
+  logic [  UopqDepth-1:0]                       fast_mask;
+  logic [  UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
+  logic [CountValues-1:0]                       count_above;
+
+  // The late count is turned into one bit per distance from the tail, which each
+  // entry selects with its own early distance.
+  always_comb begin
+    for (int k = 0; k < CountValues; k++) begin
+      count_above[k] = alloc.count > BlockUopCntWidth'(k);
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < UopqDepth; i++) begin
       logic [UopqIdxWidth-1:0] distance;
       distance = UopqIdxWidth'(i) - tail_q.idx;
-      alloc_mask[i] = alloc_fire && (RoomWidth'(distance) < RoomWidth'(alloc.count));
+      alloc_mask[i] = alloc_fire && (RoomWidth'(distance) < RoomWidth'(CountValues)) &&
+          count_above[BlockUopCntWidth'(distance)];
       fast_mask[i] = fast_fire && (RoomWidth'(distance) < RoomWidth'(FastRoom));
       fast_lane[i] = BlockUopCntWidth'(distance);
     end
@@ -170,10 +182,22 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // Pointers and squash
   // ---------------------------------------------------------------------------
-  uopq_ptr_t head_d;
-  uopq_ptr_t tail_d;
-  ftq_ptr_t  next_ptr_d;
-  logic      restore;
+  uopq_ptr_t                  head_d;
+  uopq_ptr_t                  tail_d;
+  uopq_ptr_t [MaxBlockUops:0] tail_plus;
+  uopq_ptr_t                  tail_alloc;
+  ftq_ptr_t                   next_ptr_d;
+  logic                       restore;
+
+  // The fast count arrives late, so the tail after every block size is added
+  // from the registers beforehand and the count only selects one.
+  always_comb begin
+    for (int k = 0; k <= MaxBlockUops; k++) begin
+      tail_plus[k] = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(k));
+    end
+  end
+
+  assign tail_alloc = tail_plus[alloc.count];
 
   // A partial squash that drops allocated blocks moves the tail back to the end of
   // the kept block, which we recorded when it was allocated.
@@ -189,7 +213,7 @@ module cu_uopq
 
     tail_d = tail_q;
     if (alloc_fire) begin
-      tail_d = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc.count));
+      tail_d = tail_alloc;
     end
     if (restore) begin
       tail_d = tail_after_q[squash_i.keep_ptr.idx];
@@ -272,7 +296,7 @@ module cu_uopq
       end
     end
     if (alloc_fire) begin
-      tail_after_q[alloc.ptr.idx] <= uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc.count));
+      tail_after_q[alloc.ptr.idx] <= tail_alloc;
     end
   end
 

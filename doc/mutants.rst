@@ -222,7 +222,10 @@ Later changes
 -------------
 
 When a file changes, ``scripts/mutants.py relocate`` moves a row to the line
-that now holds its old text, where that text occurs once. After the
+that now holds its old text, where that text occurs once, spacing aside.
+Where it occurs more than once, the row follows the one line with exactly its
+spacing (M26, the restore branch's ``prev_ft_q  <= 1'b0;``, is told from the
+reset and squash lines that way). After the
 micro-op cache, the TAGE tables, the indirect table, the prefetcher and PMP
 were added, the lines of M01, M06, M07, M08, M19 and M23 were gone (the
 return stack and the MSHR logic were rewritten), so those rows left the

@@ -233,7 +233,7 @@ def run(args):
 
 
 def relocate(args):
-    """Follow rows whose line moved: the same text found exactly once elsewhere in the file."""
+    """Follow rows whose line moved: the same statement found exactly once elsewhere in the file."""
     with open(TABLE) as handle:
         text = handle.read().split("\n")
     moved = gone = 0
@@ -247,6 +247,9 @@ def relocate(args):
         if index < len(lines) and same_statement(lines[index], row["old"]):
             continue
         hits = [i + 1 for i, entry in enumerate(lines) if same_statement(entry, row["old"])]
+        # a statement that repeats is followed only by its exact spacing
+        if len(hits) > 1:
+            hits = [i for i in hits if lines[i - 1] == row["old"].strip()]
         if len(hits) == 1:
             row["line"] = str(hits[0])
             text[number] = "\t".join(row[c] for c in COLUMNS)

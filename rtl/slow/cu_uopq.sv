@@ -123,30 +123,18 @@ module cu_uopq
   assign fast_fire = alloc_fire && fast_next;
 
   // Placeholders of this allocation. A fast block writes its first FastRoom lanes
-  // into the free entries after the tail, which its ready has checked, so the
-  // write enables do not wait for the count; entries past the count stay unfilled
-  // and outside the queue.
-  localparam int unsigned CountValues = 1 << BlockUopCntWidth;
-
-  logic [  UopqDepth-1:0]                       alloc_mask;
-  logic [  UopqDepth-1:0]                       fast_mask;
-  logic [  UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
-  logic [CountValues-1:0]                       count_above;
-
-  // The late count is turned into one bit per distance from the tail, which each
-  // entry selects with its own early distance.
-  always_comb begin
-    for (int k = 0; k < CountValues; k++) begin
-      count_above[k] = alloc.count > BlockUopCntWidth'(k);
-    end
-  end
+  // into the free entries after the tail, which its ready has checked, and marks
+  // them all filled, so nothing here waits for its late count. Entries past the
+  // count lie outside the queue, and a slow block clears the marks it takes.
+  logic [UopqDepth-1:0]                       slow_mask;
+  logic [UopqDepth-1:0]                       fast_mask;
+  logic [UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
 
   always_comb begin
     for (int i = 0; i < UopqDepth; i++) begin
       logic [UopqIdxWidth-1:0] distance;
       distance = UopqIdxWidth'(i) - tail_q.idx;
-      alloc_mask[i] = alloc_fire && (RoomWidth'(distance) < RoomWidth'(CountValues)) &&
-          count_above[BlockUopCntWidth'(distance)];
+      slow_mask[i] = alloc_fire && !fast_next && (RoomWidth'(distance) < RoomWidth'(alloc_i.count));
       fast_mask[i] = fast_fire && (RoomWidth'(distance) < RoomWidth'(FastRoom));
       fast_lane[i] = BlockUopCntWidth'(distance);
     end
@@ -182,25 +170,17 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // Pointers and squash
   // ---------------------------------------------------------------------------
-  uopq_ptr_t                  head_d;
-  uopq_ptr_t                  tail_d;
-  uopq_ptr_t [MaxBlockUops:0] tail_plus;
-  uopq_ptr_t                  tail_alloc;
-  ftq_ptr_t                   next_ptr_d;
-  logic                       restore;
-
-  // The fast count arrives late, so the tail after every block size is added
-  // from the registers beforehand and the count only selects one.
-  always_comb begin
-    for (int k = 0; k <= MaxBlockUops; k++) begin
-      tail_plus[k] = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(k));
-    end
-  end
-
-  assign tail_alloc = tail_plus[alloc.count];
+  uopq_ptr_t                   head_d;
+  uopq_ptr_t                   tail_d;
+  ftq_ptr_t                    next_ptr_d;
+  logic                        restore;
+  logic                        table_write_q;
+  logic      [FtqIdxWidth-1:0] table_idx_q;
 
   // A partial squash that drops allocated blocks moves the tail back to the end of
-  // the kept block, which we recorded when it was allocated.
+  // the kept block. The end is recorded from the tail in the cycle after the
+  // allocation, which is in time because a restore never keeps the block that
+  // was allocated last.
   assign restore = squash_i.valid && !squash_i.all && last_valid_q && ftq_younger(
       last_ptr_q, squash_i.keep_ptr
   );
@@ -213,7 +193,7 @@ module cu_uopq
 
     tail_d = tail_q;
     if (alloc_fire) begin
-      tail_d = tail_alloc;
+      tail_d = uopq_ptr_t'(ptr_bits(tail_q) + PtrWidth'(alloc.count));
     end
     if (restore) begin
       tail_d = tail_after_q[squash_i.keep_ptr.idx];
@@ -225,22 +205,26 @@ module cu_uopq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      tail_q       <= '0;
-      filled_q     <= '0;
-      stop_q       <= 1'b0;
-      prev_ft_q    <= 1'b0;
-      prev_exit_q  <= '0;
-      last_valid_q <= 1'b0;
-      last_ptr_q   <= '0;
-      next_ptr_q   <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      filled_q      <= '0;
+      stop_q        <= 1'b0;
+      prev_ft_q     <= 1'b0;
+      prev_exit_q   <= '0;
+      last_valid_q  <= 1'b0;
+      last_ptr_q    <= '0;
+      next_ptr_q    <= '0;
+      table_write_q <= 1'b0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
+      table_write_q <= alloc_fire;
 
       for (int i = 0; i < UopqDepth; i++) begin
-        if (alloc_mask[i]) begin
-          filled_q[i] <= fast_next;
+        if (fast_mask[i]) begin
+          filled_q[i] <= 1'b1;
+        end else if (slow_mask[i]) begin
+          filled_q[i] <= 1'b0;
         end
       end
       for (int w = 0; w < DecodeWriteWidth; w++) begin
@@ -296,7 +280,10 @@ module cu_uopq
       end
     end
     if (alloc_fire) begin
-      tail_after_q[alloc.ptr.idx] <= tail_alloc;
+      table_idx_q <= alloc.ptr.idx;
+    end
+    if (table_write_q) begin
+      tail_after_q[table_idx_q] <= tail_q;
     end
   end
 

@@ -354,8 +354,10 @@ block is taken when the queue has ``count`` free entries. A fast-path block is
 taken when the queue has 17 free entries (``MaxBlockUops``), whatever its
 count, because the count comes out of the micro-op cache's F2 check late in
 the cycle and the ready goes back into the cache's read advance in the same
-cycle. The block's lanes are written into the 17 entries after the tail, and
-only the first ``count`` of them join the queue and are marked filled. A
+cycle. The block's lanes are written into the 17 entries after the tail and
+all 17 are marked filled, but only the first ``count`` join the queue. The
+marks past the tail are never read, and a slow block clears the marks of the
+entries it takes. A
 queue of fewer than 17 entries (the formal harness's) waits for all of its
 entries and for the count. Note that a fast block therefore waits while fewer
 than 17 entries are free, even when it would fit.
@@ -368,8 +370,9 @@ squash with ``all``. Lanes also leave in a squash cycle, because the back end
 discards what it takes then.
 
 A squash with ``all`` empties the queue. A squash without it moves the tail
-back to the end of the kept block, which is recorded per FTQ index at
-allocation. Only the predecode early redirect and the continuity check squash
+back to the end of the kept block, which is recorded per FTQ index from the
+tail in the cycle after the allocation. That is in time, because a restore
+never keeps the block that was allocated last. Only the predecode early redirect and the continuity check squash
 without ``all`` today, and neither drops an allocated block, but the fast
 path will.
 

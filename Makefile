@@ -1,7 +1,7 @@
 # Culiacan-IFU build and check targets
 SHELL := /bin/bash
 BUILD ?= build
-BUILDS := default no_uop_cache no_prefetch no_indirect
+BUILDS := default no_uop_cache no_prefetch no_indirect reduced
 export BUILD
 
 .PHONY: all ci lint elab test formal coverage mutants synth synth-units pnr clean

@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 builds=("$@")
-[ ${#builds[@]} -gt 0 ] || builds=(default no_uop_cache no_prefetch no_indirect)
+[ ${#builds[@]} -gt 0 ] || builds=(default no_uop_cache no_prefetch no_indirect reduced)
 command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 
 out="${BUILD:-build}/elab"

@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 builds=("$@")
-[ ${#builds[@]} -gt 0 ] || builds=(default no_uop_cache no_prefetch no_indirect)
+[ ${#builds[@]} -gt 0 ] || builds=(default no_uop_cache no_prefetch no_indirect reduced)
 
 for tool in verilator slang; do
   command -v "$tool" >/dev/null || { echo "lint: $tool not found" >&2; exit 1; }

@@ -6,11 +6,18 @@ export PLATFORM = asap7
 export DESIGN_NAME = cu_ifu
 export DESIGN_NICKNAME = cu_ifu
 
-# Sources and build parameters
+# Sources and build parameters. A build file holds comments, -G top parameters
+# and +define+ size overrides, one a line, and any other line stops the flow
+# rather than be dropped.
+CU_BUILD_FILE = $(CU_ROOT)/rtl/builds/$(CU_BUILD).f
+ifneq ($(shell grep -cvE '^(//.*|-G[A-Za-z_0-9]+=[0-9]+|\+define\+[A-Za-z_0-9]+=[0-9]+)$$' $(CU_BUILD_FILE) 2>&1),0)
+$(error build file $(CU_BUILD_FILE) is missing or has a line that is not a comment, -G or +define+)
+endif
 export VERILOG_FILES = $(addprefix $(CU_ROOT)/,$(shell grep -v '^//' $(CU_ROOT)/rtl/cu_ifu.f))
 export VERILOG_INCLUDE_DIRS = $(CU_ROOT)/rtl/include
-export VERILOG_DEFINES = -D CU_SYNTHESIS -D CU_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' $(CU_ROOT)/rtl/builds/$(CU_BUILD).f)
+export VERILOG_DEFINES = -D CU_SYNTHESIS -D CU_ASAP7_MACROS \
+  $(shell sed -n 's/^+define+\(.*\)$$/-D \1/p' $(CU_BUILD_FILE))
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' $(CU_BUILD_FILE))
 export SDC_FILE = $(CU_ROOT)/syn/constraint.sdc
 
 # Synthesis

@@ -54,7 +54,7 @@ module cu_tb_props
   `CU_ASSERT(CsrResponds, (csr_valid && csr_ready) |=> csr_resp_valid)
   `CU_ASSERT(CsrNoStrayResponse, csr_resp_valid |-> $past(csr_valid && csr_ready))
 
-  `CU_ASSERT(TraceIndexInRange, trace_valid |-> (trace.ptr.idx < FtqIdxWidth'(FtqDepth)))
+  `CU_ASSERT(TraceIndexInRange, trace_valid |-> (32'(trace.ptr.idx) < FtqDepth))
 
   `CU_COVER(DeliverEightLanes, deliver_ready && deliver_valid == 8'hff)
   `CU_COVER(DeliverStalledFull, !deliver_ready && deliver_valid == 8'hff)

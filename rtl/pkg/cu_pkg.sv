@@ -1,11 +1,29 @@
 // Shared types of the Culiacan-IFU fetch unit
 
-// queue depths, made smaller only by the formal proofs
+// entry and row counts, made smaller by the formal proofs and the reduced build
 `ifndef CU_FTQ_DEPTH
 `define CU_FTQ_DEPTH 48
 `endif
 `ifndef CU_UOPQ_DEPTH
 `define CU_UOPQ_DEPTH 64
+`endif
+`ifndef CU_TAGE_ROWS
+`define CU_TAGE_ROWS 1024
+`endif
+`ifndef CU_UBTB_ENTRIES
+`define CU_UBTB_ENTRIES 32
+`endif
+`ifndef CU_BTB_ENTRIES
+`define CU_BTB_ENTRIES 4096
+`endif
+`ifndef CU_ICACHE_SETS
+`define CU_ICACHE_SETS 64
+`endif
+`ifndef CU_MSHRS
+`define CU_MSHRS 16
+`endif
+`ifndef CU_ITLB_ENTRIES
+`define CU_ITLB_ENTRIES 48
 `endif
 
 package cu_pkg;
@@ -54,7 +72,7 @@ package cu_pkg;
 
   // direction predictor and history
   localparam int unsigned TageTables = 6;
-  localparam int unsigned TageTableEntries = 1024;
+  localparam int unsigned TageTableEntries = `CU_TAGE_ROWS;
   localparam int unsigned TageIdxWidth = $clog2(TageTableEntries);
   localparam int unsigned TageTagWidth = 11;
   localparam int unsigned TageCtrWidth = 3;
@@ -72,8 +90,8 @@ package cu_pkg;
   localparam int unsigned CtrWidth = 2;
 
   // next-fetch predictor
-  localparam int unsigned UbtbEntries = 32;
-  localparam int unsigned BtbEntries = 4096;
+  localparam int unsigned UbtbEntries = `CU_UBTB_ENTRIES;
+  localparam int unsigned BtbEntries = `CU_BTB_ENTRIES;
   localparam int unsigned BtbWays = 4;
   localparam int unsigned BtbSets = BtbEntries / BtbWays;
   localparam int unsigned BtbWayWidth = $clog2(BtbWays);
@@ -96,15 +114,15 @@ package cu_pkg;
 
   // instruction cache
   localparam int unsigned IcacheWays = 8;
-  localparam int unsigned IcacheSets = 64;
+  localparam int unsigned IcacheSets = `CU_ICACHE_SETS;
   localparam int unsigned IcacheSetWidth = $clog2(IcacheSets);
   localparam int unsigned IcacheWayWidth = $clog2(IcacheWays);
-  localparam int unsigned IcacheTagWidth = PaddrWidth - PageOffsetWidth;
-  localparam int unsigned NumMshrs = 16;
+  localparam int unsigned IcacheTagWidth = LineAddrWidth - IcacheSetWidth;
+  localparam int unsigned NumMshrs = `CU_MSHRS;
   localparam int unsigned MshrIdxWidth = $clog2(NumMshrs);
 
   // ITLB
-  localparam int unsigned ItlbEntries = 48;
+  localparam int unsigned ItlbEntries = `CU_ITLB_ENTRIES;
 
   // AXI4 read master
   localparam int unsigned AxiIdWidth = 4;
@@ -447,10 +465,10 @@ package cu_pkg;
   // history bits a block adds: count bits, bits[0] shifted in first, and its taken
   // control transfer for the path history
   typedef struct packed {
-    logic [1:0]            count;
+    logic [1:0]             count;
     logic [HistUpdBits-1:0] bits;
-    logic                  path_valid;
-    logic [VaddrWidth-1:0] path_pc;
+    logic                   path_valid;
+    logic [VaddrWidth-1:0]  path_pc;
   } hist_upd_t;
 
   // predictor restart: the named block's checkpoints plus its resolved outcome

@@ -52,6 +52,12 @@ module cu_uopq
     return {ptr.wrap, ptr.idx};
   endfunction
 
+  // Slot indices wrap by overflow here and in the decoders' cracked halves, so a
+  // depth that is not a power of two would lose entries.
+  if (UopqDepth != (1 << UopqIdxWidth)) begin : g_depth_check
+    $error("cu_uopq: the depth must be a power of two");
+  end
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------

@@ -77,12 +77,17 @@ module cu_uc
   localparam int unsigned TagBits = $bits(uc_tag_t);
   localparam int unsigned DataBits = $bits(uc_line_t);
 
+  // A kill names an I-cache set, whose bits above the row must be kept per line.
+  if (UcRowWidth >= IcacheSetWidth) begin : g_rows_check
+    $error("cu_uc: the rows must not cover the whole I-cache set");
+  end
+
   // ---------------------------------------------------------------------------
   // Flop state of every line
   // ---------------------------------------------------------------------------
   logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     valid_q;
   logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     valid_d;
-  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     set_high_q;
+  logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0][UcSetHighWidth-1:0] set_high_q;
   logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0][IcacheWayWidth-1:0] owner_q;
   logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0]                     next_valid_q;
   logic     [UcBanks-1:0][UcRows-1:0][    UcWays-1:0][IcacheWayWidth-1:0] next_way_q;
@@ -678,14 +683,14 @@ module cu_uc
       for (int r = 0; r < UcRows; r++) begin
         for (int w = 0; w < UcWays; w++) begin
           logic                      write_here;
-          logic                      set_high;
+          logic [UcSetHighWidth-1:0] set_high;
           logic [IcacheWayWidth-1:0] owner;
           logic                      next_valid;
           logic [IcacheWayWidth-1:0] next_way;
           logic                      killed;
           write_here = fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
               (fill_wr_i.index.row == UcRowWidth'(r)) && (fill_wr_i.way == UcWayWidth'(w));
-          set_high = write_here ? fill_wr_i.tag.ptag[0] : set_high_q[b][r][w];
+          set_high = write_here ? fill_wr_i.tag.ptag[UcSetHighWidth-1:0] : set_high_q[b][r][w];
           owner = write_here ? fill_wr_i.owner_way : owner_q[b][r][w];
           next_valid = write_here ? fill_wr_i.next_valid : next_valid_q[b][r][w];
           next_way = write_here ? fill_wr_i.next_way : next_way_q[b][r][w];
@@ -696,9 +701,10 @@ module cu_uc
           for (int k = 0; k < 2; k++) begin
             if (kill_valid_i[k] && (
                 ((kill_set_i[k][UcRowWidth-1:0] == UcRowWidth'(r)) &&
-                 (set_high == kill_set_i[k][IcacheSetWidth-1]) && (owner == kill_way_i[k])) ||
+                 (set_high == kill_set_i[k][IcacheSetWidth-1:UcRowWidth]) &&
+                 (owner == kill_way_i[k])) ||
                 ((b == 1) && (kill_prev_set[k][UcRowWidth-1:0] == UcRowWidth'(r)) &&
-                 (set_high == kill_prev_set[k][IcacheSetWidth-1]) && next_valid &&
+                 (set_high == kill_prev_set[k][IcacheSetWidth-1:UcRowWidth]) && next_valid &&
                  (next_way == kill_way_i[k])))) begin
               killed = 1'b1;
             end
@@ -731,7 +737,8 @@ module cu_uc
   // owners are only read under their valid bit
   always_ff @(posedge clk_i) begin
     if (fill_wr_grant) begin
-      set_high_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <= fill_wr_i.tag.ptag[0];
+      set_high_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <=
+          fill_wr_i.tag.ptag[UcSetHighWidth-1:0];
       owner_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <= fill_wr_i.owner_way;
       next_valid_q[fill_wr_i.index.bank][fill_wr_i.index.row][fill_wr_i.way] <=
           fill_wr_i.next_valid;

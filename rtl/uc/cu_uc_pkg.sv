@@ -1,4 +1,10 @@
 // Types of the micro-op cache shared by its lookup, arrays and fill unit
+
+// rows of each bank, made smaller by the reduced build
+`ifndef CU_UC_ROWS
+`define CU_UC_ROWS 32
+`endif
+
 package cu_uc_pkg;
 
   import cu_pkg::*;
@@ -6,13 +12,16 @@ package cu_uc_pkg;
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  // 64 sets of 8 ways. The set is physical address bits 10:5, of which bit 5
-  // (window parity) picks the bank and bits 10:6 the row within the bank.
+  // Sets of 8 ways in two banks. The set is physical address bits 10:5 at 32
+  // rows, of which bit 5 (window parity) picks the bank and the bits above it
+  // the row. The I-cache set reaches higher, so a row holds windows of several
+  // I-cache sets, and the kill check tells them apart by the lowest tag bits.
   localparam int unsigned UcWays = 8;
   localparam int unsigned UcWayWidth = $clog2(UcWays);
   localparam int unsigned UcBanks = 2;
-  localparam int unsigned UcRows = 32;
+  localparam int unsigned UcRows = `CU_UC_ROWS;
   localparam int unsigned UcRowWidth = $clog2(UcRows);
+  localparam int unsigned UcSetHighWidth = IcacheSetWidth - UcRowWidth;
   localparam int unsigned UcLineUops = 8;
   localparam int unsigned UcSlotWidth = $clog2(UcLineUops);
   localparam int unsigned UcLineCntWidth = $clog2(UcLineUops + 1);
@@ -129,7 +138,7 @@ package cu_uc_pkg;
     logic [IcacheSetWidth-1:0] set_lo;
     logic [IcacheSetWidth-1:0] set_hi;
     logic                      killed;
-    set_lo = start[PageOffsetWidth-1:LineOffsetWidth];
+    set_lo = start[LineOffsetWidth+:IcacheSetWidth];
     set_hi = start[UcIndexLow] ? set_lo + 1'b1 : set_lo;
     killed = 1'b0;
     for (int k = 0; k < 2; k++) begin

@@ -1,0 +1,12 @@
+// default build at reduced entry and row counts, for layout and netlist checks
+-GUOP_CACHE_EN=1
+-GPREFETCH_EN=1
+-GINDIRECT_EN=1
++define+CU_FTQ_DEPTH=16
++define+CU_TAGE_ROWS=256
++define+CU_UBTB_ENTRIES=8
++define+CU_BTB_ENTRIES=256
++define+CU_ICACHE_SETS=32
++define+CU_MSHRS=8
++define+CU_ITLB_ENTRIES=16
++define+CU_UC_ROWS=8

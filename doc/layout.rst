@@ -193,19 +193,101 @@ table, had the machine to itself with ``NUM_CORES=4`` under ``nice -n 5``,
 and its router peaked at about 7.9 GB. It ran after ``syn/layout.sdc`` gained
 ``set clk_period``, which does not change the mapping (see Configuration).
 
+Reduced parameter set
+---------------------
+
+The large units are laid out from the ``reduced`` build
+(``rtl/builds/reduced.f``), which is the default build with smaller entry and
+row counts. Every structure, port, way, lane, decoder and pipeline stage is
+kept. Each count that shrinks is a define at the top of the package that owns
+it, with the full size as default, and the widths follow from it through
+``$clog2``. The build file holds the three parameters of the default build and
+one ``+define+`` line per count. Verilator and slang read it with ``-f``, and
+``syn/config.mk`` passes its ``+define+`` lines to slang as ``-D`` next to the
+``-G`` parameters, so synthesis and layout take the same sizes::
+
+   make pnr CU_UNIT=cu_tage CU_BUILD=reduced
+
+The flow stops on a build file line that is not a comment, a ``-G`` parameter
+or a ``+define+``, so a size is never dropped silently.
+
+=====================  =====================  =====  =======
+Define                 Count                  Full   Reduced
+=====================  =====================  =====  =======
+``CU_FTQ_DEPTH``       FTQ entries            48     16
+``CU_TAGE_ROWS``       rows of each TAGE      1,024  256
+                       tagged table
+``CU_BTB_ENTRIES``     BTB entries (4 ways)   4,096  256
+``CU_UBTB_ENTRIES``    micro-BTB entries      32     8
+``CU_ICACHE_SETS``     I-cache sets (8 ways)  64     32
+``CU_UC_ROWS``         micro-op cache rows    32     8
+                       per bank (8 ways)
+``CU_MSHRS``           MSHRs                  16     8
+``CU_ITLB_ENTRIES``    ITLB entries           48     16
+=====================  =====================  =====  =======
+
+Every array behind ``cu_ram_1p`` that is a macro at full size stays over
+4,096 bits, so it is still built from macros, with fewer rows. The TAGE tables
+are 256 x 17 bits, the BTB ways 64 x 104 bits, the I-cache data arrays 32 x 256
+bits (a 16 KiB cache) and the micro-op cache data arrays 8 x 888 bits. The
+wrapper then picks ``fakeram_256x128`` for the BTB ways (one macro each instead
+of four) and three ``fakeram_512x8`` for each TAGE table instead of six. The
+I-cache and micro-op cache keep their ``fakeram7_64x256`` macros and use fewer
+of their words. A Yosys read of ``cu_ifu`` with ``CU_ASAP7_MACROS`` (slang,
+flattened, macros as black boxes, not synthesized) counts 110 macros in the
+reduced build and 140 in the default one.
+
+Two derived widths change. With fewer I-cache sets the tag takes the address
+bits that the set no longer covers (37 bits at 32 sets). The micro-op cache
+keeps with each line the I-cache set bits above its row, which a kill is
+compared against. That is one bit at full size and two in the reduced build,
+and ``cu_uc`` stops elaboration when its rows would cover the whole I-cache
+set.
+
+Some counts keep their full size:
+
+* The micro-op queue stays at 64 entries. Its slot indices wrap by overflow,
+  here and in the decoders' cracked halves, so the depth must be a power of
+  two (``cu_uopq`` stops elaboration otherwise). We also keep room for two
+  blocks of 17 micro-ops, which rules out 32. ``cu_uopq`` is therefore the
+  same in both builds.
+* The bimodal table (2,048 x 4 bits) and the indirect table ways (128 x 58
+  bits) are already at the smallest size that stays over 4,096 bits.
+* The return stack, the prefetch queue, the decode buffer, the predictor's
+  update buffer and the fill unit's records, micro-op ring and window queue
+  keep their sizes. ``cu_ras`` and ``cu_prefetch`` were laid out at full size
+  (see Results). The others were not examined for a smaller size.
+
+The flop bits of each unit, counted from a Yosys read of the unit alone
+(``proc``, ``flatten`` and ``memory_collect``, with the macros as black boxes)
+as flop bits plus the bits of flop arrays, give an idea of the gain before
+synthesis. They are not mapped figures, and the I-cache read counts more bits
+than its mapped netlist has flops (47,539 against 29,067 in the bottom-up run).
+
+================  =======  =======
+Unit              Default  Reduced
+================  =======  =======
+``cu_uc``         49,940   16,960
+``cu_ftq``        28,549   9,339
+``cu_icache``     47,539   24,634
+``cu_tage``       20,087   6,213
+``cu_pred``       20,025   10,967
+``cu_uopq``       13,151   12,795
+``cu_uc_fill``    10,378   9,016
+``cu_itlb``       5,067    1,899
+================  =======  =======
+
+The reduced build has not been synthesized or laid out yet, so its cell counts
+are not known. The ``reduced_*`` rows of the test list run it in simulation
+(see :doc:`verification`).
+
 Units not laid out
 ------------------
 
 The large units (``cu_uc``, ``cu_uopq``, ``cu_ftq``, ``cu_icache``,
 ``cu_tage``, ``cu_uc_fill`` and ``cu_pred``) have between 137,000 and
-463,000 cells each, and we would lay them out with a reduced set of sizes
-first. That set does not exist yet. Their sizes are package constants today
-(``localparam`` in ``cu_pkg`` and the unit packages, such as ``UcWays``,
-``BtbEntries`` and ``TageTableEntries``), and the units take no size
-parameters. Only the FTQ and micro-op queue depths can be changed, through
-the defines ``CU_FTQ_DEPTH`` and ``CU_UOPQ_DEPTH`` that the formal proofs
-use. A reduced build therefore needs the sizes turned into parameters or
-overridable defines first.
+505,000 cells each at full size and are to be laid out from the reduced
+parameter set above. None of them has been laid out yet.
 
 The mid-sized units (``cu_decode``, ``cu_itlb`` and ``cu_predecode``) were
 not part of this round and were not run either.

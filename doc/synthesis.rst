@@ -26,7 +26,8 @@ The sources are read from ``rtl/cu_ifu.f`` with the slang front end, the
 parameters from ``rtl/builds/default.f`` (another build is picked with
 ``CU_BUILD``), and two defines are set. ``CU_SYNTHESIS`` removes the
 concurrent assertions and ``CU_ASAP7_MACROS`` makes the RAM wrapper use the
-PDK's macros. The fill unit's placement checks unroll past slang's default
+PDK's macros. The ``+define+`` lines of a build file, which set the sizes of
+the ``reduced`` build (see :doc:`layout`), are passed as defines as well. The fill unit's placement checks unroll past slang's default
 limit of 4,000 loop iterations, so the configuration sets
 ``--unroll-limit=65536``. The script sets ``TMPDIR=/tmp`` and a usable
 ``TERM`` because Yosys's abc otherwise hangs.

@@ -520,6 +520,12 @@ Test                              What it checks
 ``pred_train_burst``              160 short blocks with a taken branch each, commits held up
                                   to 300 cycles, so bursts of committed blocks change the
                                   predictor while it runs
+``reduced_*``                     the ``reduced`` build (:doc:`layout`, "Reduced parameter
+                                  set"): straight code, ``mixed`` alone and under random
+                                  traffic, path switches under redirects and ``uc_kill``
+                                  with the inclusion check, and ``evict`` under Sv39. Tests
+                                  whose figures assume the full sizes (performance and
+                                  accuracy) are not run on it.
 ================================  ==============================================================
 
 A test passes when the simulation exits with 0 and prints ``TEST PASSED``.

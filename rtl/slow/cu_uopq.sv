@@ -52,12 +52,6 @@ module cu_uopq
     return {ptr.wrap, ptr.idx};
   endfunction
 
-  // Slot indices wrap by overflow here and in the decoders' cracked halves, so a
-  // depth that is not a power of two would lose entries.
-  if (UopqDepth != (1 << UopqIdxWidth)) begin : g_depth_check
-    $error("cu_uopq: the depth must be a power of two");
-  end
-
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -328,6 +322,12 @@ module cu_uopq
     `CU_ASSERT(DeliverInOrder,
                deliver_valid_o[n] |-> !ftq_younger(deliver_uop_o[n-1].ftq, deliver_uop_o[n].ftq))
     `CU_ASSERT(NothingPastFault, deliver_valid_o[n] |-> deliver_uop_o[n-1].uclass != UcFault)
+  end
+
+  // Slot indices wrap by overflow here and in the decoders' cracked halves, so a
+  // depth that is not a power of two would lose entries.
+  if (UopqDepth != (1 << UopqIdxWidth)) begin : g_depth_check
+    $error("cu_uopq: the depth must be a power of two");
   end
 
   `CU_COVER(QueueFull, used == PtrWidth'(UopqDepth))

@@ -77,11 +77,6 @@ module cu_uc
   localparam int unsigned TagBits = $bits(uc_tag_t);
   localparam int unsigned DataBits = $bits(uc_line_t);
 
-  // A kill names an I-cache set, whose bits above the row must be kept per line.
-  if (UcRowWidth >= IcacheSetWidth) begin : g_rows_check
-    $error("cu_uc: the rows must not cover the whole I-cache set");
-  end
-
   // ---------------------------------------------------------------------------
   // Flop state of every line
   // ---------------------------------------------------------------------------
@@ -781,6 +776,11 @@ module cu_uc
                    (slot_range[i][j] & slot_range[i][k]) == '0)
       end
     end
+  end
+
+  // A kill names an I-cache set, whose bits above the row must be kept per line.
+  if (UcRowWidth >= IcacheSetWidth) begin : g_rows_check
+    $error("cu_uc: the rows must not cover the whole I-cache set");
   end
 
   `CU_COVER(CoverHitFull, fast_fire && hit_full_o)

@@ -336,3 +336,22 @@ below. They concern function rather than the clock.
      - The index stays on the last line after the last grant.
      - ``unit_uc_fill`` and the M59 proof, which compares the write fields
        whenever a write is requested.
+   * - The top-level bench's assertion ``TraceIndexInRange`` compared the
+       trace's FTQ index with the depth cut to the index width, which is
+       zero when the depth is a power of two, so it would fail on every
+       trace at such a depth. Found when the reduced build (16 FTQ
+       entries) was first run.
+     - low
+     - The comparison is made in 32 bits. The default depth of 48 was never
+       affected.
+     - The ``reduced_*`` rows of the test list.
+   * - The micro-op cache's F2 micro-op count fed the queue's fast-path ready,
+       which fed back into the cache's read advance and the data macros'
+       enables in the same cycle (-1,140 ps in the joined netlist).
+     - timing
+     - The fast path's ready waits for room for 17 micro-ops and never reads
+       the count. A fast block's lanes are written and marked filled
+       without the count, and the kept-block table is written a cycle late,
+       so the count only feeds the tail.
+     - ``unit_uopq``, the queue's formal properties (``FastProgress``) and
+       every top-level test with the micro-op cache.

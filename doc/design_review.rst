@@ -237,6 +237,16 @@ rather than the function. The fixes changed no budget of the plan.
        the ``uc_redirect_*`` and ``inval_*`` tests. The joined timing has not
        been run on the change, and the hit still reaches the cache's demand
        registers and bank enables through the real request.
+   * - The micro-op cache's F2 micro-op count fed the queue's fast-path ready,
+       which fed back into the cache's read advance and the data macros'
+       enables in the same cycle (-1,140 ps in the joined netlist).
+     - high
+     - The fast path's ready waits for room for 17 micro-ops and never reads
+       the count. A fast block's lanes are written and marked filled
+       without the count, and the kept-block table is written a cycle late,
+       so the count only feeds the tail.
+     - ``unit_uopq``, the queue's formal properties (``FastProgress``) and
+       every top-level test with the micro-op cache.
 
 Review of the integrated design
 -------------------------------
@@ -345,13 +355,3 @@ below. They concern function rather than the clock.
      - The comparison is made in 32 bits. The default depth of 48 was never
        affected.
      - The ``reduced_*`` rows of the test list.
-   * - The micro-op cache's F2 micro-op count fed the queue's fast-path ready,
-       which fed back into the cache's read advance and the data macros'
-       enables in the same cycle (-1,140 ps in the joined netlist).
-     - timing
-     - The fast path's ready waits for room for 17 micro-ops and never reads
-       the count. A fast block's lanes are written and marked filled
-       without the count, and the kept-block table is written a cycle late,
-       so the count only feeds the tail.
-     - ``unit_uopq``, the queue's formal properties (``FastProgress``) and
-       every top-level test with the micro-op cache.

@@ -55,8 +55,9 @@ layout as in synthesis. The flow takes the clock period from the first
 names and does not follow ``source``, so ``syn/layout.sdc`` repeats the
 ``set clk_period`` of ``syn/constraint.sdc``. Yosys then receives the period
 as ``abc -D``, but the flow's own abc script has no place for it, so the
-mapping is the same as without it (see :doc:`synthesis`). The layouts above
-ran before the period was named ``clk_period``, with an empty period file.
+mapping is the same as without it (see :doc:`synthesis`). The layouts of
+``cu_early_arb``, ``cu_recovery`` and ``cu_csr`` ran before the period was
+named ``clk_period``, with an empty period file.
 
 Checks
 ------
@@ -131,33 +132,36 @@ Results
 -------
 
 Every unit below was laid out at full size in the default build, one at a
-time. The first four ran on a machine shared with a synthesis run and several
-simulator builds, with ``NUM_CORES=2`` under ``nice -n 15`` (the first three)
-or ``nice -n 10`` (``cu_csr``), and ``cu_ras`` ran alone with
-``NUM_CORES=4``. Cells are the final cells without fill and tap cells, so
-they include the flow's port, timing and clock buffers. The utilization is
-the final one of the final report. Slack is in ps and the run time is the
-wall time of ``make pnr``, synthesis included.
+time, with ``make pnr CU_UNIT=<unit>``. All but ``cu_ras`` ran on a machine
+shared with a synthesis run and several simulator builds, with
+``NUM_CORES=2`` under ``nice -n 15`` (``cu_early_arb`` and ``cu_recovery``)
+or ``nice -n 10``. ``cu_ras`` ran alone with ``NUM_CORES=4``. Cells are the
+final cells without fill and tap cells, so they include the flow's port,
+timing and clock buffers. The utilization is the final one of the final
+report. Slack is in ps and the run time is the wall time of ``make pnr``,
+synthesis included. The peak memory is that of the largest step, which was
+detailed routing wherever it was kept.
 
-================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
-Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold WC  Hold BC  DRC  Run time  Result
-================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
-``cu_early_arb``  392     0      0       74 %         +524      +810      +157     +118     0    9 min     pass
-``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    pass
-``cu_prefetch``   10,953  1,197  0       42 %         +486      +805      +20      +18      0    49 min    pass
-``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    pass
-``cu_ras``        22,438  3,642  0       42 %         +413      +1,471    +47      +28      0    41 min    pass
-================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ======
+================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
+Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold WC  Hold BC  DRC  Run time  Memory    Result
+================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
+``cu_early_arb``  392     0      0       74 %         +524      +810      +157     +118     0    9 min     not kept  pass
+``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    not kept  pass
+``cu_prefetch``   10,481  1,142  0       41 %         +534      +824      +20      +26      0    29 min    4.2 GB    pass
+``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    not kept  pass
+``cu_ras``        22,438  3,642  0       42 %         +413      +1,471    +47      +28      0    41 min    7.9 GB    pass
+================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
 
-Each was run as ``make pnr CU_UNIT=<unit>``. The first three ran on the RTL
-as it was before the review fixes of the same landing, so the ``cu_prefetch``
-figures are those of the prefetcher that still kept its own copy of the
-final-seen bits. Their result is also that of the check as it was then,
-without the port delay and STA warning checks. ``cu_csr`` ran on the RTL with
-its ready flop and its PMP registers legalized at the 64-byte grain. The
-kernel killed its detailed router for lack of memory after 27 minutes, and a
-second ``make pnr`` started detailed routing again, so its run time is the sum
-of both runs and includes the lost routing. The worst paths are:
+``cu_early_arb`` and ``cu_recovery`` ran on the RTL as it was before the
+review fixes of the same landing. Their result is that of the check as it
+was then, without the port delay and STA warning checks. ``cu_prefetch`` was
+laid out again on the current RTL, in which the prefetcher no longer keeps
+its own copy of the final-seen bits, and its synthesis mapped 10,565 cells.
+``cu_csr`` ran on the RTL with its ready flop and its PMP registers legalized
+at the 64-byte grain. The kernel killed its detailed router for lack of
+memory after 27 minutes, and a second ``make pnr`` started detailed routing
+again, so its run time is the sum of both runs and includes the lost
+routing. The worst paths are:
 
 ================  ===================================  ===================================
 Unit              Worst setup path (WC)                Worst hold path

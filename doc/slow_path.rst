@@ -37,9 +37,9 @@ fires. At one block per cycle S1 holds one block, and the second entry
 absorbs a stall of S2 while the next response arrives. The cache answers one
 request at a time, and its response is written into the entry that issued it.
 
-S2 fires when the queue has room for the block (``alloc_ready_i``) and the
-decoders are ready (``insn_ready_i``). Allocation and the hand-off of every
-instruction happen in that one cycle.
+S2 fires when the queue takes the block (``alloc_ready_i``, see "Micro-op
+queue") and the decoders are ready (``insn_ready_i``). Allocation and the
+hand-off of every instruction happen in that one cycle.
 
 Cache request
 -------------
@@ -345,22 +345,21 @@ Micro-op queue
 --------------
 
 The queue holds 64 entries in flops between a head and a tail pointer, each
-with a wrap bit. Allocation reserves ``count`` entries at the tail and clears
-their filled bits. A decoder write stores the micro-op and sets the entry's
+with a wrap bit. Allocation reserves ``count`` entries at the tail. A decoder write stores the micro-op and sets the entry's
 filled bit, so entries can be filled in any order.
 
-Only the path that holds the next block in FTQ order is served. A slow-path
-block is taken when the queue has ``count`` free entries. A fast-path block is
+Only the path that holds the next block in FTQ order is served. A block is
 taken when the queue has 17 free entries (``MaxBlockUops``), whatever its
-count, because the count comes out of the micro-op cache's F2 check late in
-the cycle and the ready goes back into the cache's read advance in the same
-cycle. The block's lanes are written into the 17 entries after the tail and
-all 17 are marked filled, but only the first ``count`` join the queue. The
-marks past the tail are never read, and a slow block clears the marks of the
-entries it takes. A
-queue of fewer than 17 entries (the formal harness's) waits for all of its
-entries and for the count. Note that a fast block therefore waits while fewer
-than 17 entries are free, even when it would fit.
+count. Both paths find the count with the prediction check late in the
+cycle, and the ready goes back into the same path's stage advance in that
+cycle (predecode's S2 and the micro-op cache's F2), so the ready never waits
+for the count. Every allocation marks the 17 entries after the tail: a fast
+block writes its lanes there and marks them filled, a slow block clears
+their marks. Only the first ``count`` of them join the queue, and the marks
+past the new tail are never read. A queue of fewer than 17 entries (the
+formal harness's) waits for all of its entries and for the count. Note that
+a block therefore waits while fewer than 17 entries are free, even when it
+would fit.
 
 Delivery reads up to eight entries from the head. Lane ``n`` is valid when
 entry ``head + n`` is allocated and filled, lane ``n - 1`` is valid, and lane
@@ -372,9 +371,9 @@ discards what it takes then.
 A squash with ``all`` empties the queue. A squash without it moves the tail
 back to the end of the kept block, which is recorded per FTQ index from the
 tail in the cycle after the allocation. That is in time, because a restore
-never keeps the block that was allocated last. Only the predecode early redirect and the continuity check squash
-without ``all`` today, and neither drops an allocated block, but the fast
-path will.
+never keeps the block that was allocated last. Only the predecode early
+redirect and the continuity check squash without ``all`` today, and neither
+drops an allocated block, but the fast path will.
 
 Continuity check
 ----------------

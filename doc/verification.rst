@@ -1123,7 +1123,7 @@ micro-ops in any queue depth, so the 8-entry tasks read the shipped RTL as it
 is. A block larger than the queue can never be allocated there, so the harness
 offers blocks of at most 8 micro-ops at that size. Lanes 8 to 16 of
 ``fast_uops_i`` are therefore written only in the 32-entry tasks, and at 8
-entries a fast block waits for an empty queue, as the specification gives
+entries a block of either path waits for an empty queue, as the specification gives
 for a queue smaller than a block.
 
 Micro-op queue

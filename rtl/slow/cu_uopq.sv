@@ -43,10 +43,10 @@ module cu_uopq
   localparam int unsigned PtrWidth = UopqIdxWidth + 1;
   // wide enough for a whole block in a queue smaller than one
   localparam int unsigned RoomWidth = (PtrWidth > BlockUopCntWidth ? PtrWidth : BlockUopCntWidth) + 1;
-  // room a fast block waits for; a queue smaller than the largest block (the formal
+  // room a block waits for; a queue smaller than the largest block (the formal
   // harness's) also checks the count
-  localparam bit FastCountFree = UopqDepth >= MaxBlockUops;
-  localparam int unsigned FastRoom = FastCountFree ? MaxBlockUops : UopqDepth;
+  localparam bit CountFree = UopqDepth >= MaxBlockUops;
+  localparam int unsigned BlockRoom = CountFree ? MaxBlockUops : UopqDepth;
 
   function automatic logic [PtrWidth-1:0] ptr_bits(uopq_ptr_t ptr);
     return {ptr.wrap, ptr.idx};
@@ -97,16 +97,17 @@ module cu_uopq
   assign alloc = fast_next ? fast_i : alloc_i;
   assign alloc_valid = slow_next || fast_next;
 
-  // The fast path's count comes out of the micro-op cache's F2 check late in the
-  // cycle, so its ready waits for room for the largest block and never looks at the
-  // count. The count only sets the tail and the filled marks. The slow path's count
-  // comes from predecode's register and is compared as it is.
+  // Both paths find the count with the prediction check late in the cycle, and
+  // their ready runs back into their own stage advance, so the ready waits for
+  // room for the largest block and never looks at the count. The count only sets
+  // the tail.
   assign slow_mismatch = prev_ft_q && (alloc_i.first_pc != prev_exit_q);
   assign fast_mismatch = prev_ft_q && (fast_i.first_pc != prev_exit_q);
   assign mismatch = fast_next ? fast_mismatch : slow_mismatch;
-  assign slow_room_ok = (RoomWidth'(room) >= RoomWidth'(alloc_i.count)) && !slow_mismatch;
-  assign fast_room_ok = (RoomWidth'(room) >= RoomWidth'(FastRoom)) &&
-      (FastCountFree || (RoomWidth'(room) >= RoomWidth'(fast_i.count))) && !fast_mismatch;
+  assign slow_room_ok = (RoomWidth'(room) >= RoomWidth'(BlockRoom)) &&
+      (CountFree || (RoomWidth'(room) >= RoomWidth'(alloc_i.count))) && !slow_mismatch;
+  assign fast_room_ok = (RoomWidth'(room) >= RoomWidth'(BlockRoom)) &&
+      (CountFree || (RoomWidth'(room) >= RoomWidth'(fast_i.count))) && !fast_mismatch;
   assign room_ok = fast_next ? fast_room_ok : slow_room_ok;
   assign alloc_ready_o = slow_next && slow_room_ok;
   assign fast_ready_o = fast_next && fast_room_ok;
@@ -122,10 +123,11 @@ module cu_uopq
   assign alloc_fire = alloc_valid && room_ok && !alloc_drop;
   assign fast_fire = alloc_fire && fast_next;
 
-  // Placeholders of this allocation. A fast block writes its first FastRoom lanes
-  // into the free entries after the tail, which its ready has checked, and marks
-  // them all filled, so nothing here waits for its late count. Entries past the
-  // count lie outside the queue, and a slow block clears the marks it takes.
+  // Placeholders of this allocation. Both paths mark the first BlockRoom entries
+  // after the tail, which the ready has checked are free, so nothing here waits
+  // for the late count. A fast block writes its lanes there and marks them
+  // filled, a slow block clears the marks. Entries past the count lie outside
+  // the queue.
   logic [UopqDepth-1:0]                       slow_mask;
   logic [UopqDepth-1:0]                       fast_mask;
   logic [UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
@@ -134,8 +136,8 @@ module cu_uopq
     for (int i = 0; i < UopqDepth; i++) begin
       logic [UopqIdxWidth-1:0] distance;
       distance = UopqIdxWidth'(i) - tail_q.idx;
-      slow_mask[i] = alloc_fire && !fast_next && (RoomWidth'(distance) < RoomWidth'(alloc_i.count));
-      fast_mask[i] = fast_fire && (RoomWidth'(distance) < RoomWidth'(FastRoom));
+      slow_mask[i] = alloc_fire && !fast_next && (RoomWidth'(distance) < RoomWidth'(BlockRoom));
+      fast_mask[i] = fast_fire && (RoomWidth'(distance) < RoomWidth'(BlockRoom));
       fast_lane[i] = BlockUopCntWidth'(distance);
     end
   end
@@ -303,7 +305,7 @@ module cu_uopq
   `CU_ASSERT(PathsHoldDistinctBlocks,
              !(alloc_valid_i && fast_valid_i && (alloc_i.ptr == fast_i.ptr)))
   `CU_ASSERT(AllocInFtqOrder, alloc_fire |-> (alloc.ptr == next_ptr_q))
-  `CU_ASSERT(FastWritesFree, fast_fire |-> used + PtrWidth'(FastRoom) <= PtrWidth'(UopqDepth))
+  `CU_ASSERT(AllocTakesFree, alloc_fire |-> used + PtrWidth'(BlockRoom) <= PtrWidth'(UopqDepth))
   `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
   `CU_ASSERT(DeliverWithinQueue, PtrWidth'(deliver_count) <= used)
   `CU_ASSERT(RestoreWithinQueue, restore |-> (ptr_bits(tail_after_q[squash_i.keep_ptr.idx]

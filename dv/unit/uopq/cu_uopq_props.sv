@@ -121,7 +121,7 @@ module cu_uopq_props
   uopq_alloc_t offer;
   logic        mismatch;
   logic        room;
-  logic        fast_room;
+  logic        block_room;
   logic        slow_dropped;
   logic        fast_dropped;
   logic        alloc_fire;
@@ -131,9 +131,9 @@ module cu_uopq_props
   assign offer = fast_next ? fast_i : alloc_i;
   assign mismatch = prev_ft_q && (offer.first_pc != prev_exit_q);
   assign room = ({1'b0, used} + (PosWidth + 1)'(offer.count)) <= (PosWidth + 1)'(UopqDepth);
-  // a fast block also waits for room for the largest block, or for a whole queue
-  // that is smaller than one
-  assign fast_room = room && (({1'b0, used} + (PosWidth + 1)'(
+  // a block also waits for room for the largest block, or for a whole queue that
+  // is smaller than one
+  assign block_room = room && (({1'b0, used} + (PosWidth + 1)'(
       (MaxBlockUops < UopqDepth) ? MaxBlockUops : UopqDepth)) <= (PosWidth + 1)'(UopqDepth));
   assign slow_dropped = squash_i.valid && (squash_i.all || ftq_younger(
       alloc_i.ptr, squash_i.keep_ptr
@@ -141,7 +141,7 @@ module cu_uopq_props
   assign fast_dropped = squash_i.valid && (squash_i.all || ftq_younger(
       fast_i.ptr, squash_i.keep_ptr
   ));
-  assign alloc_fire = (slow_next && !slow_dropped && room || fast_next && !fast_dropped && fast_room) &&
+  assign alloc_fire = (slow_next && !slow_dropped || fast_next && !fast_dropped) && block_room &&
       !mismatch;
 
   // ---------------------------------------------------------------------------
@@ -261,8 +261,8 @@ module cu_uopq_props
                 !(fast_valid_i && fast_ready_o && !fast_dropped) || fast_i.ptr == next_q)
   `CU_UOPQ_PROP(OnePathAtOnce, !(alloc_valid_i && alloc_ready_o && fast_valid_i && fast_ready_o))
   `CU_UOPQ_PROP(AllocFits, !(alloc_ready_o || fast_ready_o) || room)
-  `CU_UOPQ_PROP(AllocProgress, alloc_ready_o == (slow_next && room && !mismatch))
-  `CU_UOPQ_PROP(FastProgress, fast_ready_o == (fast_next && fast_room && !mismatch))
+  `CU_UOPQ_PROP(AllocProgress, alloc_ready_o == (slow_next && block_room && !mismatch))
+  `CU_UOPQ_PROP(FastProgress, fast_ready_o == (fast_next && block_room && !mismatch))
   `CU_UOPQ_PROP(AllocSlot, to_pos(alloc_slot_o) == tail_q)
   `CU_UOPQ_PROP(ContinuityRefusal, cont_valid_o == ((slow_next || fast_next) && mismatch))
   `CU_UOPQ_PROP(ContinuityPointer, !cont_valid_o || cont_o.ptr == next_q)

@@ -247,6 +247,15 @@ rather than the function. The fixes changed no budget of the plan.
        so the count only feeds the tail.
      - ``unit_uopq``, the queue's formal properties (``FastProgress``) and
        every top-level test with the micro-op cache.
+   * - With the fast path's ready fixed, predecode's micro-op count ran
+       through the queue's slow-path ready into predecode's S2 advance, the
+       fill unit's block records and the decoders' count (-214 ps in the
+       joined netlist).
+     - high
+     - The slow path's ready also waits for room for 17 micro-ops, and a
+       slow block clears the filled marks of the same 17 entries.
+     - ``unit_uopq``, the queue's formal properties (``AllocProgress``) and
+       every top-level test.
 
 Review of the integrated design
 -------------------------------

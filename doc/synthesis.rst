@@ -175,7 +175,114 @@ for the netlists that abc built.
 Bottom-up run of the current RTL
 --------------------------------
 
-This run maps the current RTL of the default build against the specification's
+This run follows the bottom-up run below and maps again only the three
+units whose RTL changed after it: the micro-op cache (the span parcel 16 fix
+of its read stage), the fill unit (its writer's line index) and the micro-op
+queue, whose ready no longer waits for a block's micro-op count (see
+:doc:`slow_path`, "Micro-op queue"). The top and the other 12 unit netlists
+are those of the run below, whose RTL has not changed since at the default
+sizes. The reduced parameter set came later and turned sizes into defines
+with the same default values, and it widened the micro-op cache's kill check
+to keep every I-cache set bit above the row. A Yosys equivalence check of
+``cu_uc`` before and after that change proved all 66,041 points equal at the
+default sizes, with the RAM wrapper as a black box. The micro-op cache here
+was mapped from its RTL before that change.
+
+Each part was run as ``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>``
+on a shared machine, and ``joined`` as ``SYNTH_MODE=part NUM_CORES=2
+scripts/synth.sh joined``, as below. The micro-op cache took 1 hour 18
+minutes, the fill unit 31 minutes and the queue about 15 minutes.
+
+================  =======  ======  ======  =======  ========  ========  =======  =======  ===============================================
+Unit              Cells    Flops   Macros  Area     Setup WC  Setup BC  Hold WC  Hold BC  Worst path inside the unit (WC)
+================  =======  ======  ======  =======  ========  ========  =======  =======  ===============================================
+``cu_uc``         459,439  48,739  64      157,010  +201      +1,530    +61      +18      tag read register to the read stage's slot base
+``cu_uc_fill``    149,233  9,885   0       16,488   +51       +1,445    +74      +24      collector record to the window queue's valid bits
+``cu_uopq``       352,267  13,158  0       37,593   +1,711    +2,249    +61      +18      head pointer to the tail
+================  =======  ======  ======  =======  ========  ========  =======  =======  ===============================================
+
+The micro-op cache came out with 459,439 cells, against 504,750 in the run
+below and 462,561 in the one before. Its flops are the same 48,739 as in the
+run below. The cause of the spread was not traced.
+
+The queue was changed in three steps, each timed alone with the micro-op
+cache's output times (the count at 2,263 ps, the exit PC at 2,375 ps, the
+micro-ops at 2,332 ps and the first PC at 865 ps, read from the cache's unit
+netlist of the run below) as input delays. The first step left the count in
+the tail adder and the kept-block table and missed by 108 ps. Selecting the
+tail by the count from precomputed sums missed by 146 ps, because abc mapped
+it back into a carry chain with a buffer tree to the table. With the table
+written a cycle late and the filled marks set without the count, only the
+tail adder was left, at -3 ps with those input times. The joined run of that
+step (the fast path's ready only) gave -912 ps at WC, and its slow-path
+allocation chain (predecode's count through the queue's ready into
+predecode's S2 advance, the fill unit's records and the decoders) missed by
+214 ps. The slow path's ready then lost the count too, which is the queue of
+the table above.
+
+Joined netlist of the current RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+==============================  ===================================
+Figure (joined, default build)  Value
+==============================  ===================================
+cells                           1,975,256, of which 186,419 flops
+                                and 140 macros
+area                            397,476 um² (159,600 um² in macros)
+worst setup slack, WC           -912 ps
+total negative setup slack, WC  -16,535,354 ps
+failing endpoints, WC           57,112
+worst setup slack, BC           +1,001 ps
+worst hold slack, WC and BC     +54 ps and +15 ps
+==============================  ===================================
+
+Every failing endpoint was grouped with the grouping of ``syn/timing.tcl``,
+run by hand over all 57,112 of them on the same database.
+
+=========  ===========  ==================================================  ===========================================
+Endpoints  Worst slack  Units passed                                        Path
+=========  ===========  ==================================================  ===========================================
+9          -912 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``                   the steer chain into the FTQ's steer
+                                                                            pointer
+31         -764 ps      ``cu_ftq``, ``cu_uc``                               the steer pointer's offered block into the
+                                                                            read stage's slot base
+129        -648 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``,                  the steer chain into the instruction
+                        ``cu_predecode``, ``cu_icache``                     cache's demand register
+45,472     -639 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``, ``cu_uc``        the steer chain into the data macros'
+                                                                            enables
+976        -553 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``,                  the steer chain into the aligner's entry
+                        ``cu_predecode``                                    parcels
+3,692      -532 ps      ``cu_ftq``, ``cu_uc``, ``cu_ftq``, ``cu_uc``,       the steer chain into the fill unit's
+                        ``cu_uc_fill``                                      collector
+6,719      -139 ps      ``cu_pred``, ``cu_tage``                            the update buffer's head into the TAGE
+                                                                            tables' useful bits
+68         -44 ps       ``cu_uc``, ``cu_early_arb``, top                    the cache's F2 early redirect through the
+                                                                            early arbiter into the top's register
+16         -38 ps       ``cu_ras``, ``cu_pred``, ``cu_uc``,                 the return stack's free list through
+                        ``cu_predecode``, ``cu_icache``                     the predictor and the provisional dispatch
+                                                                            into the cache's bank address
+=========  ===========  ==================================================  ===========================================
+
+The chain through the micro-op count and the queue's ready is gone, and
+50,309 of the failing endpoints now lie on the steer chain. It starts at the
+FTQ's steer pointer (``sp_block_o.ptr``), which selects the offered block
+out of the 48 entries. abc buffers that select as a chain of 12 buffers of
+about ten loads each (746 ps), and the block then goes through the cache's
+tag compare, the hit and the path choice, which moves the steer pointer,
+starts F1 and the slow path's request in the same cycle. The two RTL
+attempts on this chain are described in the run below and in the timing
+review of :doc:`design_review`, and -912 ps is its best figure. The three
+smaller chains are new in this run and no RTL change has been tried on
+them. On the TAGE chain a unit output of the predictor (a two-input NAND)
+drives 17 loads in the TAGE unit at 531 ps, a load that the predictor's own
+run did not see. Floorplan, placement and the flow's buffering and sizing
+were not run on the joined netlist, so every figure here is for an ideal
+clock, no wires and abc's buffering.
+
+Bottom-up run before the queue's ready change
+---------------------------------------------
+
+This run maps the RTL of the default build before the changes above against the specification's
 360 MHz (2,778 ps), with the period passed to abc as ``-D``, which the flow's
 abc script does not use (see Constraints). The parts were started by hand, as
 ``SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <part>`` for the top and each
@@ -235,8 +342,8 @@ at WC instead of +208. The flops differ before abc, so the netlist of the
 second run was not built from the same source or tools as this one. The cause
 was not traced, and the two figures are not compared further.
 
-Joined netlist of the current RTL
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Joined netlist before the queue's ready change
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The ``joined`` part timed the top and the 15 unit netlists above as one
 design with the full constraints. The area is that of OpenROAD's design area

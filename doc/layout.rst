@@ -197,6 +197,43 @@ table, had the machine to itself with ``NUM_CORES=4`` under ``nice -n 5``,
 and its router peaked at about 7.9 GB. It ran after ``syn/layout.sdc`` gained
 ``set clk_period``, which does not change the mapping (see Configuration).
 
+Failed runs
+-----------
+
+``cu_predecode`` was started at full size with ``make pnr
+CU_UNIT=cu_predecode`` on the current RTL. None of the reduced counts is its
+own, so it ran in the default build, where its synthesis mapped 43,189 cells
+with 1,532 flops. It misses the clock on the paths from its S2 register to its
+outputs, so we stopped the run in the timing repair after clock tree
+synthesis, 23 minutes in, and it has no routed figures. The worst setup slack
+at WC was:
+
+============================  ========  =========
+Step                          Slack     Endpoints
+============================  ========  =========
+floorplan, after repair       -34 ps    44
+placement                     -341 ps   181
+clock tree, when stopped      -514 ps   275
+============================  ========  =========
+
+The floorplan and clock tree figures are those of the flow's own repair. The
+placement figure was read in a separate OpenROAD run on the placed database,
+with the placement parasitics and an ideal clock.
+
+S2 predecodes and checks the block in one cycle and drives the allocation
+record, the decoder lanes, the early redirect and the fill record straight
+from that logic. Every output carries the 833 ps output delay, which leaves
+1,895 ps at WC from the S2 register. At the floorplan the worst path is the
+micro-op count (``alloc_o.count`` and ``fill_o.count``), which adds up the
+delivered instructions one parcel after another behind the chain that finds
+the cut point. After placement the failing endpoints were bits of
+``early_o`` (61), ``alloc_o`` (54), ``insn_o`` (31), ``ic_req_o`` (12),
+``fill_o`` (12), ``insn_valid_o`` (10) and ``early_valid_o``. The worst was
+``fill_o.cacheable`` (-341 ps), because its page check waits for the exit
+of the cut. The ``ic_req_o`` bits come from the aligner in S1 and missed by
+at most 16 ps. Closing the unit needs a change to S2 in the RTL, which has
+not been made.
+
 Reduced parameter set
 ---------------------
 
@@ -281,17 +318,40 @@ Unit              Default  Reduced
 ``cu_itlb``       5,067    1,899
 ================  =======  =======
 
-The reduced build has not been synthesized or laid out yet, so its cell counts
-are not known. The ``reduced_*`` rows of the test list run it in simulation
-(see :doc:`verification`).
+The mapped sizes of the reduced build are given below (see Units not laid
+out). The ``reduced_*`` rows of the test list run it in simulation (see
+:doc:`verification`).
 
 Units not laid out
 ------------------
 
-The large units (``cu_uc``, ``cu_uopq``, ``cu_ftq``, ``cu_icache``,
-``cu_tage``, ``cu_uc_fill`` and ``cu_pred``) have between 137,000 and
-505,000 cells each at full size and are to be laid out from the reduced
-parameter set above. None of them has been laid out yet.
+We lay out a unit only when it maps to fewer than about 45,000 cells. The
+memory of a layout grows with its size, and ``cu_ras`` (22,636 cells mapped)
+already peaked near 7.9 GB in detailed routing. A 60,000-cell layout needs
+about 18 GB, which one run cannot have on our 24 GiB machines beside other
+work. The mapped size of each larger unit is given below, at full size from
+the bottom-up run (see :doc:`synthesis`) and in the reduced build from the
+synthesis step of the layout flow, run on its own with ``CU_BUILD=reduced``.
 
-The mid-sized units (``cu_decode``, ``cu_itlb`` and ``cu_predecode``) were
-not part of this round and were not run either.
+================  =======  =========  ======  ======
+Unit              Full     Reduced    Flops   Macros
+================  =======  =========  ======  ======
+``cu_tage``       202,219  61,551     6,195   22
+``cu_pred``       137,059  68,329     10,537  8
+``cu_ftq``        251,207  80,892     9,339   0
+``cu_icache``     216,877  115,808    15,121  16
+``cu_uc_fill``    155,710  137,712    8,523   0
+``cu_uopq``       354,213  (same)
+``cu_uc``         504,750  not known
+``cu_decode``     55,061   not run
+================  =======  =========  ======  ======
+
+Flops and macros are those of the reduced netlist. None of these units was
+laid out. Every one that was synthesized in the reduced build stays above
+45,000 cells, and ``cu_uopq`` has the same size in both builds, so it was not
+synthesized again. The reduced synthesis of ``cu_uc`` was stopped in abc after
+26 minutes to free memory for a layout, so its size is not known. None of the
+reduced counts is that of ``cu_decode``, which was not synthesized in the
+reduced build and is over the limit at full size. Only ``cu_itlb`` (60,320
+cells at full size, 28,112 reduced) comes below the limit in the reduced build
+(see Results).

@@ -200,13 +200,26 @@ and its router peaked at about 7.9 GB. It ran after ``syn/layout.sdc`` gained
 Failed runs
 -----------
 
-``cu_predecode`` was started at full size with ``make pnr
-CU_UNIT=cu_predecode`` on the current RTL. None of the reduced counts is its
-own, so it ran in the default build, where its synthesis mapped 43,189 cells
-with 1,532 flops. It misses the clock on the paths from its S2 register to its
-outputs, so we stopped the run in the timing repair after clock tree
-synthesis, 23 minutes in, and it has no routed figures. The worst setup slack
-at WC was:
+Two runs did not finish. Both ran with ``NUM_CORES=2`` under ``nice -n 10`` on
+a machine shared with synthesis runs and simulator builds. Cells are the
+mapped cells of the unit's synthesis, the utilization is the last one the flow
+reported, and the run time is the wall time of every ``make pnr`` of the unit,
+synthesis included.
+
+================  =======  ======  =====  ===========  ========================  ========  ======
+Unit              Build    Cells   Flops  Utilization  Stopped in                Run time  Memory
+================  =======  ======  =====  ===========  ========================  ========  ======
+``cu_predecode``  full     43,189  1,532  46 %         clock tree repair,        23 min    1.1 GB
+                                                       setup -514 ps (WC)
+``cu_itlb``       reduced  28,112  1,899  43 %         detailed routing, killed  87 min    9.3 GB
+                                                       for lack of memory
+================  =======  ======  =====  ===========  ========================  ========  ======
+
+``cu_predecode`` ran with ``make pnr CU_UNIT=cu_predecode`` on the current
+RTL. None of the reduced counts is its own, so it ran in the default build. It
+misses the clock on the paths from its S2 register to its outputs, so we
+stopped the run in the timing repair after clock tree synthesis, and it has no
+routed figures. The worst setup slack at WC was:
 
 ============================  ========  =========
 Step                          Slack     Endpoints
@@ -233,6 +246,20 @@ the cut point. After placement the failing endpoints were bits of
 of the cut. The ``ic_req_o`` bits come from the aligner in S1 and missed by
 at most 16 ps. Closing the unit needs a change to S2 in the RTL, which has
 not been made.
+
+``cu_itlb`` was laid out in the reduced build with ``CU_BUILD=reduced make pnr
+CU_UNIT=cu_itlb``, and its 1,899 flops are those that the Yosys read of the
+reduced build counts (see Reduced parameter set). Placement, clock tree
+synthesis and global routing found no setup violation. The global routing
+report gives a worst setup slack of +73 ps at WC, from ``req_i`` into the
+search register, and a worst hold slack of +20 ps at BC, both estimated before
+detailed routing. The kernel killed the detailed router twice for lack of
+memory, while other runs on the machine grew beside it. The first time was
+after 48 minutes of routing, in its third pass with 1,495 violations left, and
+the second after 23 minutes of a second ``make pnr`` that started detailed
+routing again. The router peaked at 9.3 GB. The unit therefore has no routed
+figures, no DRC count and no result, and a third run did not fit in the time
+we had.
 
 Reduced parameter set
 ---------------------
@@ -326,12 +353,13 @@ Units not laid out
 ------------------
 
 We lay out a unit only when it maps to fewer than about 45,000 cells. The
-memory of a layout grows with its size, and ``cu_ras`` (22,636 cells mapped)
-already peaked near 7.9 GB in detailed routing. A 60,000-cell layout needs
-about 18 GB, which one run cannot have on our 24 GiB machines beside other
-work. The mapped size of each larger unit is given below, at full size from
-the bottom-up run (see :doc:`synthesis`) and in the reduced build from the
-synthesis step of the layout flow, run on its own with ``CU_BUILD=reduced``.
+memory of a layout grows with its size. The detailed router peaked near 7.9 GB
+for ``cu_ras`` (22,636 cells mapped) and at 9.3 GB for the reduced ``cu_itlb``
+(28,112 cells). A 60,000-cell layout needs about 18 GB, which one run cannot
+have on our 24 GiB machines beside other work. The mapped size of each larger
+unit is given below, at full size from the bottom-up run (see
+:doc:`synthesis`) and in the reduced build from the synthesis step of the
+layout flow, run on its own with ``CU_BUILD=reduced``.
 
 ================  =======  =========  ======  ======
 Unit              Full     Reduced    Flops   Macros
@@ -354,4 +382,4 @@ synthesized again. The reduced synthesis of ``cu_uc`` was stopped in abc after
 reduced counts is that of ``cu_decode``, which was not synthesized in the
 reduced build and is over the limit at full size. Only ``cu_itlb`` (60,320
 cells at full size, 28,112 reduced) comes below the limit in the reduced build
-(see Results).
+(see Failed runs).

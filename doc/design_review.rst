@@ -256,6 +256,18 @@ rather than the function. The fixes changed no budget of the plan.
        slow block clears the filled marks of the same 17 entries.
      - ``unit_uopq``, the queue's formal properties (``AllocProgress``) and
        every top-level test.
+   * - Laid out alone (``make pnr CU_UNIT=cu_predecode``), predecode's S2
+       drives the allocation record, the decoder lanes, the early redirect
+       and the fill record from one cycle of logic without a register, and
+       with the 833 ps output delay it misses by 514 ps at WC after clock
+       tree synthesis. The micro-op count adds up the instructions parcel by
+       parcel behind the chain that finds the cut.
+     - high
+     - Not fixed yet. A count picked from per-parcel running totals at the
+       cut, and the cacheable page check picked the same way, would take
+       the adder off the cut chain. The early redirect and exit PC need a
+       register or an earlier target compare.
+     - ``make pnr CU_UNIT=cu_predecode`` (not passing).
 
 Review of the integrated design
 -------------------------------

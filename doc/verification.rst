@@ -602,6 +602,38 @@ change.
 ``uc_fencei`` met a fence.i with hits in flight 11 to 38 times a run (28 in
 the median run).
 
+The random top-level tests were swept again after the micro-op queue's ready
+changes (see :doc:`slow_path`, "Micro-op queue"), first on the RTL with the
+fast path's change alone and then on the final queue. Each run passed with
+``TEST PASSED`` and no assertion message.
+
+=================================================  ============  ===========  ======
+Tests and RTL                                      Seeds         Runs passed  Failed
+=================================================  ============  ===========  ======
+the default-build tests, fast path's change only   3000-3039     680 of 680   0
+``random_mixed_2``, the same RTL                   3040-3079     40 of 40     0
+six rows of the other builds, the same RTL         3000-3039     240 of 240   0
+the default-build tests, queue before the slow     4000-4039     640 of 640   0
+path's change
+``random_mixed_2``, the same RTL                   4040-4079     40 of 40     0
+SWEEP3_ROWS
+=================================================  ============  ===========  ======
+
+The 16 default-build tests are ``random_mixed_1``, ``random_calls_3``,
+``random_loops_4``, ``random_branchy_5``, ``random_ras_6``,
+``random_inval_prefetch``, ``uc_switch_redirect``, ``uc_fencei``,
+``replay_direct_calls``, ``overlap_streams``, ``fencei_traffic``,
+``paging_lazy``, ``satp_write``, ``ptw_slow``, ``pmp_write_traffic`` and
+``deliver_backpressure``, whose back end stalls 85% of cycles and keeps the
+queue full. The other builds' rows are ``random_no_uop_cache``,
+``uc_no_uop_cache_switch``, ``inval_fetch_stream``, ``random_no_prefetch``,
+``pmp_no_prefetch`` and ``indirect_no_table``. ``random_mixed_2`` gets seeds
+of its own, because its plusargs differ from ``random_mixed_1``'s only in the
+seed that a sweep replaces, so on the same sweep seed the two runs are the
+same. The first sweep also ran it on seeds 3000 to 3039, and those 40 runs
+(counted in its 680) repeat ``random_mixed_1``'s. The earlier sweep below
+counted such duplicates too.
+
 An earlier sweep ran on the RTL before the review fixes and was not repeated
 on the present RTL:
 

@@ -81,8 +81,12 @@ prefetcher walks the queue ahead of the decode path.
   counters) with the C header `sw/cu_ifu_regs.h`.
 
 The build parameters `UOP_CACHE_EN`, `PREFETCH_EN` and `INDIRECT_EN` remove
-the micro-op cache, the prefetcher and the indirect table. Each reduced build
-lints and runs its own tests.
+the micro-op cache, the prefetcher and the indirect table. Each of these
+builds lints and runs its own tests. The build `reduced` (`rtl/builds/reduced.f`)
+keeps every unit, port and stage and shrinks entry and row counts (FTQ,
+BTB, micro-BTB, TAGE rows, instruction cache sets, MSHRs, ITLB, micro-op
+cache rows) for layout and netlist checks; it lints and runs six top-level
+tests, and its sizes are in `doc/layout.rst`, "Reduced parameter set".
 
 ## Using it
 
@@ -153,24 +157,38 @@ Every failing test and missed cover point is listed in
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - The design misses 360 MHz at WC. In the bottom-up run of the current RTL
-  (`SYNTH_MODE=part scripts/synth.sh` for every part, then `joined`, which is
-  what `make synth-units` runs; `doc/synthesis.rst`) every unit meets the
-  clock inside at both corners, and the joined netlist meets it at BC
-  (+883 ps) but misses it at WC by 1,140 ps. The worst chain is new: the
-  micro-op cache's F2 allocation count runs through the micro-op queue's
-  fast-path ready back into the cache's read advance and the data macros'
-  enables in one cycle (-1,140 ps, 47,427 endpoints). No RTL change has been
-  tried on it yet. The steer chain (a micro-op cache hit choosing the path
-  and the slow path's request following in the same cycle) still misses by
-  702 ps into the instruction cache's demand register after two RTL
-  attempts, which is its best figure. abc maps without a delay target,
-  because the flow's abc script ignores the period Yosys passes it.
-- Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has run at full size
-  for `cu_early_arb`, `cu_recovery` and `cu_prefetch` (on the RTL before the
-  last review fixes), `cu_csr` and `cu_ras`, and each passed. The other
-  units have not been laid out, the larger ones need a reduced parameter set
-  that does not exist yet, and the netlist simulations of the release have
-  not been run.
+  (`SYNTH_MODE=part scripts/synth.sh` for each part, then `joined`, which is
+  what `make synth-units` runs; `doc/synthesis.rst`, "Bottom-up run of the
+  current RTL") every unit meets the clock inside at both corners, and the
+  joined netlist meets it at BC (+1,001 ps) but misses it at WC by 912 ps on
+  57,112 endpoints. 50,309 of them lie on the steer chain: the FTQ's steer
+  pointer selects the offered block, the micro-op cache compares its tags,
+  and the hit chooses the path and moves the steer pointer, F1 and the slow
+  path's request in the same cycle. After two RTL attempts its best figures
+  are -912 ps into the steer pointer, -764 ps into the cache's F1 slot bases
+  and -648 ps into the instruction cache's demand register. Three smaller
+  chains have had no RTL attempt yet: the predictor's update buffer into the
+  TAGE useful bits (-139 ps), the cache's F2 early redirect through the early
+  arbiter (-44 ps) and the return stack's free list through the provisional
+  dispatch into the instruction cache's bank address (-38 ps). The chain
+  through the micro-op count and the queue's ready (-1,140 ps before) is
+  gone. abc maps without a delay target, because the flow's abc script
+  ignores the period Yosys passes it, and buffers a high-fanout net as a
+  chain of buffers; placement and the flow's buffering were not run on the
+  joined netlist.
+- Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
+  size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
+  `cu_ras`. `cu_predecode` (43,189 cells) was stopped in the timing repair
+  after clock tree synthesis at -514 ps at WC: its S2 logic drives the
+  allocation, decoder, early redirect and fill outputs without a register.
+  The reduced build (`CU_BUILD=reduced`) brings only `cu_itlb` under the
+  45,000 cells that a layout can have here (28,112), and its detailed
+  routing was killed for memory twice (9.3 GB peak beside other work), so
+  it has no routed figures. `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache`
+  and `cu_uc_fill` map to 61,551 to 137,712 cells even reduced, `cu_uopq`
+  is not reduced (its depth must stay a power of two of at least 34), and
+  `cu_uc` and `cu_decode` have no reduced size yet. None of these was laid
+  out.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

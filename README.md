@@ -186,7 +186,8 @@ Every failing test and missed cover point is listed in
   routing was killed for memory twice (9.3 GB peak beside other work), so
   it has no routed figures. `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache`
   and `cu_uc_fill` map to 61,551 to 137,712 cells even reduced, `cu_uopq`
-  is not reduced (its depth must stay a power of two of at least 34), and
+  is not reduced (its depth must be a power of two, and 32 was left out to
+  keep room for two blocks of 17 micro-ops), and
   `cu_uc` and `cu_decode` have no reduced size yet. None of these was laid
   out.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32

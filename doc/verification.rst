@@ -616,7 +616,10 @@ six rows of the other builds, the same RTL         3000-3039     240 of 240   0
 the default-build tests, queue before the slow     4000-4039     640 of 640   0
 path's change
 ``random_mixed_2``, the same RTL                   4040-4079     40 of 40     0
-SWEEP3_ROWS
+the default-build tests, final queue              5000-5039     640 of 640   0
+``random_mixed_2``, final queue                    5040-5079     40 of 40     0
+the six ``reduced_*`` rows, final queue            5000-5039     240 of 240   0
+five rows of the other builds, final queue         5000-5039     200 of 200   0
 =================================================  ============  ===========  ======
 
 The 16 default-build tests are ``random_mixed_1``, ``random_calls_3``,
@@ -627,7 +630,8 @@ The 16 default-build tests are ``random_mixed_1``, ``random_calls_3``,
 ``deliver_backpressure``, whose back end stalls 85% of cycles and keeps the
 queue full. The other builds' rows are ``random_no_uop_cache``,
 ``uc_no_uop_cache_switch``, ``inval_fetch_stream``, ``random_no_prefetch``,
-``pmp_no_prefetch`` and ``indirect_no_table``. ``random_mixed_2`` gets seeds
+``pmp_no_prefetch`` and ``indirect_no_table`` (all but the last on the final
+queue). The final queue is that of commit ``b7d0172``. ``random_mixed_2`` gets seeds
 of its own, because its plusargs differ from ``random_mixed_1``'s only in the
 seed that a sweep replaces, so on the same sweep seed the two runs are the
 same. The first sweep also ran it on seeds 3000 to 3039, and those 40 runs

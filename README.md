@@ -147,9 +147,11 @@ proved.
 Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
 
-- The seed sweep outside CI (`SEEDS=100 dv/run_tests.sh`, `doc/verification.rst`,
-  "Seed sweep") ran the random top-level tests on the RTL before this
-  landing's fixes and not again since.
+- The seed sweep outside CI (`SEEDS=40 dv/run_tests.sh`, `doc/verification.rst`,
+  "Seed sweep") ran the random top-level tests, the reduced build's rows and
+  the random rows of the other builds on the final micro-op queue (1,120
+  runs, all passed), but not `indirect_no_table` and not the unit benches,
+  which were last swept before the queue's changes.
 
 - One cover point of the plan is not hit (`make coverage`): a partial
   squash of the decode buffer. As the specification reads, it cannot

@@ -631,7 +631,8 @@ The 16 default-build tests are ``random_mixed_1``, ``random_calls_3``,
 queue full. The other builds' rows are ``random_no_uop_cache``,
 ``uc_no_uop_cache_switch``, ``inval_fetch_stream``, ``random_no_prefetch``,
 ``pmp_no_prefetch`` and ``indirect_no_table`` (all but the last on the final
-queue). The final queue is that of commit ``b7d0172``. ``random_mixed_2`` gets seeds
+queue). The final queue is that of commit ``b7d0172``, on which
+``unit_uopq`` also passed 100 of 100 seeds (6000 to 6099). ``random_mixed_2`` gets seeds
 of its own, because its plusargs differ from ``random_mixed_1``'s only in the
 seed that a sweep replaces, so on the same sweep seed the two runs are the
 same. The first sweep also ran it on seeds 3000 to 3039, and those 40 runs

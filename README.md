@@ -150,8 +150,9 @@ Every failing test and missed cover point is listed in
 - The seed sweep outside CI (`SEEDS=40 dv/run_tests.sh`, `doc/verification.rst`,
   "Seed sweep") ran the random top-level tests, the reduced build's rows and
   the random rows of the other builds on the final micro-op queue (1,120
-  runs, all passed), but not `indirect_no_table` and not the unit benches,
-  which were last swept before the queue's changes.
+  runs, all passed) and `unit_uopq` (100 seeds), but not `indirect_no_table`
+  and not the other unit benches, which were last swept before the queue's
+  changes.
 
 - One cover point of the plan is not hit (`make coverage`): a partial
   squash of the decode buffer. As the specification reads, it cannot

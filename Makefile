@@ -4,7 +4,7 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect reduced
 export BUILD
 
-.PHONY: all ci lint elab test formal coverage mutants synth synth-units pnr clean
+.PHONY: all ci lint elab test formal coverage mutants synth synth-units netlist netlist-x netlist-test pnr clean
 
 all: lint elab test
 
@@ -37,6 +37,15 @@ synth:
 # every unit on its own, then the top over them and the joined netlists timed
 synth-units:
 	SYNTH_MODE=units scripts/synth.sh
+
+# the netlists of the last bottom-up run, reset from X and one test
+netlist: netlist-x netlist-test
+
+netlist-x:
+	scripts/netlist_sim.sh x
+
+netlist-test:
+	scripts/netlist_sim.sh test
 
 # layout of one unit (CU_UNIT=<unit>), timed at both corners and checked
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/layout.mk \

@@ -1,0 +1,133 @@
+#!/usr/bin/env bash
+# Simulation of the bottom-up netlist with the ASAP7 cell models and the macro models
+#
+# netlist_sim.sh x runs the reset check from X in Icarus, netlist_sim.sh test
+# runs one top-level test (NETLIST_TEST, alu_straight) in Verilator. The
+# netlists are read from SYN_DIR (build/syn), the testbench parameters from
+# rtl/builds/$CU_BUILD.f. NETLIST_MEM_KB caps the virtual memory of each tool.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+mode="${1:-}"
+build="${CU_BUILD:-default}"
+syn="${SYN_DIR:-${BUILD:-build}/syn}"
+out="${BUILD:-build}/netlist/$build"
+results="$syn/results/asap7/cu_ifu"
+mem_kb="${NETLIST_MEM_KB:-10000000}"
+test_name="${NETLIST_TEST:-alu_straight}"
+
+fail() {
+  echo "netlist: $*" >&2
+  echo "NETLIST CHECK FAILED"
+  exit 1
+}
+
+case "$mode" in
+  x | test) ;;
+  *) fail "usage: netlist_sim.sh x|test" ;;
+esac
+
+# Tools and models
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME must point at the OpenROAD flow scripts"
+cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v
+  "$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v)
+for file in "${cells[@]}"; do
+  [ -f "$file" ] || fail "cell model $file not found"
+done
+macros=(syn/models/cu_fakeram_model.sv syn/models/fakeram*.sv)
+for file in "${macros[@]}"; do
+  [ -f "$file" ] || fail "macro model $file not found"
+done
+[ -f "rtl/builds/$build.f" ] || fail "no build rtl/builds/$build.f"
+command -v /usr/bin/time >/dev/null || fail "/usr/bin/time not found"
+
+# Netlists: the top and every unit it instantiates
+top="$results/top/1_2_yosys.v"
+[ -s "$top" ] || fail "top netlist $top not found, run make synth-units first"
+mapfile -t units < <(sed -n 's/^ *\(cu_[a-z0-9_]*\) [^ ]*  *(.*/\1/p' "$top" | sort -u)
+[ "${#units[@]}" -gt 0 ] || fail "no unit instance found in $top"
+netlists=("$top")
+for unit in "${units[@]}"; do
+  file="$results/$unit/1_2_yosys.v"
+  [ -s "$file" ] || fail "netlist of $unit not found at $file"
+  grep -q "^module $unit(" "$file" || fail "$file does not define module $unit"
+  netlists+=("$file")
+done
+# a netlist of a unit that the top does not instantiate is left out
+for module in $(grep -ho '^module [A-Za-z0-9_]*' "${netlists[@]}" | awk '{print $2}' | sort | uniq -d); do
+  fail "module $module is defined in more than one netlist"
+done
+
+mkdir -p "$out"
+echo "netlist: build $build, ${#units[@]} units, netlists in $results"
+ls -l --time-style=+%F\ %T "${netlists[@]}" | awk '{print "netlist:   " $6 " " $7 " " $5 " bytes " $8}'
+
+# time and peak memory of one step, under the memory cap
+measured() {
+  local name=$1
+  shift
+  local status=0
+  (
+    ulimit -v "$mem_kb"
+    /usr/bin/time -f "%e %M" -o "$out/$name.time" nice -n 10 "$@"
+  ) >"$out/$name.log" 2>&1 || status=$?
+  if [ -s "$out/$name.time" ]; then
+    read -r seconds peak_kb < <(tail -n 1 "$out/$name.time")
+    echo "netlist: $name took $seconds s, peak memory $((peak_kb / 1024)) MiB (exit $status)"
+  fi
+  return "$status"
+}
+
+if [ "$mode" = x ]; then
+  command -v iverilog >/dev/null || fail "iverilog not found"
+  command -v vvp >/dev/null || fail "vvp not found"
+  # Icarus skips concurrent assertions, and ignores the timing checks of the cells
+  measured x_compile iverilog -g2012 -gsupported-assertions -Irtl/include -s cu_netlist_xcheck \
+    -o "$out/xcheck.vvp" rtl/pkg/cu_pkg.sv dv/netlist/cu_netlist_xcheck.sv "${macros[@]}" \
+    "${netlists[@]}" "${cells[@]}" ||
+    fail "Icarus compile failed, see $out/x_compile.log"
+  measured x_run vvp -n "$out/xcheck.vvp" "+cycles=${NETLIST_CYCLES:-200}" ||
+    fail "X check failed, see $out/x_run.log"
+  grep -E '^(ERROR|cycles|[a-z_]+ failed in)' "$out/x_run.log" | head -n 40
+  grep -q '^NETLIST X CHECK PASSED' "$out/x_run.log" || fail "no pass line in $out/x_run.log"
+  echo "NETLIST X CHECK PASSED"
+  exit 0
+fi
+
+# One top-level test, built as dv/run_tests.sh builds it but with the netlist as the DUT
+for tool in verilator riscv64-unknown-elf-gcc riscv64-unknown-elf-objcopy qemu-riscv64; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+line=$(grep -E "^$test_name[[:space:]]" dv/tests/testlist.txt) || fail "no test $test_name in dv/tests/testlist.txt"
+read -r name test_build args <<<"$line"
+[[ $name != unit_* ]] || fail "$test_name is a unit test"
+[ "$test_build" = default ] || [ "$test_build" = "$build" ] ||
+  fail "$test_name runs on build $test_build, not on $build"
+prog=$(grep -o '+prog=[A-Za-z0-9_]*' <<<"$args" | sed 's/+prog=//')
+[ -n "$prog" ] || fail "$test_name names no program"
+dv/scripts/build_prog.sh "dv/tests/cases/$prog.S" "$out/progs" >"$out/prog.log" 2>&1 ||
+  fail "program $prog failed, see $out/prog.log"
+
+rm -rf "$out/obj"
+# The netlist has its build's parameters built in, so the testbench's
+# parameter overrides on it are let through as warnings and checked below.
+measured test_build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-SYMRSVDWORD -Wno-SPECIFYIGN -Wwarn-PINNOTFOUND --timescale 1ns/100ps \
+  -x-assign unique -x-initial unique -CFLAGS -O0 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/include -Idv/tb -Idv/model \
+  --top-module cu_tb_top -Mdir "$out/obj" -o sim -j "${NETLIST_BUILD_JOBS:-2}" \
+  -f "rtl/builds/$build.f" rtl/pkg/cu_pkg.sv dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv \
+  dv/tb/cu_tb_props.sv dv/tb/cu_tb_top.sv "${macros[@]}" "${netlists[@]}" "${cells[@]}" ||
+  fail "Verilator build failed, see $out/test_build.log"
+if grep '^%Warning-PINNOTFOUND' "$out/test_build.log" |
+  grep -qv "Parameter not found: '\(UOP_CACHE_EN\|PREFETCH_EN\|INDIRECT_EN\)'"; then
+  fail "a port or parameter of the testbench is not on the netlist, see $out/test_build.log"
+fi
+
+grep -q '+seed=' <<<"$args" || args="$args +seed=1"
+# shellcheck disable=SC2086
+measured test_run timeout "${NETLIST_TIMEOUT:-3600}" "$out/obj/sim" $args \
+  "+image=$out/progs/$prog.hex" "+log=$out/progs/$prog.trace" +verilator+seed+7 \
+  +verilator+rand+reset+2 || fail "test $test_name failed on the netlist, see $out/test_run.log"
+grep -q '^TEST PASSED' "$out/test_run.log" || fail "no TEST PASSED in $out/test_run.log"
+echo "NETLIST TEST $test_name PASSED"

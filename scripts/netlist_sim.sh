@@ -2,9 +2,12 @@
 # Simulation of the bottom-up netlist with the ASAP7 cell models and the macro models
 #
 # netlist_sim.sh x runs the reset check from X in Icarus, netlist_sim.sh test
-# runs one top-level test (NETLIST_TEST, alu_straight) in Verilator. The
-# netlists are read from SYN_DIR (build/syn), the testbench parameters from
-# rtl/builds/$CU_BUILD.f. NETLIST_MEM_KB caps the virtual memory of each tool.
+# runs one top-level test of the build in Verilator (NETLIST_TEST, by default
+# alu_straight or <build>_alu_straight). The netlists are read from SYN_DIR
+# (build/syn), the testbench parameters and defines from rtl/builds/$CU_BUILD.f.
+# NETLIST_MEM_KB caps the virtual memory of each tool. NETLIST_RTL_UNITS lists
+# units whose RTL the test takes in place of their netlist, which makes the
+# test a partial one and is reported as such.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -14,7 +17,11 @@ syn="${SYN_DIR:-${BUILD:-build}/syn}"
 out="${BUILD:-build}/netlist/$build"
 results="$syn/results/asap7/cu_ifu"
 mem_kb="${NETLIST_MEM_KB:-10000000}"
-test_name="${NETLIST_TEST:-alu_straight}"
+if [ "$build" = default ]; then
+  test_name="${NETLIST_TEST:-alu_straight}"
+else
+  test_name="${NETLIST_TEST:-${build}_alu_straight}"
+fi
 
 fail() {
   echo "netlist: $*" >&2
@@ -29,8 +36,9 @@ esac
 
 # Tools and models
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME must point at the OpenROAD flow scripts"
-cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v
-  "$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v)
+stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+cells=("$stdcell"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v
+  "$stdcell"/asap7sc7p5t_SEQ_RVT_TT_220101.v)
 for file in "${cells[@]}"; do
   [ -f "$file" ] || fail "cell model $file not found"
 done
@@ -54,13 +62,13 @@ for unit in "${units[@]}"; do
   netlists+=("$file")
 done
 # a netlist of a unit that the top does not instantiate is left out
-for module in $(grep -ho '^module [A-Za-z0-9_]*' "${netlists[@]}" | awk '{print $2}' | sort | uniq -d); do
-  fail "module $module is defined in more than one netlist"
-done
+twice=$(grep -ho '^module [A-Za-z0-9_]*' "${netlists[@]}" | sort | uniq -d | cut -c 8- | xargs)
+[ -z "$twice" ] || fail "defined in more than one netlist: $twice"
 
 mkdir -p "$out"
 echo "netlist: build $build, ${#units[@]} units, netlists in $results"
-ls -l --time-style=+%F\ %T "${netlists[@]}" | awk '{print "netlist:   " $6 " " $7 " " $5 " bytes " $8}'
+ls -l --time-style=+%F\ %T "${netlists[@]}" |
+  awk '{print "netlist:   " $6 " " $7 " " $5 " bytes " $8}'
 
 # time and peak memory of one step, under the memory cap
 measured() {
@@ -81,11 +89,19 @@ measured() {
 if [ "$mode" = x ]; then
   command -v iverilog >/dev/null || fail "iverilog not found"
   command -v vvp >/dev/null || fail "vvp not found"
+  mapfile -t defines < <(sed -n 's/^+define+\(.*\)$/-D\1/p' "rtl/builds/$build.f")
   # Icarus skips concurrent assertions, and ignores the timing checks of the cells
-  measured x_compile iverilog -g2012 -gsupported-assertions -Irtl/include -s cu_netlist_xcheck \
-    -o "$out/xcheck.vvp" rtl/pkg/cu_pkg.sv dv/netlist/cu_netlist_xcheck.sv "${macros[@]}" \
-    "${netlists[@]}" "${cells[@]}" ||
+  measured x_compile iverilog -g2012 -gsupported-assertions -Irtl/include "${defines[@]}" \
+    -s cu_netlist_xcheck -o "$out/xcheck.vvp" rtl/pkg/cu_pkg.sv dv/netlist/cu_netlist_xcheck.sv \
+    "${macros[@]}" "${netlists[@]}" "${cells[@]}" || {
+    grep -q bad_alloc "$out/x_compile.log" &&
+      fail "Icarus ran out of its memory cap of $mem_kb KB (NETLIST_MEM_KB)"
     fail "Icarus compile failed, see $out/x_compile.log"
+  }
+  # a port width that differs from the build's types points at another build's netlist
+  if grep -q 'xcheck.sv.*[Pp]ort.*\(expects\|bits\)' "$out/x_compile.log"; then
+    fail "a port of the netlist differs from build $build, see $out/x_compile.log"
+  fi
   measured x_run vvp -n "$out/xcheck.vvp" "+cycles=${NETLIST_CYCLES:-200}" ||
     fail "X check failed, see $out/x_run.log"
   grep -E '^(ERROR|cycles|[a-z_]+ failed in)' "$out/x_run.log" | head -n 40
@@ -98,30 +114,66 @@ fi
 for tool in verilator riscv64-unknown-elf-gcc riscv64-unknown-elf-objcopy qemu-riscv64; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
-line=$(grep -E "^$test_name[[:space:]]" dv/tests/testlist.txt) || fail "no test $test_name in dv/tests/testlist.txt"
+line=$(grep -E "^$test_name[[:space:]]" dv/tests/testlist.txt) ||
+  fail "no test $test_name in dv/tests/testlist.txt"
 read -r name test_build args <<<"$line"
 [[ $name != unit_* ]] || fail "$test_name is a unit test"
-[ "$test_build" = default ] || [ "$test_build" = "$build" ] ||
-  fail "$test_name runs on build $test_build, not on $build"
+[ "$test_build" = "$build" ] || fail "$test_name runs on build $test_build, not on $build"
 prog=$(grep -o '+prog=[A-Za-z0-9_]*' <<<"$args" | sed 's/+prog=//')
 [ -n "$prog" ] || fail "$test_name names no program"
 dv/scripts/build_prog.sh "dv/tests/cases/$prog.S" "$out/progs" >"$out/prog.log" 2>&1 ||
   fail "program $prog failed, see $out/prog.log"
 
-rm -rf "$out/obj"
+# Every unit is a library of its own, built from its netlist alone, because
+# Verilator's time to inline a unit's cells grows with the square of their
+# number and one build of the whole netlist needs more than 8 GB. A library
+# newer than its netlist is kept.
+verilator_flags=(-Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-SPECIFYIGN
+  -x-assign unique -x-initial unique -CFLAGS -O0
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -j 1)
+libs=()
+rtl_units=" ${NETLIST_RTL_UNITS:-} "
+rtl=()
+if [ -n "${NETLIST_RTL_UNITS:-}" ]; then
+  echo "netlist: RTL in place of the netlist of ${NETLIST_RTL_UNITS}"
+  # the RTL of every module that is not a unit netlist of the test
+  for file in $(grep -v '^//' rtl/cu_ifu.f); do
+    module=$(basename "$file" .sv)
+    [ "$module" = cu_ifu ] || [ "$module" = cu_pkg ] && continue
+    if [[ " ${units[*]} " == *" $module "* ]] && [[ $rtl_units != *" $module "* ]]; then
+      continue
+    fi
+    rtl+=("$file")
+  done
+fi
+for unit in "${units[@]}"; do
+  [[ $rtl_units == *" $unit "* ]] && continue
+  dir="$out/lib/$unit"
+  file="$results/$unit/1_2_yosys.v"
+  libs+=("$dir/$unit.sv" "$PWD/$dir/lib$unit.a")
+  [ -f "$dir/lib$unit.a" ] && [ "$dir/lib$unit.a" -nt "$file" ] && continue
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  measured "lib_$unit" verilator --cc --build --assert --lib-create "$unit" \
+    "${verilator_flags[@]}" -Irtl/include --top-module "$unit" -Mdir "$dir" "${macros[@]}" \
+    "$file" "${cells[@]}" ||
+    fail "Verilator build of $unit failed, see $out/lib_$unit.log"
+done
+
 # The netlist has its build's parameters built in, so the testbench's
 # parameter overrides on it are let through as warnings and checked below.
-measured test_build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-SYMRSVDWORD -Wno-SPECIFYIGN -Wwarn-PINNOTFOUND --timescale 1ns/100ps \
-  -x-assign unique -x-initial unique -CFLAGS -O0 \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/include -Idv/tb -Idv/model \
-  --top-module cu_tb_top -Mdir "$out/obj" -o sim -j "${NETLIST_BUILD_JOBS:-2}" \
-  -f "rtl/builds/$build.f" rtl/pkg/cu_pkg.sv dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv \
-  dv/tb/cu_tb_props.sv dv/tb/cu_tb_top.sv "${macros[@]}" "${netlists[@]}" "${cells[@]}" ||
-  fail "Verilator build failed, see $out/test_build.log"
+rm -rf "$out/obj"
+measured test_build verilator --binary --timing --assert "${verilator_flags[@]}" \
+  -Wwarn-PINNOTFOUND -Wwarn-WIDTH --timescale 1ns/100ps -Irtl/include -Idv/tb -Idv/model \
+  --top-module cu_tb_top -Mdir "$out/obj" -o sim -f "rtl/builds/$build.f" rtl/pkg/cu_pkg.sv \
+  "${rtl[@]}" dv/tb/cu_tb_pkg.sv dv/tb/cu_tb_if.sv dv/tb/cu_tb_props.sv dv/tb/cu_tb_top.sv "$top" \
+  "${libs[@]}" "${cells[@]}" || fail "Verilator build failed, see $out/test_build.log"
 if grep '^%Warning-PINNOTFOUND' "$out/test_build.log" |
   grep -qv "Parameter not found: '\(UOP_CACHE_EN\|PREFETCH_EN\|INDIRECT_EN\)'"; then
   fail "a port or parameter of the testbench is not on the netlist, see $out/test_build.log"
+fi
+if grep -q '^%Warning-WIDTH[A-Z]*: dv/tb/cu_tb_top.sv' "$out/test_build.log"; then
+  fail "a port of the netlist differs from build $build, see $out/test_build.log"
 fi
 
 grep -q '+seed=' <<<"$args" || args="$args +seed=1"
@@ -130,4 +182,8 @@ measured test_run timeout "${NETLIST_TIMEOUT:-3600}" "$out/obj/sim" $args \
   "+image=$out/progs/$prog.hex" "+log=$out/progs/$prog.trace" +verilator+seed+7 \
   +verilator+rand+reset+2 || fail "test $test_name failed on the netlist, see $out/test_run.log"
 grep -q '^TEST PASSED' "$out/test_run.log" || fail "no TEST PASSED in $out/test_run.log"
-echo "NETLIST TEST $test_name PASSED"
+if [ -n "${NETLIST_RTL_UNITS:-}" ]; then
+  echo "NETLIST TEST $test_name PASSED WITH THE RTL OF ${NETLIST_RTL_UNITS}"
+else
+  echo "NETLIST TEST $test_name PASSED"
+fi

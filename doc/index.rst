@@ -24,4 +24,5 @@ verified.
    mutants
    synthesis
    layout
+   netlist
    design_review

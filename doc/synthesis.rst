@@ -728,5 +728,5 @@ Not run
 -------
 
 Floorplan, placement, clock tree and routing were not run, so every figure
-above is for an ideal clock and no wires. The netlist has not been simulated
-with the macro models, and only the default build was synthesized.
+above is for an ideal clock and no wires. The bottom-up run of the reduced
+build and the simulations of its netlist are described in :doc:`netlist`.

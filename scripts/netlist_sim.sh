@@ -128,9 +128,11 @@ dv/scripts/build_prog.sh "dv/tests/cases/$prog.S" "$out/progs" >"$out/prog.log" 
 # Verilator's time to inline a unit's cells grows with the square of their
 # number and one build of the whole netlist needs more than 8 GB. A library
 # newer than its netlist is kept.
+# With one build job Verilator compiles all its C++ as one file, which took
+# cu_uc_fill's compiler past the machine's memory, so the files go in 32 groups.
 verilator_flags=(-Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-SPECIFYIGN
   -x-assign unique -x-initial unique -CFLAGS -O0
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -j 1)
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -j 1 --output-groups 32)
 libs=()
 rtl_units=" ${NETLIST_RTL_UNITS:-} "
 rtl=()

@@ -1,0 +1,231 @@
+Netlist simulation
+==================
+
+We simulate the gate-level netlists of the bottom-up synthesis run
+(``make synth-units``, see :doc:`synthesis`) in two ways. The reset check
+starts the whole netlist from an unknown state in Icarus and checks that it
+leaves reset with its control outputs known. The netlist test runs one
+top-level test of the testbench in Verilator with the netlist in place of the
+RTL. Both are started from ``scripts/netlist_sim.sh``:
+
+=====================  ========================================================
+Make target            Run
+=====================  ========================================================
+``make netlist-x``     Reset from X in Icarus (``netlist_sim.sh x``).
+``make netlist-test``  One top-level test in Verilator (``netlist_sim.sh
+                       test``).
+``make netlist``       Both.
+=====================  ========================================================
+
+The netlists are read from ``build/syn`` (``SYN_DIR`` names another run). The
+script takes the top netlist (``results/asap7/cu_ifu/top/1_2_yosys.v``) and
+the netlist of every unit that the top instantiates, and fails when one of
+them is missing or a module is defined twice. ``CU_BUILD`` selects the build
+file whose parameters and defines the testbench uses. It must be the build
+that was synthesized, because the netlist does not record its build. A port
+whose width differs from the build's types stops both checks, which catches
+most mix-ups. The cells are simulated with the ASAP7 Verilog models of the
+platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the five
+``asap7sc7p5t_*_RVT_TT`` files) and the macros with our models in
+``syn/models``. Outputs go to ``build/netlist/<build>``. Every tool runs
+under ``nice`` with its virtual memory capped at ``NETLIST_MEM_KB``
+(10,000,000 KB by default), and the script prints its time and peak memory.
+Neither check is part of CI.
+
+Reset check
+-----------
+
+The testbench ``dv/netlist/cu_netlist_xcheck.sv`` holds the netlist of
+``cu_ifu`` and nothing else. Icarus starts every net and every flop of the
+cell models at X, and the macro models start with their array and output at
+X. The inputs are held at the idle values below from time zero. ``rst_ni`` is
+low from time zero with the clock running, is released between two edges
+after the fourth rising edge, and the outputs are then sampled between edges
+for 200 cycles (``NETLIST_CYCLES``).
+
+=========================  ===============================================
+Input                      Value
+=========================  ===============================================
+``reset_pc_i``             ``0x8000_0000``
+``deliver_ready_i``        1
+``m_axi_arready_i``        1
+``ptw_req_ready_i``        1
+every other valid input    0
+every payload input        0
+=========================  ===============================================
+
+With the back end and both request channels ready, the unit fetches from the
+reset address, and its line requests stay outstanding because no read data
+comes back. The checks follow the reset rules of :doc:`interface`:
+
+=============================  ==========================================
+Check                          When
+=============================  ==========================================
+every control output low       in reset, from the first rising edge
+every control output known     every cycle after reset
+``csr_ready_o``,               cycle 1
+``inval_ready_o`` and
+``m_axi_rready_o`` high
+payload known                  every cycle after reset with its valid high
+=============================  ==========================================
+
+The control outputs are ``deliver_valid_o`` (all eight lanes),
+``m_axi_arvalid_o``, ``m_axi_rready_o``, ``inval_ready_o``,
+``ptw_req_valid_o``, ``csr_ready_o``, ``csr_resp_valid_o`` and
+``trace_valid_o``. The payloads are ``deliver_uop_o`` (per valid lane),
+``m_axi_ar_o``, ``ptw_req_o``, ``csr_resp_o`` and ``trace_o``. The port list
+has no redirect output, so the trace port is the only prediction output
+checked. A payload may be unknown while its valid is low, and the testbench
+only counts those cycles. A failure names the outputs and the cycle, and the
+run ends with ``NETLIST X CHECK PASSED`` or fails.
+
+Icarus does not run the concurrent assertions of the macro models
+(``-gsupported-assertions`` drops them) and ignores the timing checks of the
+cell models, as it does without ``-gspecify``. The clock-to-output and
+setup checks of the cells are therefore not exercised, and every cell has
+zero delay.
+
+Netlist test
+------------
+
+The netlist test builds ``cu_tb_top`` as ``dv/run_tests.sh`` does, with the
+same testbench files except ``cu_pred_perf.sv``, whose ``bind`` reaches into
+the predictor's RTL. The netlists, cell models and macro models replace the
+RTL. ``cu_tb_top`` passes the build parameters to ``cu_ifu``, which the
+netlist does not have, so those three overrides are let through as warnings.
+Any other missing port or parameter fails the build. The test is
+``alu_straight`` for the default build and ``<build>_alu_straight`` for
+another (``NETLIST_TEST`` names another row of ``dv/tests/testlist.txt`` of
+the same build). It passes only with ``TEST PASSED`` from the testbench and a
+zero exit.
+
+Verilator simulates two states, so this test says nothing about X. The run
+gets ``+verilator+rand+reset+2`` as the RTL tests do, and the libraries are
+built with the macro models' assertions.
+
+Verilator needs far more time and memory on a netlist than on RTL. Inlining
+the cells into their unit grows with the square of the unit's cells (4.0 s
+for the 22,636 cells of ``cu_ras`` and 50.8 s for the 80,892 cells of the
+reduced ``cu_ftq``, measured by hand with ``verilator --cc --stats``). A
+build that reads every netlist at once ran out of an 8 GB cap after 50 s,
+while still reading, also with ``--hierarchical``. The script therefore
+builds each unit from its own netlist into a library (``--lib-create``), one
+unit at a time, and keeps a library that is newer than its netlist. The
+testbench is then built with the top netlist and the wrappers of the
+libraries. Note that each library is evaluated as a whole through its
+wrapper, so a path that runs from one unit through another and back is
+settled by Verilator's scheduler rather than cell by cell.
+
+``NETLIST_RTL_UNITS`` names units whose RTL is built in place of their
+netlist. It exists because the two largest units take too long to build as
+netlists on a shared machine (see Results), and a run with it is a partial
+test. The script says so in its last line, which then reads ``PASSED WITH
+THE RTL OF`` and the units.
+
+Results
+-------
+
+No netlist of the default build was synthesized for these checks. The
+reduced build (``rtl/builds/reduced.f``) was synthesized with
+``CU_BUILD=reduced SYNTH_JOBS=3 make synth-units`` in 62 minutes on a
+shared machine. Its netlists hold 1,308,819 cells, of which 93,027 are flops,
+and 110 macros.
+
+================  =======  ======
+Netlist           Cells    Macros
+================  =======  ======
+``cu_uopq``       353,565  0
+``cu_uc``         317,011  64
+``cu_uc_fill``    137,712  0
+``cu_icache``     115,792  16
+``cu_ftq``        80,892   0
+``cu_pred``       68,321   8
+``cu_tage``       61,529   22
+``cu_decode``     53,675   0
+``cu_predecode``  44,068   0
+``cu_itlb``       28,112   0
+``cu_ras``        22,636   0
+``cu_csr``        12,876   0
+``cu_prefetch``   10,362   0
+``cu_recovery``   1,162    0
+top               922      0
+``cu_early_arb``  184      0
+================  =======  ======
+
+The reset check did not fit in memory on either netlist. Icarus needs about
+9.6 KB per cell to compile a netlist with these cell models (3.4 GB for
+``cu_uopq`` alone and 1.3 GB for ``cu_uc_fill`` alone, measured by hand with
+``iverilog``), so the reduced netlist would need about 12.5 GB and the
+full-size one about 20 GB. The runtime, ``vvp``, needed 1.2 GB for
+``cu_uopq`` alone.
+
+=========================  ==================================  ================
+Netlist                    Run                                 Result
+=========================  ==================================  ================
+reduced build              ``CU_BUILD=reduced                  Icarus out of
+                           NETLIST_MEM_KB=8000000 make         memory after
+                           netlist-x``                         34 s, 7,809 MiB
+full size, an earlier      ``make netlist-x`` with ``SYN_DIR`` Icarus out of
+run of slightly older RTL  at that run, cap 10,000,000 KB      memory after
+                                                               43 s, 9,762 MiB
+=========================  ==================================  ================
+
+The testbench was tried by hand in Icarus on the top netlist of that earlier
+run, with seven of its fifteen units replaced by modules that only declare
+their ports. The run failed and named the five control outputs that those
+modules left unknown, while the outputs of the units that were present were
+low in reset and known after it.
+
+The netlist test has not been run on the whole netlist. The libraries of
+12 units were built with ``make netlist-test`` (``CU_BUILD=reduced``), one
+at a time on a loaded machine:
+
+================  ========  ===========
+Library           Time (s)  Peak memory
+                            (MiB)
+================  ========  ===========
+``cu_icache``     453       3,737
+``cu_pred``       321       3,658
+``cu_ftq``        212       2,390
+``cu_tage``       162       1,481
+``cu_decode``     158       1,474
+``cu_predecode``  110       1,220
+``cu_itlb``       73        1,120
+``cu_ras``        67        917
+``cu_csr``        47        589
+``cu_prefetch``   35        548
+``cu_recovery``   8         291
+``cu_early_arb``  7         291
+================  ========  ===========
+
+The library of ``cu_uc_fill`` was verilated in about ten minutes, but its
+C++ compiler was killed at 4.7 GB, because with one build job Verilator
+compiled all 266 of its files as one. The script now puts them in 32 groups,
+which has not been tried yet. The library of ``cu_uopq`` was stopped after
+28 minutes of Verilator time, and ``cu_uc`` was not started.
+
+A partial test then ran ``reduced_alu_straight`` with those 12 libraries and
+the RTL of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``
+(``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc cu_uc_fill" make
+netlist-test``). The build took 61 s and 968 MiB, and the run 34 s. The
+program ran to its end (888 cycles, 1,745 instructions, 1,843 micro-ops taken
+and checked against the reference decoder, 4 redirects and 214 blocks
+traced), but the test failed with one error. The micro-op counter ``cuuops``
+(``0xFC4``) read 1,819 where 1,843 micro-ops had been delivered.
+The cause was not found. The counter lives in ``cu_csr``, a
+library here, and counts the ``ev_uops_o`` of ``cu_uopq``, which was RTL, so
+the difference lies either in the ``cu_csr`` netlist or in the way a library
+wrapper samples an input that changes in the same time step as the clock.
+
+Not run
+-------
+
+The reset check has not passed on any netlist, because no netlist of the
+fetch unit fits Icarus in 8 GB. It can be started on a machine with about
+14 GB free with ``CU_BUILD=reduced NETLIST_MEM_KB=14000000 make
+netlist-x``. The netlist test has not passed either. On the whole reduced
+netlist it needs the libraries of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``,
+and libraries that are newer than their netlists are kept, so
+``CU_BUILD=reduced make netlist-test`` builds only those three. Verilator was
+not tried on the full-size netlist. Every figure is for zero-delay cells, and
+no timing annotation (SDF) was simulated.

@@ -211,11 +211,18 @@ netlist-test``). The build took 61 s and 968 MiB, and the run 34 s. The
 program ran to its end (888 cycles, 1,745 instructions, 1,843 micro-ops taken
 and checked against the reference decoder, 4 redirects and 214 blocks
 traced), but the test failed with one error. The micro-op counter ``cuuops``
-(``0xFC4``) read 1,819 where 1,843 micro-ops had been delivered.
-The cause was not found. The counter lives in ``cu_csr``, a
-library here, and counts the ``ev_uops_o`` of ``cu_uopq``, which was RTL, so
-the difference lies either in the ``cu_csr`` netlist or in the way a library
-wrapper samples an input that changes in the same time step as the clock.
+(``0xFC4``) read 1,819 where 1,843 micro-ops had been delivered, a
+difference of three cycles of eight lanes. The cause was not found. Two
+runs built by hand narrowed it down. With ``cu_csr`` as a netlist compiled
+directly instead of a library, and with ``cu_csr`` as RTL, the test failed
+with the same error, so neither the ``cu_csr`` netlist nor its wrapper
+explains it. The same test passes on the RTL
+(``TESTS='reduced_alu_straight' dv/run_tests.sh``), but that run took 1,267
+cycles with 5 redirects instead of 888 cycles with 4. The predictor arrays
+are not reset and start from other values in the netlist, so the two runs
+predict differently, and the counter was read under other traffic. Whether
+the netlist or the exact counter check of the testbench is at fault is
+open.
 
 Not run
 -------

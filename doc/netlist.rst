@@ -159,16 +159,19 @@ The reset check did not fit in memory on either netlist. Icarus needs about
 full-size one about 20 GB. The runtime, ``vvp``, needed 1.2 GB for
 ``cu_uopq`` alone.
 
-=========================  ==================================  ================
-Netlist                    Run                                 Result
-=========================  ==================================  ================
-reduced build              ``CU_BUILD=reduced                  Icarus out of
-                           NETLIST_MEM_KB=8000000 make         memory after
-                           netlist-x``                         34 s, 7,809 MiB
-full size, an earlier      ``make netlist-x`` with ``SYN_DIR`` Icarus out of
-run of slightly older RTL  at that run, cap 10,000,000 KB      memory after
-                                                               43 s, 9,762 MiB
-=========================  ==================================  ================
+====================  ========================================  =================
+Netlist               Run                                       Result
+====================  ========================================  =================
+reduced build         ``CU_BUILD=reduced                        out of memory
+                      NETLIST_MEM_KB=8000000 make netlist-x``   after 34 s at
+                                                                7,809 MiB
+full size             ``make netlist-x`` with ``SYN_DIR`` at    out of memory
+                      the earlier run, cap 10,000,000 KB        after 43 s at
+                                                                9,762 MiB
+====================  ========================================  =================
+
+The full-size netlist is that of an earlier bottom-up run of slightly older
+RTL.
 
 The testbench was tried by hand in Icarus on the top netlist of that earlier
 run, with seven of its fifteen units replaced by modules that only declare
@@ -177,8 +180,8 @@ modules left unknown, while the outputs of the units that were present were
 low in reset and known after it.
 
 The netlist test has not been run on the whole netlist. The libraries of
-12 units were built with ``make netlist-test`` (``CU_BUILD=reduced``), one
-at a time on a loaded machine:
+12 units were built by ``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc"
+make netlist-test``, one at a time on a loaded machine:
 
 ================  ========  ===========
 Library           Time (s)  Peak memory
@@ -218,11 +221,11 @@ directly instead of a library, and with ``cu_csr`` as RTL, the test failed
 with the same error, so neither the ``cu_csr`` netlist nor its wrapper
 explains it. The same test passes on the RTL
 (``TESTS='reduced_alu_straight' dv/run_tests.sh``), but that run took 1,267
-cycles with 5 redirects instead of 888 cycles with 4. The predictor arrays
-are not reset and start from other values in the netlist, so the two runs
-predict differently, and the counter was read under other traffic. Whether
-the netlist or the exact counter check of the testbench is at fault is
-open.
+cycles with 5 redirects instead of 888 cycles with 4. The two runs
+probably predict differently because the predictor arrays, which are not
+reset, start from other values in the netlist, and the counter was read
+under other traffic. Whether the netlist or the exact counter check of the
+testbench is at fault is open.
 
 Not run
 -------

@@ -376,3 +376,14 @@ below. They concern function rather than the clock.
      - The comparison is made in 32 bits. The default depth of 48 was never
        affected.
      - The ``reduced_*`` rows of the test list.
+   * - On the reduced build's netlist, with ``cu_uopq``, ``cu_uc`` and
+       ``cu_uc_fill`` as RTL and the other units as Verilator libraries of
+       their netlists, ``reduced_alu_straight`` ran to its end but the
+       micro-op counter (``0xFC4``) read 1,819 where 1,843 micro-ops were
+       delivered. The RTL passes the same test. ``cu_csr`` as RTL or as a
+       directly compiled netlist gave the same count.
+     - medium
+     - Not found yet. Either a netlist differs from its RTL or the library
+       wrappers sample an input that changes in the clock's time step.
+     - ``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc cu_uc_fill" make
+       netlist-test`` (failing).

@@ -152,7 +152,29 @@ top               922      0
 ``cu_early_arb``  184      0
 ================  =======  ======
 
-The reset check did not fit in memory on either netlist. Icarus needs about
+The reset check passed on the full-size netlist of the current RTL and on
+the reduced netlist, once Icarus had the memory it needs. The full-size
+netlist is that of the bottom-up run of the current RTL in :doc:`synthesis`
+(1,975,256 cells). The reduced netlist was mapped from the RTL before the
+micro-op queue's slow-path ready change. Both ran on the machine alone, with
+``SYN_DIR`` at the run's folder.
+
+====================  ===========================================  ========================  ======================
+Netlist               Run                                          Compile (Icarus)          Run (``vvp``, 200
+                                                                                             cycles after reset)
+====================  ===========================================  ========================  ======================
+full size, current    ``NETLIST_MEM_KB=21500000 make netlist-x``   177 s, 19,579 MiB         212 s, 7,104 MiB,
+RTL                                                                                          passed
+reduced build         ``CU_BUILD=reduced NETLIST_MEM_KB=18000000   95 s, 12,720 MiB          109 s, 4,546 MiB,
+                      make netlist-x``                                                       passed
+====================  ===========================================  ========================  ======================
+
+In both runs every control output was low in reset and known on every cycle
+after it, and every payload was known whenever its valid was high. The
+full-size netlist sent a request, a delivery or a trace on 48 of the 200
+cycles, the reduced one on 16.
+
+The first attempts, with the default cap or less, did not fit. Icarus needs about
 9.6 KB per cell to compile a netlist with these cell models (3.4 GB for
 ``cu_uopq`` alone and 1.3 GB for ``cu_uc_fill`` alone, measured by hand with
 ``iverilog``), so the reduced netlist would need about 12.5 GB and the
@@ -230,10 +252,10 @@ testbench is at fault is open.
 Not run
 -------
 
-The reset check has not passed on any netlist, because no netlist of the
-fetch unit fits Icarus in 8 GB. It can be started on a machine with about
-14 GB free with ``CU_BUILD=reduced NETLIST_MEM_KB=14000000 make
-netlist-x``. The netlist test has not passed either. On the whole reduced
+The reset check needs about 20 GB for the full-size netlist and 13 GB for
+the reduced one, so it was run with the machine to itself, and the default
+cap of ``NETLIST_MEM_KB`` is too small for either. The netlist test has not
+passed on any netlist. On the whole reduced
 netlist it needs the libraries of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``,
 and libraries that are newer than their netlists are kept, so
 ``CU_BUILD=reduced make netlist-test`` builds only those three. Verilator was

@@ -105,6 +105,8 @@ make mutants     # the one-line mutants of dv/mutants/table.tsv
 make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)
 make synth-units # the same, unit by unit in parallel, then timed joined (not in CI)
 make pnr CU_UNIT=<unit>  # layout of one unit with the OpenROAD flow (not in CI, doc/layout.rst)
+make netlist-x   # the synthesized netlist from X through reset in Icarus (not in CI, doc/netlist.rst)
+make netlist-test  # one top-level test on the synthesized netlist in Verilator (not in CI)
 ```
 
 The test programs are RV64GC assembly in `dv/tests/cases/`. Spike is not served
@@ -193,6 +195,15 @@ Every failing test and missed cover point is listed in
   keep room for two blocks of 17 micro-ops), and
   `cu_uc` and `cu_decode` have no reduced size yet. None of these was laid
   out.
+- Netlist checks (`doc/netlist.rst`): the full-size netlist of the current
+  RTL leaves reset with every control output known when started from X in
+  Icarus (`NETLIST_MEM_KB=21500000 make netlist-x`, 20 GB to compile, so it
+  needs the machine to itself), and so does the reduced build's netlist. The
+  top-level test on a netlist has not passed: Verilator could not build the
+  libraries of `cu_uopq`, `cu_uc` and `cu_uc_fill` in the time, and a partial
+  run with those three units as RTL and the reduced build's other netlists
+  ran `reduced_alu_straight` to its end but read 1,819 from the micro-op
+  counter where 1,843 micro-ops were delivered. The cause was not found.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -70,6 +70,9 @@ values are the build's, and the unit runs use the same ones.
 
 A unit run is timed alone with its port delays removed, so its figure covers
 the paths inside the unit only (register or macro to register or macro).
+With ``CU_PORT_DELAYS=1`` in the environment the unit keeps the constraint
+file's input and output delays, which is how a layout times it, so every path
+from an input or to an output is held to what the port delays leave.
 The paths between units are timed in the joined netlist with the full
 constraints. Note that abc maps each unit against the clock period alone,
 without its neighbours' delays, and nothing is optimized across a unit

@@ -2,9 +2,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# A unit run times only the paths inside the unit. Its ports reach the other
-# units' logic only in the joined netlist, where they are timed.
-if { $::env(DESIGN_NAME) ne "cu_ifu" } {
+# A unit run times only the paths inside the unit, unless CU_PORT_DELAYS is
+# set, which keeps the constraint file's port delays as a layout has them.
+# Its ports reach the other units' logic in the joined netlist, where they are
+# timed in every case.
+set keep_ports [expr { [info exists ::env(CU_PORT_DELAYS)] && $::env(CU_PORT_DELAYS) eq "1" }]
+if { $::env(DESIGN_NAME) ne "cu_ifu" && !$keep_ports } {
   unset_input_delay -clock [get_clocks clk_i] [all_inputs]
   unset_output_delay -clock [get_clocks clk_i] [all_outputs]
 }

@@ -78,7 +78,11 @@ next PC from the log and resolves the instruction.
 * A control transfer whose ``pred_taken`` differs from the logged direction,
   or any other instruction with ``pred_taken`` set, is redirected at once.
 * Otherwise the next micro-op decides. If its ``pc`` is not the next logged
-  PC, the instruction is redirected with the logged outcome and target.
+  PC, the instruction is redirected with the logged outcome and target. This
+  only happens after a transfer predicted taken, whose target may be wrong.
+  After any other instruction the predicted path runs on to the next
+  instruction, so a micro-op at another ``pc`` is a repeat or a gap and fails
+  the test.
 * With ``+replay_permille`` a control transfer whose direction was
   predicted right is redirected anyway, with its own type, outcome and
   target, as a back end does when it replays younger work. This is the only
@@ -135,6 +139,16 @@ Order, with nothing lost or duplicated
 Redirect squash and PC
   Nothing from the named block may arrive after the redirect cycle, and the
   first micro-op must carry the target.
+
+Final range
+  Both paths must deliver a block on its final range and exit, never on the
+  micro-BTB's guess. So the ``offset`` of every correct-path micro-op must be
+  below the length of its block's trace record, and a conditional branch or
+  ``jalr`` with ``pred_taken`` set must sit at the record's taken slot. For
+  example, a block guessed as ``[0x1000, 0x1020)`` and cut to
+  ``[0x1000, 0x1010)`` at P3 fails the first rule with any micro-op from
+  ``0x1010`` on, and a branch guessed taken that P3 predicts not taken fails
+  the second.
 
 Predictor state after a redirect
   The trace checker keeps the last record of every FTQ entry. After a
@@ -272,6 +286,9 @@ Knob                      Effect
 ``ptw_lat_max``           walk latency
 ``lazy_pages``            random pages that fault until the back end sees it
 ``stall_pct``             cycles with ``deliver_ready_i`` low
+``stall_burst``           with a value above 0, a stall starts with the
+                          probability of ``stall_pct`` and lasts 1 to
+                          ``stall_burst`` cycles
 ``redirect_delay_max``    cycles from a decision to the redirect
 ``commit_delay_max``      cycles from a finished block to its commit
 ``inject_permille``       injected ``fence.i``, ``sfence.vma``, ``satp`` writes
@@ -919,7 +936,40 @@ Cover point                 Hit when
 ``uc_blocks``               a block starting at ``+uc_block_pc`` is delivered
                             whole from the micro-op cache with
                             ``+uc_block_uops`` micro-ops
+``override_stall``          a block overridden right after an override, with
+                            delivery held in its P2 cycle, delivered from the
+                            micro-op cache (see below)
+``kill_stalled``            a ``kill_both`` line whose kill came while the
+                            back end held micro-op cache hits of the line
+``install_held``            a line installed into the instruction cache set
+                            of another line whose micro-op cache hits the
+                            back end holds
+``fencei_stalled``          a ``fence.i`` redirect presented while delivery is
+                            held with a micro-op cache hit on lane 0
+``uc_replaced``             a block start delivered whole from the micro-op
+                            cache earlier comes from the slow path, while its
+                            line stayed in the instruction cache
+``ftq_full``                a block is traced with 48 uncommitted blocks
+``ftq_from_empty``          a block is traced that was enqueued into an empty
+                            FTQ
+``continuity``              an FTQ entry is traced again with its old start
 ==========================  ================================================
+
+The last eight points estimate from the ports what happens at the steer
+stage, and each run prints them on its two ``steer:`` lines. An override
+costs two bubbles on the trace port, so a block traced three cycles after its
+predecessor, with consecutive pointers and no back-end redirect between, is
+taken to follow an override. ``override_stall`` counts such a block that is
+followed by its successor in the same way, whose P2 cycle (the cycle before
+its trace) had ``deliver_ready_i`` low with eight lanes waiting, and whose
+first micro-op has ``from_uc`` set. The FTQ occupancy is counted from the
+youngest commit to the traced pointer, which is never more than the queue
+holds, so 48 means full. For an empty queue every older block must be
+committed, and training is assumed to free one entry a cycle from the cycle
+after the commit acts. A continuity refetch re-enqueues the refused entry at
+its old start, so ``continuity`` counts a pointer traced again with the same
+start after a younger pointer, with no back-end redirect between. A
+predecode early redirect whose target is that start would count too.
 
 ``kill_both`` follows each line through three steps, using the view of the
 instruction cache from "Inclusion".
@@ -1006,6 +1056,40 @@ Test                            Checks
 ``uc_two_spaces``               two address spaces at one virtual page; no
                                 ``pred_taken`` on an ordinary instruction,
                                 ``fast_early_end``
+``steer_shorten``               48 blocks that end after two branches, more
+                                starts than the micro-BTB holds, so P3 cuts
+                                each 16-parcel guess to 12 parcels, with the
+                                back end stalled 60 % of cycles; final range,
+                                ``override_stall``
+``steer_shorten_burst``         the same with stalls of 1 to 6 cycles
+``steer_alternate``             six windows whose branches flip every pass, so
+                                P3 overrides every block, taken to not taken or
+                                back, with 55 % stalls; final range and taken
+                                slot, ``override_stall``
+``steer_alternate_burst``       the same with stalls of 1 to 6 cycles
+``steer_set_fill``              eight hot windows of one micro-op cache set
+                                behind a ninth that runs from the slow path, so
+                                its fill replaces a hot way close to the cycle
+                                that window is due; ``uc_replaced``
+``steer_set_fill_burst``        the same with stalls of 1 to 8 cycles
+``steer_kill_inval_held``       ``uc_kill`` with invalidations and 50 % stalls;
+                                inclusion, ``kill_both``, ``kill_stalled``
+``steer_evict_held``            a resident loop with a learned exit, then 17
+                                lines of its instruction cache set, prefetched
+                                while its last passes wait behind 60 % stalls;
+                                inclusion, ``kill_both``, ``install_held``
+``steer_fencei_held``           ``uc_fencei`` with 70 % stalls;
+                                ``fencei_stalled``
+``steer_redirect_head``         ``uc_redirect`` with redirects 0 to 2 cycles
+                                after the decision, 20 % stalls and commits
+                                without delay
+``steer_continuity``            ``overlap_streams`` with 30 % stalls and short
+                                redirect delays; ``continuity``
+``steer_ftq_full``              ``steer_alternate`` with commits held up to 300
+                                cycles; ``ftq_full``
+``steer_ftq_empty``             ``calls`` under Sv48 with a slow walker that is
+                                rarely ready, injections, commits without delay
+                                and two resets; ``ftq_from_empty``
 ``ras_wrong_path_overflow``     recursion 20 deep whose base case is predicted to
                                 recurse on past 32 entries; ``wrong_overflow``,
                                 return-stack tops after every redirect
@@ -1028,6 +1112,15 @@ test's latency on micro-op cache hits, the fast-to-slow switch by
 fill unit after ``fence.i`` by ``uc_fencei``, the uncompressed 17-instruction
 loop by ``uc_norvc17``, the false taken slot by ``uc_two_spaces`` and the
 seventeen micro-ops by ``uc_amo_17``.
+
+The ``steer_*`` tests drive the hazards of the steer stage: a block
+overridden at P3 after the fast path refused it at P2, a fill or kill of the
+lines that the next block hits, ``fence.i`` while hits wait, and redirects
+and refetches while the queue is full, empty or refilling. The ports show
+none of these cycles directly. The tests check the delivered stream (final
+range, order, inclusion), and their cover points count the nearest port
+events, so a count shows that the situation was around and not that the
+exact cycle was hit.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

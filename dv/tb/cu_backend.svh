@@ -10,6 +10,7 @@ class cu_backend;
     bit rvc;
     int size;
     br_type_e br_type;
+    bit pred_taken;
   } insn_t;
 
   typedef struct {
@@ -69,6 +70,9 @@ class cu_backend;
   bit [DeliverWidth-1:0] lane_correct;
   bit take_correct;
 
+  // cycles left of the current stall burst
+  int stall_left;
+
   longint now;
   longint last_delivery;
   int errors;
@@ -114,7 +118,7 @@ class cu_backend;
   function void reset();
     pos = 0;
     done = 0;
-    last = '{valid: 0, pc: 0, ftq: '0, offset: '0, rvc: 0, size: 0, br_type: BrNone};
+    last = '{valid: 0, pc: 0, ftq: '0, offset: '0, rvc: 0, size: 0, br_type: BrNone, pred_taken: 0};
     check_next = 0;
     in_crack = 0;
     discarding = 0;
@@ -126,6 +130,7 @@ class cu_backend;
     have_prev = 0;
     prev_redirected = 0;
     blocks.delete();
+    stall_left = 0;
     uops_total = 0;
     idle_total = 0;
     warm_cycle = -1;
@@ -284,6 +289,7 @@ class cu_backend;
     last.rvc = u.rvc;
     last.size = u.rvc ? 2 : 4;
     last.br_type = cu_ref_model::br_type_of(u);
+    last.pred_taken = u.pred_taken;
     pos++;
     insns++;
     if (cfg.perf_warm > 0 && pos == cfg.perf_warm) begin
@@ -494,6 +500,34 @@ class cu_backend;
     blocks.push_back(b);
   endfunction
 
+  // A path must use the block's final range and exit, never the micro-BTB's
+  // guess, so every micro-op lies inside the traced length, and a conditional
+  // or indirect transfer carries pred_taken only at the traced taken slot.
+  function void check_final(uop_t u, pred_trace_t t);
+    br_slot_t slot;
+    if (int'(u.offset) >= int'(t.len))
+      fail($sformatf(
+           "offset %0d outside the final length %0d of the block at %h: %s",
+           u.offset,
+           t.len,
+           t.start,
+           uop_text(
+               u
+           )
+           ));
+    if (!u.pred_taken || !(u.uclass inside {UcBranch, UcJalr})) return;
+    slot = t.slots[t.taken_slot];
+    if (!t.taken || !slot.valid || slot.offset != u.offset)
+      fail($sformatf(
+           "pred_taken where the final record of the block at %h is %s: %s",
+           t.start,
+           t.taken ? $sformatf("taken at offset %0d", slot.offset) : "not taken",
+           uop_text(
+               u
+           )
+           ));
+  endfunction
+
   function void take_uop(uop_t u);
     uop_t exp[2];
     int count, size;
@@ -533,7 +567,19 @@ class cu_backend;
 
     if (pos >= log.size()) return;
     if (pc != log.at(pos) || u.pc != cu_ref_model::sext_pc(pc)) begin
-      if (last.valid && check_next) begin
+      // Only a transfer predicted taken may be followed by another address.
+      // Anything else is a repeat or a gap in the predicted path.
+      if (last.valid && check_next && !last.pred_taken) begin
+        fail($sformatf(
+             "micro-op at %h follows %h, which was not predicted taken: %s",
+             u.pc,
+             last.pc,
+             uop_text(
+                 u
+             )
+             ));
+        discarding = 1;
+      end else if (last.valid && check_next) begin
         mispredicts++;
         schedule_from_last(CauseMispredict, log.at(pos) != last.pc + longint'(last.size), log.at(pos
                            ));
@@ -552,6 +598,7 @@ class cu_backend;
       t = trace.records[trace.key(u.ftq)];
       if (longint'(u.offset) != ((pc - longint'(t.start)) & 64'hFFFF_FFFF_FFFF) >> 1)
         fail($sformatf("offset %0d in block starting at %h: %s", u.offset, t.start, uop_text(u)));
+      check_final(u, t);
     end
     have_prev = 1;
     prev = u;
@@ -581,7 +628,13 @@ class cu_backend;
 
   function void drive();
     bit stall;
-    stall = cfg.perf_decode == 0 && cfg.perf_redirect == 0 && rng.chance(cfg.stall_pct);
+    if (cfg.stall_burst > 0) begin
+      if (stall_left == 0 && rng.chance(cfg.stall_pct)) stall_left = rng.range(1, cfg.stall_burst);
+      stall = stall_left > 0;
+      if (stall_left > 0) stall_left--;
+    end else begin
+      stall = cfg.perf_decode == 0 && cfg.perf_redirect == 0 && rng.chance(cfg.stall_pct);
+    end
     vif.deliver_ready = !stall && !csr.hold_ready;
 
     redirect_now = redirect_pending && now >= redirect_at && (!redirect_wait_csr || csr.idle());

@@ -32,6 +32,8 @@ class cu_fast_monitor;
     bit [1:0] waiting;
     longint   cycle;
     longint   uops;
+    // the back end held micro-op cache hits of the line at the kill
+    bit       stalled;
   } kill_t;
 
   virtual cu_tb_if vif;
@@ -67,6 +69,14 @@ class cu_fast_monitor;
   int no_false_taken;
   int expect_fast_early_end;
   int expect_overrides;
+  int expect_override_stall;
+  int expect_kill_stalled;
+  int expect_fencei_stalled;
+  int expect_uc_replaced;
+  int expect_ftq_full;
+  int expect_ftq_from_empty;
+  int expect_continuity;
+  int expect_install_held;
 
   longint now;
   int errors;
@@ -140,6 +150,29 @@ class cu_fast_monitor;
   kill_t kills[longint unsigned];
   int kill_both;
   int kill_hits;
+  int kill_stalled;
+  int fencei_stalled;
+  int install_held;
+  // cycle in which each block start was last delivered whole from the micro-op cache
+  longint uc_start_at[longint unsigned];
+  int uc_replaced;
+
+  // steer stage estimates from the trace and commit ports
+  bit have_trace;
+  ftq_ptr_t trace_ptr;
+  longint trace_cycle;
+  bit trace_candidate;
+  bit redirect_since_trace;
+  bit held_prev;
+  longint unsigned start_of[128];
+  bit override_pending[128];
+  int override_stall;
+  bit have_commit;
+  ftq_ptr_t commit_ptr;
+  longint trained_by;
+  int ftq_full;
+  int ftq_from_empty;
+  int continuity;
 
   // wrong-path return-stack overflow, from the trace port
   traced_t traced[$];
@@ -191,6 +224,14 @@ class cu_fast_monitor;
     no_false_taken = get("no_false_taken", 0);
     expect_fast_early_end = get("expect_fast_early_end", 0);
     expect_overrides = get("expect_overrides", 0);
+    expect_override_stall = get("expect_override_stall", 0);
+    expect_kill_stalled = get("expect_kill_stalled", 0);
+    expect_fencei_stalled = get("expect_fencei_stalled", 0);
+    expect_uc_replaced = get("expect_uc_replaced", 0);
+    expect_ftq_full = get("expect_ftq_full", 0);
+    expect_ftq_from_empty = get("expect_ftq_from_empty", 0);
+    expect_continuity = get("expect_continuity", 0);
+    expect_install_held = get("expect_install_held", 0);
     if (cfg.paging_mode != 0) inclusion = 0;
     reset();
   endfunction
@@ -231,6 +272,15 @@ class cu_fast_monitor;
     traced.delete();
     mpki_started = 0;
     mpki_ended = 0;
+    uc_start_at.delete();
+    have_trace = 0;
+    trace_candidate = 0;
+    redirect_since_trace = 0;
+    held_prev = 0;
+    foreach (override_pending[i]) override_pending[i] = 0;
+    foreach (start_of[i]) start_of[i] = '1;
+    have_commit = 0;
+    trained_by = -1;
   endfunction
 
   function void fail(string msg);
@@ -261,6 +311,30 @@ class cu_fast_monitor;
         uops_delivered - since_uops >= InFlightUops;
   endfunction
 
+  // the back end holds delivery with a micro-op cache hit of the line waiting
+  function bit hits_held(longint unsigned line);
+    if (vif.deliver_ready) return 0;
+    for (int lane = 0; lane < DeliverWidth; lane++) begin
+      if (!vif.deliver_valid[lane]) break;
+      if (vif.deliver_uop[lane].from_uc && (longint'(vif.deliver_uop[lane].pc[47:0]) >> 6) == line)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // the same for another line of the instruction cache set, which an install may evict
+  function bit set_hits_held(longint unsigned line);
+    longint unsigned other;
+    if (vif.deliver_ready) return 0;
+    for (int lane = 0; lane < DeliverWidth; lane++) begin
+      if (!vif.deliver_valid[lane]) break;
+      other = longint'(vif.deliver_uop[lane].pc[47:0]) >> 6;
+      if (vif.deliver_uop[lane].from_uc && other != line && other % IcacheSets == line % IcacheSets)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // An invalidation or a known eviction is a kill, which the windows of the
   // line must follow. A request only proves that the line had gone.
   function void line_gone(longint unsigned line, bit kill);
@@ -269,6 +343,7 @@ class cu_fast_monitor;
       kills[line].waiting = 2'b11;
       kills[line].cycle = now;
       kills[line].uops = uops_delivered;
+      kills[line].stalled = hits_held(line);
     end
     cached_windows.delete(line);
     gone_at[line]   = now;
@@ -310,6 +385,7 @@ class cu_fast_monitor;
     if (vif.rvalid && vif.rready) begin
       if (vif.r.resp != AxiRespOkay) ar_error[vif.r.id] = 1;
       if (vif.r.last && !ar_stale[vif.r.id] && !ar_error[vif.r.id]) begin
+        if (set_hits_held(ar_line[vif.r.id])) install_held++;
         fill_at[ar_line[vif.r.id]] = now;
         count_fill(ar_line[vif.r.id]);
         line_read(ar_line[vif.r.id]);
@@ -364,6 +440,7 @@ class cu_fast_monitor;
         kills[line].waiting[half] = 1'b0;
         if (kills[line].waiting == 2'b00) begin
           kill_both++;
+          if (kills[line].stalled) kill_stalled++;
           kills.delete(line);
         end
       end else if (armed) begin
@@ -382,8 +459,12 @@ class cu_fast_monitor;
   // -------------------------------------------------------------------------
   function void end_block();
     if (!have_block) return;
-    if (block.from_uc && !block.mixed) fast_blocks++;
-    else slow_blocks++;
+    if (block.from_uc && !block.mixed) begin
+      fast_blocks++;
+      uc_start_at[block.start] = now;
+    end else begin
+      slow_blocks++;
+    end
     if (uc_block_pc != 0 && block.start == uc_block_pc && block.from_uc && !block.mixed &&
         (uc_block_uops == 0 || block.uops == uc_block_uops))
       uc_blocks_matched++;
@@ -433,6 +514,7 @@ class cu_fast_monitor;
       end
     end
     end_block();
+    note_block_start(u);
     have_block = 1;
     redirect_since = 0;
     block.ftq = u.ftq;
@@ -441,6 +523,26 @@ class cu_fast_monitor;
     block.mixed = 0;
     block.uops = 1;
     block.last_cycle = now;
+  endfunction
+
+  // First correct-path micro-op of a block. A start that came whole from the
+  // micro-op cache and now comes from the slow path, while its line stayed in
+  // the instruction cache, lost its lines to a fill.
+  function void note_block_start(uop_t u);
+    longint unsigned pc;
+    int key;
+    pc  = longint'(u.pc[47:0]);
+    key = backend.trace.key(u.ftq);
+    if (override_pending[key]) begin
+      override_pending[key] = 0;
+      if (u.from_uc) override_stall++;
+    end
+    if (!u.from_uc && uc_start_at.exists(pc)) begin
+      if (line_present(pc >> 6) && fill_at[pc>>6] < uc_start_at[pc] &&
+          fence_cycle < uc_start_at[pc])
+        uc_replaced++;
+      uc_start_at.delete(pc);
+    end
   endfunction
 
   static function bit is_transfer(uop_t u);
@@ -522,12 +624,66 @@ class cu_fast_monitor;
   endfunction
 
   // -------------------------------------------------------------------------
+  // Steer stage estimates from the trace and commit ports
+  // -------------------------------------------------------------------------
+  // position of a pointer in the wrapped order, 0 to 2 * FtqDepth - 1
+  static function int ptr_pos(ftq_ptr_t p);
+    return int'(p.wrap) * FtqDepth + int'(p.idx);
+  endfunction
+
+  static function int ptr_distance(ftq_ptr_t from_ptr, ftq_ptr_t to_ptr);
+    return (ptr_pos(to_ptr) - ptr_pos(from_ptr) + 2 * FtqDepth) % (2 * FtqDepth);
+  endfunction
+
+  // An override costs two bubbles on the trace port, so two such gaps in a
+  // row mark a block that came straight from an override and was overridden
+  // itself. Entries are counted from the youngest commit, and training is
+  // taken to free one entry a cycle from the cycle after the commit acts.
+  function void estimate_steer();
+    pred_trace_t t;
+    int key, queued;
+    bit consecutive;
+    if (vif.trace_valid) begin
+      t = vif.trace;
+      key = backend.trace.key(t.ptr);
+      override_pending[key] = 0;
+      consecutive = have_trace && t.ptr == ftq_inc(trace_ptr) && !redirect_since_trace &&
+          now - trace_cycle == 3;
+      if (trace_candidate && consecutive) override_pending[backend.trace.key(trace_ptr)] = 1;
+      trace_candidate = consecutive && held_prev;
+      if (have_trace && !redirect_since_trace && t.ptr != ftq_inc(trace_ptr) &&
+          ptr_distance(t.ptr, trace_ptr) < FtqDepth && start_of[key] == longint'(t.start))
+        continuity++;
+      start_of[key] = longint'(t.start);
+      queued = have_commit ? ptr_distance(commit_ptr, t.ptr) : ptr_pos(t.ptr) + 1;
+      if (queued == FtqDepth) ftq_full++;
+      if (queued == 1 && now - 1 > trained_by) ftq_from_empty++;
+      have_trace = 1;
+      trace_ptr = t.ptr;
+      trace_cycle = now;
+      redirect_since_trace = 0;
+    end
+    if (vif.commit_valid) begin
+      int newly;
+      newly = have_commit ? ptr_distance(commit_ptr, vif.commit.ptr) : ptr_pos(vif.commit.ptr) + 1;
+      if (newly < FtqDepth + 1) begin
+        trained_by = (trained_by > now + 1 ? trained_by : now + 1) + newly;
+        have_commit = 1;
+        commit_ptr = vif.commit.ptr;
+      end
+    end
+    if (vif.be_redirect_valid) redirect_since_trace = 1;
+    held_prev = !vif.deliver_ready && vif.deliver_valid[DeliverWidth-1];
+  endfunction
+
+  // -------------------------------------------------------------------------
   // Per cycle, after the back end has taken the lanes
   // -------------------------------------------------------------------------
   function void sample ();
     bit any;
     bit redirect;
     sample_lines();
+    estimate_steer();
     sample_trace();
     switch_last_cycle = switch_this_cycle;
     fast_last_cycle = fast_this_cycle;
@@ -562,6 +718,8 @@ class cu_fast_monitor;
       if (switch_this_cycle || switch_last_cycle) switch_redirects++;
       if (vif.be_redirect.cause == CauseFenceI) begin
         if (fast_this_cycle || fast_last_cycle) fencei_in_flight++;
+        if (!vif.deliver_ready && vif.deliver_valid[0] && vif.deliver_uop[0].from_uc)
+          fencei_stalled++;
         // a refetch after fence.i says nothing about the kill of one line
         cached_windows.delete();
         kills.delete();
@@ -725,6 +883,11 @@ class cu_fast_monitor;
       $display(
           "fast path: %0d windows refetched after a kill, %0d lines with both windows killed, %0d kills with a later hit first, %0d evictions known",
           kill_checks, kill_both, kill_hits, evictions_known);
+    $display(
+        "steer: %0d overrides after an override with delivery held, %0d kills, %0d installs in the set and %0d fence.i with hits held, %0d starts refetched from the slow path",
+        override_stall, kill_stalled, install_held, fencei_stalled, uc_replaced);
+    $display("steer: FTQ full %0d times, filled from empty %0d times, %0d blocks traced again",
+             ftq_full, ftq_from_empty, continuity);
     if (resident_to > 0) begin
       $display("fast path: %0d micro-ops checked resident, %0d from the slow path",
                resident_checked, resident_slow);
@@ -748,6 +911,15 @@ class cu_fast_monitor;
     expect_count("lines with both windows killed", kill_both, expect_kill_both);
     expect_count("wrong-path return-stack overflow", wrong_overflows, expect_wrong_overflow);
     expect_count("fast blocks ended early", fast_early_ends, expect_fast_early_end);
+    expect_count("override after an override with delivery held", override_stall,
+                 expect_override_stall);
+    expect_count("kill with hits held", kill_stalled, expect_kill_stalled);
+    expect_count("fence.i with hits held", fencei_stalled, expect_fencei_stalled);
+    expect_count("install in the set with hits held", install_held, expect_install_held);
+    expect_count("start refetched from the slow path", uc_replaced, expect_uc_replaced);
+    expect_count("FTQ full", ftq_full, expect_ftq_full);
+    expect_count("FTQ filled from empty", ftq_from_empty, expect_ftq_from_empty);
+    expect_count("block traced again", continuity, expect_continuity);
   endfunction
 
 endclass

@@ -43,6 +43,8 @@ class cu_tb_cfg;
 
   // back end
   rand int stall_pct;
+  // a stall, once started, lasts 1 to stall_burst cycles (0: drawn per cycle)
+  int stall_burst;
   rand int redirect_delay_max;
   rand int commit_delay_max;
   int inject_permille;
@@ -110,6 +112,7 @@ class cu_tb_cfg;
     user_mode = 0;
     lazy_pages = 0;
     lazy_access = 0;
+    stall_burst = 0;
     inject_permille = 0;
     csr_pct = 0;
     replay_permille = 0;
@@ -173,6 +176,7 @@ class cu_tb_cfg;
     get_int("ptw_lat_max", ptw_lat_max);
     get_int("ptw_ready_pct", ptw_ready_pct);
     get_int("stall_pct", stall_pct);
+    get_int("stall_burst", stall_burst);
     get_int("redirect_delay_max", redirect_delay_max);
     get_int("commit_delay_max", commit_delay_max);
     get_int("inject_permille", inject_permille);
@@ -218,6 +222,7 @@ class cu_tb_cfg;
     $display(
         "config: inval %0d%% race %0d%% errors %0d stall %0d%% redirect delay %0d commit delay %0d",
         inval_pct, inval_race_pct, l2_err_lines, stall_pct, redirect_delay_max, commit_delay_max);
+    if (stall_burst != 0) $display("config: stalls of 1 to %0d cycles", stall_burst);
     if (inval_every_fill != 0 || inval_ahead != 0 || inval_race_young != 0)
       $display(
           "config: every fill %0d ahead %0d young %0d%%",

@@ -237,17 +237,95 @@ program ran to its end (888 cycles, 1,745 instructions, 1,843 micro-ops taken
 and checked against the reference decoder, 4 redirects and 214 blocks
 traced), but the test failed with one error. The micro-op counter ``cuuops``
 (``0xFC4``) read 1,819 where 1,843 micro-ops had been delivered, a
-difference of three cycles of eight lanes. The cause was not found. Two
-runs built by hand narrowed it down. With ``cu_csr`` as a netlist compiled
-directly instead of a library, and with ``cu_csr`` as RTL, the test failed
-with the same error, so neither the ``cu_csr`` netlist nor its wrapper
-explains it. The same test passes on the RTL
-(``TESTS='reduced_alu_straight' dv/run_tests.sh``), but that run took 1,267
-cycles with 5 redirects instead of 888 cycles with 4. The two runs
-probably predict differently because the predictor arrays, which are not
-reset, start from other values in the netlist, and the counter was read
-under other traffic. Whether the netlist or the exact counter check of the
-testbench is at fault is open.
+difference of three cycles of eight lanes. Two runs built by hand narrowed
+it down. With ``cu_csr`` as a netlist compiled directly instead of a
+library, and with ``cu_csr`` as RTL, the test failed with the same error, so
+neither the ``cu_csr`` netlist nor its wrapper explains it. The same test
+passes on the RTL (``TESTS='reduced_alu_straight' dv/run_tests.sh``), but
+that run took 1,267 cycles with 5 redirects instead of 888 cycles with 4,
+because the predictor arrays are not reset and start from other values. The
+next section gives what we found.
+
+Counter mismatch
+----------------
+
+The RTL and the counter check are cleared, and the prime suspect is the way
+Verilator simulates the flop cells of the netlist.
+
+The testbench checks ``cuuops`` and ``cuidle`` exactly. Before it reads
+either one, it holds ``deliver_ready_i`` low for 8 cycles, and it fails the
+check if the delivered count moved during them. The counter adds the
+micro-ops of a cycle at the edge that ends it, and a read returns the count
+at its handshake, so it sees the micro-ops of every cycle before the
+handshake. :doc:`interface` does not state this lag of one cycle, but the
+8 quiet cycles cover it, and a fixed lag cannot produce a difference while
+delivery is quiet.
+
+We ran the six ``reduced_*`` rows on the RTL of commit ``cbf2ccc``, built
+with ``-x-initial unique`` as ``dv/run_tests.sh`` builds every model,
+so ``+verilator+seed+`` changes the start values of the arrays that are not
+reset. The sweep (``TESTS='reduced_.*' SEEDS=50 SEED_BASE=1 JOBS=3
+dv/run_tests.sh``) replaces both seeds, so the stall rate and the other
+random settings of the testbench change too. A second run kept
+``reduced_alu_straight`` at its own ``+seed=301`` and changed only
+``+verilator+seed+``.
+
+==============================  ===================  ======  ==============  ===========
+Row                             Seeds                Passed  Cycles          Redirects
+==============================  ===================  ======  ==============  ===========
+``reduced_alu_straight``        1-50                 50      408-2,773       3-5
+``reduced_mixed``               1-50                 50      354-887         12-19
+``reduced_random_mixed``        1-50                 50      486-3,222       22-52
+``reduced_uc_switch_redirect``  1-50                 50      20,511-88,035   1,085-1,209
+``reduced_evict_sv39``          1-50                 50      5,563-21,441    2
+``reduced_uc_kill_inval``       1-50                 50      11,866-24,221   3-9
+``reduced_alu_straight``,       Verilator seeds      200     619-1,565       3-5
+``+seed=301``                   1-200
+==============================  ===================  ======  ==============  ===========
+
+Five long runs of the sweep (seed 50 of ``reduced_evict_sv39`` and
+``reduced_uc_kill_inval``, seeds 45, 46 and 50 of
+``reduced_uc_switch_redirect``) hit the runner's limit of 600 s on a loaded
+machine, and they passed when run again with a longer limit.
+
+The netlist run's traffic came up often. Of the 250 runs of
+``reduced_alu_straight``, 60 took under 900 cycles with at most 5 redirects,
+and 13 of them had exactly 4 redirects (505 to 796 cycles). All 500 runs
+passed, and all 1,173 exact counter reads matched, so the RTL never showed
+the mismatch.
+
+The ASAP7 flop models are user-defined primitives. Verilator 5.052 compiles
+a sequential primitive into a clocked process that writes the primitive's
+state at once, as a blocking assignment would, so a flop behind it samples
+the old or the new output depending on the order in which Verilator places
+the two processes. We built a small model with the cell files of the
+netlist test and a clock and stimulus like the testbench's. An RTL flop, a
+``DFFHQx4`` and a second ``DFFASRHQNx1`` behind a ``DFFASRHQNx1`` all took
+the value that the first flop captured at the same edge, so that pipeline
+stage disappeared. With the two flop cells of our netlists (``DFFHQx4`` and
+``DFFASRHQNx1``) written as edge-triggered processes with nonblocking
+assignments, every flop of the model took the old value. Rewriting
+``DFFASRHQNx1`` alone is not enough, because a ``DFFHQx4`` in front of the
+rewritten cell then raced in the same way.
+
+Every flop with a reset is a ``DFFASRHQNx1`` in our netlists. One of them is
+``be_q_valid`` in the top, which gates the micro-op count on its way to the
+counter as well as the lanes of the delivery port. A counter that samples
+``be_q_valid`` after the edge misses the micro-ops of each cycle that hands
+over a back-end redirect, which the back end takes and discards. In
+``reduced_alu_straight`` most deliveries fill all eight lanes, so a loss of
+whole cycles of eight lanes fits this. The reduced netlists are no longer at
+hand, so the partial test was not run again with other flop models, and the
+cause is likely but not shown.
+
+The top netlist of a bottom-up run of the current default build, with the
+RTL of every unit and the platform's cell models, passed ``alu_straight``,
+``mixed``, ``random_mixed_1``, ``random_mixed_2``, ``random_branchy_5``,
+``random_calls_3``, ``amo_17_uops``, ``boundaries`` and
+``deliver_backpressure``. The generated code of that model evaluates the
+counter before the ``be_q_valid`` cell, so it does not speak against the
+race. With edge-triggered models of the two flop cells, the same nine
+tests passed in the same number of cycles.
 
 Not run
 -------
@@ -259,5 +337,8 @@ passed on any netlist. On the whole reduced
 netlist it needs the libraries of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``,
 and libraries that are newer than their netlists are kept, so
 ``CU_BUILD=reduced make netlist-test`` builds only those three. Verilator was
-not tried on the full-size netlist. Every figure is for zero-delay cells, and
+not tried on the full-size netlist. The netlist test still takes the
+platform's flop models, and its cycle-exact checks should not be trusted
+until it simulates ``DFFHQx4`` and ``DFFASRHQNx1`` with edge-triggered
+models (see Counter mismatch). Every figure is for zero-delay cells, and
 no timing annotation (SDF) was simulated.

@@ -323,10 +323,9 @@ d+3    Each lane reads its entry through its registered select. The
        six decoders decode 32-bit instructions only. The crack bits
        of the lanes give each lane its first write port (its lane
        number plus the cracks before it), and lanes that do not fit
-       the eight ports stay for the next cycle. A lane of a block
-       that this cycle's squash drops is not written. The queue
-       writes every micro-op into its placeholder and sets its filled
-       bit.
+       the eight ports stay for the next cycle. Nothing is written
+       in the cycle of a squash with ``all``. The queue writes every
+       micro-op into its placeholder and sets its filled bit.
 d+4    The first micro-op can leave the queue.
 =====  ==============================================================
 
@@ -335,11 +334,20 @@ lanes 1 and 3 put lane 0 on port 0, lane 1 on ports 1 and 2, lane 2 on port
 3, lane 3 on ports 4 and 5, lane 4 on port 6 and lane 5 on port 7. A third AMO
 in lane 4 would need ports 6 and 7, so lane 4 fits and lane 5 waits.
 
-A squash that keeps older blocks counts the ring entries it keeps. The ring
-is in FTQ order and each hand-off is one block, so the survivors are a prefix
-of the ring followed by all or none of this cycle's arrivals. Every lane of
-the hand-off carries the block's FTQ pointer straight from the S2 register for
-this check.
+A squash with ``all`` empties the ring. A squash without it never drops a
+ring entry, because the ring holds only blocks that have allocated and such a
+squash keeps every block that allocated before its cycle. An early redirect
+names the block in S2 or F2, and the squash that answers it comes one cycle
+later and keeps that block. A continuity refusal keeps everything older than
+the refused block, which has not allocated. For example, predecode raises an
+early redirect for block 12 in cycle t, and block 12 allocates in that cycle.
+The squash comes in cycle t+1 and keeps block 12, and block 13 can be handed
+over in cycle t+1 at the earliest, so it is dropped on arrival. The ring
+therefore loses only this cycle's arrivals, and only when the squash drops
+their block. Every lane of the hand-off carries the block's FTQ pointer
+straight from the S2 register, and lane 0's pointer decides whether they are
+dropped. The assertion ``PartialSquashKeepsRing`` checks that no squash
+without ``all`` finds a ring entry younger than the block it keeps.
 
 Micro-op queue
 --------------

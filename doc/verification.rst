@@ -616,10 +616,14 @@ six rows of the other builds, the same RTL         3000-3039     240 of 240   0
 the default-build tests, queue before the slow     4000-4039     640 of 640   0
 path's change
 ``random_mixed_2``, the same RTL                   4040-4079     40 of 40     0
-the default-build tests, final queue              5000-5039     640 of 640   0
+the default-build tests, final queue               5000-5039     640 of 640   0
 ``random_mixed_2``, final queue                    5040-5079     40 of 40     0
 the six ``reduced_*`` rows, final queue            5000-5039     240 of 240   0
 five rows of the other builds, final queue         5000-5039     200 of 200   0
+the six ``reduced_*`` rows, commit ``cbf2ccc``     1-50          300 of 300   0
+``reduced_alu_straight`` on ``+seed=301``, the     1-200         200 of 200   0
+same RTL, Verilator's seed only
+six random rows, decoders' squash change           7000-7019     120 of 120   0
 =================================================  ============  ===========  ======
 
 The 16 default-build tests are ``random_mixed_1``, ``random_calls_3``,
@@ -637,7 +641,13 @@ of its own, because its plusargs differ from ``random_mixed_1``'s only in the
 seed that a sweep replaces, so on the same sweep seed the two runs are the
 same. The first sweep also ran it on seeds 3000 to 3039, and those 40 runs
 (counted in its 680) repeat ``random_mixed_1``'s. The earlier sweep below
-counted such duplicates too.
+counted such duplicates too. The two runs on commit ``cbf2ccc`` looked
+for the micro-op counter mismatch of the netlist test (:doc:`netlist`,
+"Counter mismatch") and came before the decoders' squash change. The six
+random rows after that change are ``random_mixed_1``, ``random_branchy_5``,
+``random_calls_3``, ``uc_switch_redirect``, ``reduced_random_mixed`` and
+``reduced_mixed``, and no run hit ``PartialSquashKeepsRing``. How often
+these runs meet a squash without ``all`` was not counted.
 
 An earlier sweep ran on the RTL before the review fixes and was not repeated
 on the present RTL:
@@ -738,9 +748,12 @@ testbench                                              84 of 84
 all          99.1 % (4041/4076)   98.8 % (1172/1186)   211 of 212
 ===========  ===================  ===================  ============
 
-Line and branch coverage meet the target. The one cover point missed,
-``PartialSquash`` of the decoders, is listed in ``dv/tests/known_issues.txt``
-with the reason why no stimulus at the ports reaches it. The largest
+Line and branch coverage meet the target. The one cover point missed was
+``PartialSquash`` of the decoders, a squash without ``all`` that drops ring
+entries. That cannot happen (:doc:`slow_path`, "Decoders"), so the cover
+point is now the assertion ``PartialSquashKeepsRing``, and the decoder logic
+that only such a squash used was removed. The figures above were measured
+before that change. The largest
 uncovered areas are the decoder's rarely used encodings (``cu_decoder``,
 ``cu_rvc_expand``), the register unit's writes to locked PMP entries, and a
 target carry down into the next 1 MiB region in ``cu_pred``. No test was

@@ -3,8 +3,8 @@
 // instructions and marks the AMOs that crack. In the next cycle the six oldest
 // entries are read through one-hot selects registered the cycle before, decoded
 // and packed in order into the eight queue write ports, across block
-// boundaries. A squash trims the ring to the blocks it keeps and drops this
-// cycle's writes and arrivals of younger blocks.
+// boundaries. A squash with all empties the ring and stops this cycle's writes,
+// and any squash drops this cycle's arrivals if it drops their block.
 
 `include "cu_assert.svh"
 
@@ -167,18 +167,15 @@ module cu_decode
     end
   end
 
-  // squash per lane, then port compaction
-  logic [DecodeWidth-1:0] lane_kill;
+  // Only a squash with all stops the lanes' writes. A squash without it never
+  // reaches a block in the ring (PartialSquashKeepsRing below).
+  logic                   ring_flush;
   logic [DecodeWidth-1:0] lane_write;
 
-  always_comb begin
-    for (int i = 0; i < DecodeWidth; i++) begin
-      lane_kill[i] = squash_i.valid &&
-          (squash_i.all || ftq_younger(lane_ent[i].insn.ftq, squash_i.keep_ptr));
-      lane_write[i] = lane_take[i] && !lane_kill[i];
-    end
-  end
+  assign ring_flush = squash_i.valid && squash_i.all;
+  assign lane_write = lane_take & {DecodeWidth{!ring_flush}};
 
+  // port compaction
   always_comb begin
     wr_valid_o = '0;
     wr_o       = '0;
@@ -227,22 +224,8 @@ module cu_decode
     end
   end
 
-  // Survivors of a partial squash are counted rather than searched for. The
-  // ring is in FTQ order and every arrival group is one block, so the survivors
-  // are always a prefix of the ring followed by all or none of the arrivals.
-  logic [BufCntWidth-1:0] buf_survive;
-  logic                   in_dropped;
-
-  always_comb begin
-    logic [BufIdxWidth-1:0] rel;
-    buf_survive = '0;
-    for (int e = 0; e < BufDepth; e++) begin
-      rel = BufIdxWidth'(e) - head_q;
-      if ((BufCntWidth'(rel) < count_q) && !ftq_younger(buf_q[e].insn.ftq, squash_i.keep_ptr)) begin
-        buf_survive = buf_survive + 1'b1;
-      end
-    end
-  end
+  // every arrival group is one block
+  logic in_dropped;
 
   assign in_dropped = ftq_younger(insn_i[0].ftq, squash_i.keep_ptr);
 
@@ -262,11 +245,8 @@ module cu_decode
 
     ring_kept = count_q;
     in_accept = ready_q;
-    if (squash_i.valid && squash_i.all) begin
+    if (ring_flush) begin
       ring_kept = '0;
-      in_accept = 1'b0;
-    end else if (squash_i.valid && buf_survive != count_q) begin
-      ring_kept = buf_survive;
       in_accept = 1'b0;
     end else if (squash_i.valid && in_dropped) begin
       in_accept = 1'b0;
@@ -349,6 +329,26 @@ module cu_decode
                lane_valid[g+1] |-> !ftq_younger(lane_ent[g].insn.ftq, lane_ent[g+1].insn.ftq))
   end
 
+`ifndef CU_SYNTHESIS
+  // The ring holds only blocks that have allocated. A squash without all keeps
+  // a block that was still in S2 or F2 when its redirect was raised or refused,
+  // so every block it drops reaches us in the squash cycle at the earliest.
+  logic ring_dropped;
+
+  always_comb begin
+    logic [BufIdxWidth-1:0] rel;
+    ring_dropped = 1'b0;
+    for (int e = 0; e < BufDepth; e++) begin
+      rel = BufIdxWidth'(e) - head_q;
+      if ((BufCntWidth'(rel) < count_q) && ftq_younger(buf_q[e].insn.ftq, squash_i.keep_ptr)) begin
+        ring_dropped = 1'b1;
+      end
+    end
+  end
+
+  `CU_ASSERT(PartialSquashKeepsRing, (squash_i.valid && !squash_i.all) |-> !ring_dropped)
+`endif
+
   for (genvar j = 1; j < MaxBlockInsns; j++) begin : gen_group_check
     `CU_ASSERT(ArrivalsOneBlock, insn_valid_i[j] |-> (insn_i[j].ftq == insn_i[0].ftq))
   end
@@ -360,7 +360,6 @@ module cu_decode
   `CU_COVER(SixDecoded, lanes_taken == LaneCntWidth'(DecodeWidth))
   `CU_COVER(EightWritten, wr_valid_o == '1)
   `CU_COVER(BudgetStopsLane, lane_valid[DecodeWidth-1] && !lane_take[DecodeWidth-1])
-  `CU_COVER(PartialSquash, squash_i.valid && !squash_i.all && buf_survive != count_q)
   `CU_COVER(ArrivalsDropped, squash_i.valid && !squash_i.all && in_dropped && |insn_valid_i)
 
 endmodule

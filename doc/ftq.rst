@@ -68,27 +68,98 @@ Steer stage
 
 The steer stage sends one block a cycle in order, to the fast path
 (``fast_valid_o``) or to the slow path (``sp_valid_o``), with the same record
-``sp_block_o`` for both. When the steer pointer has caught up with
-the tail and P2 is enqueuing a block in this cycle, that block goes out in
-the same cycle straight from ``enq_i`` with ``provisional`` set, so the
-instruction cache read starts at P2. The slow path then takes the final range
-from the P3 record. Otherwise the entry at the steer pointer goes out, with
-a final record written in the same cycle to that entry bypassed into it.
+``sp_block_o`` for both. The offered block always comes from registers, so no
+entry select lies in front of the micro-op cache's tag compare. While entries
+are queued it is the steer head, a copy of the entry at the steer pointer.
+When the steer pointer has caught up with the tail, it is the block that P2
+enqueues in this cycle (``enq_i``, driven from P2's registers), sent with
+``provisional`` set so that the instruction cache read starts at P2.
 
-An entry steered from the queue whose final record has not arrived yet is
-also sent with ``provisional`` set. This only happens when the return stack
-stalls P3, and it keeps the rule that a block without ``provisional`` always
-carries its final range.
+==================  ==============================================================
+Register            Content
+==================  ==============================================================
+``head_q``          the entry at the steer pointer as a ``fetch_block_t``, with
+                    ``provisional`` set until its final record is registered
+``head_valid_q``    an entry is queued at the steer pointer (steer pointer and
+                    tail differ)
+``late_q``,         final record of a head that left in the cycle the record
+``late_valid_q``    arrived, for the paths in the next cycle
+==================  ==============================================================
 
-``sp_valid_o`` depends on ``enq_valid_i`` but never on ``sp_ready_i``. While a
-block waits, its pointer and start are held. A final block is held whole,
-while a provisional one may change its range to the final one.
+The head is loaded in the cycle the block before it leaves, from the entry
+after it with a final record of that cycle merged, or from ``enq_i`` when that
+entry is the one being enqueued. While the head waits, a final record for its
+own pointer is written into it. The select of the entry after the head is a
+48-to-1 mux, but it runs beside the tag compare and only the steer handshake
+picks its result at the end of the cycle. A squash cannot leave a stale head,
+because it either keeps the head's entry or moves the steer pointer back to
+the new tail.
+
+A head whose final record has not been registered goes out as provisional,
+exactly like a block from P2. That happens when P2's block could not be taken
+in its own cycle (a path was not ready) and its P3 record arrives while it is
+the head, and when the return stack stalls P3. We never hold such a head for
+a cycle to wait for its record, because that would cost a second bubble at a
+path switch. ``sp_valid_o`` depends on ``enq_valid_i`` but never on
+``sp_ready_i``. While a block waits, its pointer and start are held. A final
+block is held whole, while a provisional one may change its range to the
+final one.
 
 Nothing is offered in a squash cycle (``sp_valid_o`` and ``fast_valid_o``
 are low). The block at the steer pointer then is nearly always one that the
 squash drops, and a path that took it would keep it past the squash and wait
 for an allocation that never comes. A block that the squash keeps is offered
 again in the next cycle.
+
+Final records for the paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The paths take final records from the queue (``path_final_valid_o``,
+``path_final_o``) rather than from P3, so that a path never sees the record
+of a block in the cycle it takes that block. A record for the queued head is
+written into the head and held back in its own cycle, since a path may take
+the head with its guessed range in that cycle. If the head does leave then,
+the record goes out in the next cycle from ``late_q``. Every other record
+passes straight through, like the record of a block dispatched at P2, which
+arrives a cycle after its dispatch. A cycle that sends a late record never
+has another record for a block that has already been steered, because
+records arrive in FTQ order and the record of that cycle belongs to the new
+head.
+
+For example, P2 enqueues block B into entry 9 in cycle t while the fast path
+is full, so B is not steered. In cycle t+1 B is the head, still provisional,
+and P3 shortens its range from ``[0x1000, 0x1020)`` to ``[0x1000, 0x1010)``.
+If B is taken in t+1 (by both paths when its first instruction is cached),
+the paths hold it with the guessed range and its record reaches them in t+2,
+where F1 keeps or drops B as it would a P2 dispatch. If B waits instead, the head takes the final range and B goes out
+in t+2 as a final block.
+
+The micro-op cache's copy
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The micro-op cache compares its tags against its own copy of the offered
+block's compare fields, so both operands of the compare are registers of
+one unit and only the results cross back to the queue. The queue exports the
+value its head will take (``steer_next_o``) and the head's load enable
+(``steer_load_o``), and the cache loads its copy at the same edge. The copy's
+fields (``steer_cmp_t``) are:
+
+=============  =================================================================
+Field          Content
+=============  =================================================================
+``queued``     the next block is the head, otherwise the P2 enqueue
+``offset``     page offset of the block's start (bits 11:1)
+``len``        range in parcels, the guess until the final record
+``ppn0``,      translation of the start page and of the next page
+``crosses``,
+``ppn1``
+``fault``      any page fault or PMP deny
+=============  =================================================================
+
+With ``queued`` low the cache ignores the other fields. It keeps its own
+copy of P2's start, which follows P2's start register on ``p1_fire_i``, and
+takes the range and translation from P2 in the steer cycle. The final bit
+stays in the queue, because only the path choice reads it.
 
 Path choice
 ~~~~~~~~~~~
@@ -129,7 +200,8 @@ rows were lost waits with ``uc_tags_ready_i`` low and is named again.
 
 The micro-op cache answers in the steer cycle with ``uc_hit_first_i`` (the
 first instruction is cached) and ``uc_hit_full_i`` (the whole range is). The
-block goes to the fast path when
+paths' readies and the force bits below join these in the last few gates of
+the choice. The block goes to the fast path when
 
 * it is provisional and ``uc_hit_first_i`` is set, or it is final and
   ``uc_hit_full_i`` is set, and
@@ -179,10 +251,10 @@ Port                   Content
 ``steer_ptr_o``        steer pointer
 =====================  =========================================================
 
-``pf_final_seen_o`` is the same per-entry bit that the steer stage reads for
-``provisional``, so the unit keeps a single copy of that state. A final
-record written to the entry in this cycle counts as seen, as in the steer
-stage, and its length then comes out on ``pf_len_o``. A record that names an
+``pf_final_seen_o`` is the same per-entry bit that the head copies into
+``provisional``. Unlike at the steer stage, a final record written to the
+entry in this cycle counts as seen here, and its length then comes out on
+``pf_len_o``. A record that names an
 entry which is no longer live is dropped here too. We merge the record into
 every entry before the read mux rather than after it, so the index still
 passes a single 48-to-1 mux. The index comes late in the cycle from the
@@ -293,8 +365,15 @@ Assertions
 
 The queue checks its occupancy, the order of its pointers, that no block is
 enqueued while full, that resolve and redirect read pointers name live
-entries, that no final record names the block being enqueued, that a squash keeps every committed entry, that commits move forward
-and only past steered blocks, and that the steer and training outputs hold
-while they wait. It also checks that a block waiting without its tags is the
-block the lookup names. Recovery checks that one source wins per cycle and that the
+entries, that no final record names the block being enqueued, that a squash
+keeps every committed entry, that commits move forward and only past steered
+blocks, and that the steer and training outputs hold while they wait. It also
+checks that a block waiting without its tags is the block the lookup names.
+
+The head must equal the entry at the steer pointer whenever one is queued,
+and its valid bit may change only with its load enable. A block that a path
+takes without ``provisional`` must carry the entry's final range. The record
+of a head taken in its arrival cycle must reach the paths in the next cycle,
+a record for any block already steered must pass in its own cycle, and no
+record on the path stream may name the block offered in that cycle. Recovery checks that one source wins per cycle and that the
 resolving offset lies inside the block.

@@ -69,8 +69,10 @@ Lookup
 In every cycle the FTQ names the block whose tags the cache should hold in
 the next cycle (``lookup_start_i``, see :doc:`ftq`, "Path choice"). Its
 two rows, one in each bank, are read from the tag arrays one cycle ahead of
-the steer cycle. In the steer cycle the tags are compared with the physical
-windows of the block, which come from the block's translation (``ppn0``, and
+the steer cycle. The lookup does not follow the steer handshake. In the steer
+cycle the tags are compared with the physical windows of the block, which
+come from our copy of the block (see "Copy of the offered block") and its
+translation (``ppn0``, and
 ``ppn1`` for a second window in the next page). A way hits when its valid bit
 is set and the tag matches.
 
@@ -125,6 +127,29 @@ per bank and the window parity swaps the two results into window order. We do
 it this way because selecting the tags themselves, by row match or by parity,
 would drive over a thousand multiplexer inputs early in the steer cycle.
 
+Copy of the offered block
+-------------------------
+
+Both operands of the tag compare are our own registers. The FTQ exports the
+compare fields of the block it offers in the next cycle (``steer_next_i``)
+with its head's load enable (``steer_load_i``), and we load a copy at the
+same edge as the FTQ's head. The copy holds the page offset of the start,
+the two rows it selects, the range, the translation and a fault summary, so
+the compare, the coverage and the slot selection run from registers and only
+``tags_ready_o``, ``hit_first_o`` and ``hit_full_o`` go back to the FTQ.
+
+When the next block is the P2 enqueue (``queued`` low), the FTQ cannot name
+its fields a cycle early. We then take the start from ``p2_offset_q``, our
+copy of P2's start register, which loads from P1's start on ``p1_fire_i``
+as P2 does, and the range and translation from P2 in the steer cycle
+(``p2_len_i``, ``p2_trans_i``). The P2 translation therefore runs from the
+predictor's P2 registers and the ITLB's output through the compare to the
+hit outputs within the cycle.
+
+An assertion checks in every steer cycle that the copy, with the P2 fields
+where they apply, equals the offered block ``steer_block_i``, which the FTQ
+still sends for F1's data registers and the previous-block tracking.
+
 Coverage
 --------
 
@@ -151,6 +176,12 @@ The guess is checked by the micro-op queue's continuity check at allocation.
 After any squash, with or without ``all`` and whichever block it keeps, the
 first block steered has ``e = 0``.
 
+The previous block's final record can arrive in the steer cycle of the next
+block (a block steered at P2 gets its record a cycle later). We therefore
+find the coverage for both values of ``e`` and let the previous block's
+taken bit pick one at the end, so the record does not run through the
+compare.
+
 Steer stage and path choice
 ---------------------------
 
@@ -159,7 +190,8 @@ takes the slow path. Otherwise:
 
 * a block steered from the queue with its final range goes to the fast path
   when its whole range is covered (``hit_full_o``),
-* a provisional block, steered at P2 with the micro-BTB's guess of its range,
+* a provisional block, which still carries the micro-BTB's guess of its
+  range (steered at P2, or a head whose final record is not registered yet),
   goes to the fast path when its first instruction is covered
   (``hit_first_o``), because the guess is often short after a redirect.
   ``hit_first_o`` only asks whether an instruction of a hit line starts at
@@ -172,11 +204,29 @@ takes the slow path. Otherwise:
 A provisional fast-path block is handed to both paths in the same cycle, so
 its instruction cache read starts with its line read. Each path is offered
 the block only while the other can take it too. The block waits in F1 for its
-P3 record, which normally arrives in the next cycle. If the final range is
+final record, which the FTQ passes on in a later cycle, normally the next
+one. A head taken in the cycle its record arrives is such a block too (see
+:doc:`ftq`, "Final records for the paths"). If the final range is
 covered, the cache cancels the slow path's copy (``cancel_valid_o``,
 ``cancel_ptr_o``), which is still in S1 waiting for the same record. If not,
 F1 drops its copy (a bounce) and the slow path goes on with the final range,
 exactly as for a block steered to it alone.
+
+F1 handshake
+------------
+
+F1's ready (``fast_ready_o``) comes from F1's and F2's valid bits, F1's
+provisional bit with the final record of the cycle, the micro-op queue's
+ready and a fill write steal. F1 is ready when it is empty, or when its block
+has a final range and F2 is empty or allocating. A provisional block whose
+record bounces it also empties F1, so the ready leaves out the coverage.
+
+F1's data registers (the block, the entry parcel, the slot valid bits, ways,
+counts and bases, the cover and the starts) load from the offered block in
+every cycle that a block is offered and F1 is ready, whatever the FTQ
+chooses. Only ``f1_valid_q`` follows the dispatch. The data read of the
+offered block's hit lines is also enabled by the compare and F1's ready
+rather than by the dispatch, and it is repeated while the block waits.
 
 Fast-path timing
 ----------------
@@ -188,7 +238,8 @@ Cycle      Work
 =========  ====================================================================
 ``d - 1``  tag read of both windows' rows (P1 for a block steered at P2)
 ``d``      tag compare, coverage, dispatch, data read of the hit ways
-``d + 1``  F1: P3 record, line select, micro-ops into 17 lanes, parcels rebuilt
+``d + 1``  F1: final record, line select, micro-ops into 17 lanes, parcels
+           rebuilt
 ``d + 2``  F2: prediction check, placeholder allocation and write of all
            micro-ops of the block in one cycle
 ``d + 3``  first micro-op can leave the queue
@@ -377,6 +428,12 @@ Port                       Dir   Meaning
 ``steer_valid_i``,         in    block offered by the steer stage, either path
 ``steer_block_i``
 ``steer_fire_i``           in    the steer stage handed a block to a path
+``steer_load_i``,          in    compare fields of the block offered next
+``steer_next_i``                 cycle, loaded with the FTQ's head
+``p1_fire_i``,             in    P1's start moving into P2, for our copy of
+``p1_offset_i``                  P2's start
+``p2_trans_i``,            in    translation and range of the P2 enqueue,
+``p2_len_i``                     used when it is offered in its own cycle
 ``tags_ready_o``           out   the offered block's rows are held, so the
                                  two hit outputs are meaningful
 ``hit_first_o``            out   first instruction of the offered block covered
@@ -385,8 +442,8 @@ Port                       Dir   Meaning
 ``fast_ready_o``           out
 ``cancel_valid_o``,        out   the F1 block's final range is covered, so the
 ``cancel_ptr_o``                 slow path drops its copy of that block
-``final_valid_i``,         in    P3 record
-``final_i``
+``final_valid_i``,         in    final records from the FTQ, never one for a
+``final_i``                      block in its steer cycle
 ``squash_i``               in    squash broadcast
 ``alloc_valid_o``,         out,  allocation of an F2 block, with its micro-ops
 ``alloc_ready_i``,         in,   in ``alloc_uops_o`` (lanes below
@@ -408,19 +465,22 @@ Port                       Dir   Meaning
 Assertions
 ----------
 
-The cache checks that no block with a fault is dispatched to the fast path,
-that a fast dispatch always has its first instruction covered, that a window
-has at most three hit lines and that they are disjoint, that fill grants
-exclude each other and the lookup, that a line write granted with a fast
-dispatch goes to a bank the dispatch does not read, that a write goes into a
-free way, that
+The cache checks that its copy equals the offered block, that a data read of
+a bank, row and way had no fill write and no kill of that way since its tags
+were read (shadow bits per way follow the read register and the hold copy),
+that no block with a fault is dispatched to the fast path, that a fast
+dispatch always has its first instruction covered, that a window has at most
+three hit lines and that they are disjoint, that fill grants exclude each
+other and the lookup, that a line write granted with a fast dispatch goes to
+a bank the dispatch does not read, that a write goes into a free way, that
 fill requests hold while they wait, and that fence.i and the enable bit leave
 every valid bit clear. The read stages check that only final blocks move to
-F2, that every lane below the count is filled, and that an early redirect
-names the F2 block. The FTQ checks that a block handed to both paths is taken
-by both in the same cycle, and the micro-op queue that allocations follow FTQ
-order. The aligner checks that a cancel finds a block waiting for its final
-range.
+F2, that F1 empties whenever it is ready, that no final record names the
+block in its dispatch cycle, that every lane below the count is filled, and
+that an early redirect names the F2 block. The FTQ checks that a block handed
+to both paths is taken by both in the same cycle, and the micro-op queue that
+allocations follow FTQ order. The aligner checks that a cancel finds a block
+waiting for its final range.
 
 What is not done
 ----------------
@@ -429,3 +489,8 @@ The entry parcel after a slow-path block is guessed from the cached starts
 rather than handed over by the steer stage, and a wrong guess costs a
 continuity redirect. A provisional fast-path block waits for the slow path to
 have room, and a block steered while F1 is full waits for F1.
+
+F1's ready still reads the micro-op queue's ready of the same cycle. Taking
+it from F1's and F2's registers alone would need a second F2 entry, or would
+halve the rate while F2 waits on every block. The translation of a block
+offered at P2 also reaches the compare from outside the unit.

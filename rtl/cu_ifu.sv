@@ -125,6 +125,10 @@ module cu_ifu
   ftq_ptr_t                                             ftq_enq_ptr;
   logic                                                 ftq_final_valid;
   ftq_final_t                                           ftq_final;
+  logic                                                 path_final_valid;
+  ftq_final_t                                           path_final;
+  logic                                                 steer_load;
+  steer_cmp_t                                           steer_next;
   logic                                                 train_valid;
   train_t                                               train;
   logic                                                 train_ready;
@@ -449,6 +453,10 @@ module cu_ifu
       .fast_ready_i      (fast_ready),
       .steer_valid_o     (steer_valid),
       .steer_fire_o      (steer_fire),
+      .path_final_valid_o(path_final_valid),
+      .path_final_o      (path_final),
+      .steer_load_o      (steer_load),
+      .steer_next_o      (steer_next),
       .p1_valid_i        (tage_p1_valid),
       .p1_start_i        (tage_p1_pc),
       .uc_lookup_valid_o (uc_lookup_valid),
@@ -595,8 +603,8 @@ module cu_ifu
       .blk_may_valid_i    (sp_may_valid),
       .blk_ready_o        (sp_ready),
       .blk_i              (sp_block),
-      .final_valid_i      (ftq_final_valid),
-      .final_i            (ftq_final),
+      .final_valid_i      (path_final_valid),
+      .final_i            (path_final),
       .squash_i           (squash),
       .cancel_valid_i     (uc_cancel_valid),
       .cancel_ptr_i       (uc_cancel_ptr),
@@ -690,6 +698,12 @@ module cu_ifu
         .steer_valid_i       (steer_valid),
         .steer_block_i       (sp_block),
         .steer_fire_i        (steer_fire),
+        .steer_load_i        (steer_load),
+        .steer_next_i        (steer_next),
+        .p1_fire_i           (tage_p1_fire),
+        .p1_offset_i         (tage_p1_pc[PageOffsetWidth-1:1]),
+        .p2_trans_i          (ftq_enq.trans),
+        .p2_len_i            (ftq_enq.len),
         .tags_ready_o        (uc_tags_ready),
         .hit_first_o         (uc_hit_first),
         .hit_full_o          (uc_hit_full),
@@ -697,8 +711,8 @@ module cu_ifu
         .fast_ready_o        (fast_ready),
         .cancel_valid_o      (uc_cancel_valid),
         .cancel_ptr_o        (uc_cancel_ptr),
-        .final_valid_i       (ftq_final_valid),
-        .final_i             (ftq_final),
+        .final_valid_i       (path_final_valid),
+        .final_i             (path_final),
         .squash_i            (squash),
         .alloc_valid_o       (fast_alloc_valid),
         .alloc_ready_i       (fast_alloc_ready),
@@ -772,8 +786,8 @@ module cu_ifu
 
     logic unused_uc;
     assign unused_uc = ^{uc_enable, uc_lookup_valid, uc_lookup_start, steer_valid, steer_fire,
-                         fast_valid, fast_alloc_ready, ic_kill_valid, ic_kill_set, ic_kill_way,
-                         pd_fill_valid, pd_fill};
+                         steer_load, steer_next, fast_valid, fast_alloc_ready, ic_kill_valid,
+                         ic_kill_set, ic_kill_way, pd_fill_valid, pd_fill};
   end
 
   // ---------------------------------------------------------------------------

@@ -48,6 +48,10 @@ module cu_ftq_formal
   logic                               fast_valid_o;
   logic                               steer_valid_o;
   logic                               steer_fire_o;
+  logic                               path_final_valid_o;
+  ftq_final_t                         path_final_o;
+  logic                               steer_load_o;
+  steer_cmp_t                         steer_next_o;
   logic                               uc_lookup_valid_o;
   logic         [     VaddrWidth-1:0] uc_lookup_start_o;
   logic         [PageOffsetWidth-1:0] pf_offset_o;
@@ -79,6 +83,10 @@ module cu_ftq_formal
       .fast_ready_i      (fast_ready_i),
       .steer_valid_o     (steer_valid_o),
       .steer_fire_o      (steer_fire_o),
+      .path_final_valid_o(path_final_valid_o),
+      .path_final_o      (path_final_o),
+      .steer_load_o      (steer_load_o),
+      .steer_next_o      (steer_next_o),
       .p1_valid_i        (p1_valid_i),
       .p1_start_i        (p1_start_i),
       .uc_lookup_valid_o (uc_lookup_valid_o),
@@ -118,43 +126,47 @@ module cu_ftq_formal
   cu_ftq_props #(
       .TagWidth(TagBits)
   ) props (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .enq_valid_i      (enq_valid_i),
-      .enq_i            (enq_i),
-      .enq_ready_o      (enq_ready_o),
-      .enq_ptr_o        (enq_ptr_o),
-      .final_valid_i    (final_valid_i),
-      .final_i          (final_i),
-      .sp_valid_o       (sp_valid_o),
-      .sp_may_valid_o   (sp_may_valid_o),
-      .sp_ready_i       (sp_ready_i),
-      .sp_block_o       (sp_block_o),
-      .fast_valid_o     (fast_valid_o),
-      .fast_ready_i     (fast_ready_i),
-      .p1_valid_i       (p1_valid_i),
-      .p1_start_i       (p1_start_i),
-      .uc_lookup_valid_o(uc_lookup_valid_o),
-      .uc_lookup_start_o(uc_lookup_start_o),
-      .uc_tags_ready_i  (uc_tags_ready_i),
-      .uc_hit_first_i   (uc_hit_first_i),
-      .uc_hit_full_i    (uc_hit_full_i),
-      .cont_valid_i     (cont_valid_i),
-      .cont_i           (cont_i),
-      .steer_ptr_o      (steer_ptr_o),
-      .pf_idx_i         (pf_idx_i),
-      .pf_len_o         (pf_len_o),
-      .pf_final_seen_o  (pf_final_seen_o),
-      .squash_i         (squash_i),
-      .commit_valid_i   (commit_valid_i),
-      .commit_i         (commit_i),
-      .train_valid_o    (train_valid_o),
-      .train_o          (train_o),
-      .train_ready_i    (train_ready_i),
-      .train_ptr_o      (train_ptr),
-      .commit_ptr_o     (commit_ptr),
-      .steer_ptr_model_o(steer_ptr),
-      .tail_ptr_o       (tail_ptr)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enq_valid_i       (enq_valid_i),
+      .enq_i             (enq_i),
+      .enq_ready_o       (enq_ready_o),
+      .enq_ptr_o         (enq_ptr_o),
+      .final_valid_i     (final_valid_i),
+      .final_i           (final_i),
+      .sp_valid_o        (sp_valid_o),
+      .sp_may_valid_o    (sp_may_valid_o),
+      .sp_ready_i        (sp_ready_i),
+      .sp_block_o        (sp_block_o),
+      .fast_valid_o      (fast_valid_o),
+      .fast_ready_i      (fast_ready_i),
+      .path_final_valid_o(path_final_valid_o),
+      .path_final_o      (path_final_o),
+      .steer_load_o      (steer_load_o),
+      .steer_next_o      (steer_next_o),
+      .p1_valid_i        (p1_valid_i),
+      .p1_start_i        (p1_start_i),
+      .uc_lookup_valid_o (uc_lookup_valid_o),
+      .uc_lookup_start_o (uc_lookup_start_o),
+      .uc_tags_ready_i   (uc_tags_ready_i),
+      .uc_hit_first_i    (uc_hit_first_i),
+      .uc_hit_full_i     (uc_hit_full_i),
+      .cont_valid_i      (cont_valid_i),
+      .cont_i            (cont_i),
+      .steer_ptr_o       (steer_ptr_o),
+      .pf_idx_i          (pf_idx_i),
+      .pf_len_o          (pf_len_o),
+      .pf_final_seen_o   (pf_final_seen_o),
+      .squash_i          (squash_i),
+      .commit_valid_i    (commit_valid_i),
+      .commit_i          (commit_i),
+      .train_valid_o     (train_valid_o),
+      .train_o           (train_o),
+      .train_ready_i     (train_ready_i),
+      .train_ptr_o       (train_ptr),
+      .commit_ptr_o      (commit_ptr),
+      .steer_ptr_model_o (steer_ptr),
+      .tail_ptr_o        (tail_ptr)
   );
 
   // steps from b forward to a
@@ -279,6 +291,9 @@ module cu_ftq_formal
       TagsLostThenFast : cover (tags_lost_q && fast_valid_o && fast_ready_i);
       TagsLostThenSlow : cover (tags_lost_q && sp_valid_o && sp_ready_i && !fast_valid_o);
       PrefetchReadsRecord : cover (final_valid_i && final_i.ptr.idx == pf_idx_i && pf_final_seen_o);
+      HeadTakenWithRecord :
+      cover (steer_age != tail_age && final_valid_i && final_i.ptr == steer_ptr &&
+             (sp_valid_o && sp_ready_i || fast_valid_o && fast_ready_i));
       ReadyBlockWaits :
       cover (sp_valid_o && !sp_ready_i && !fast_valid_o && uc_tags_ready_i && uc_lookup_valid_o &&
              uc_lookup_start_o[TagBits-1:0] != sp_block_o.start[TagBits-1:0]);

@@ -2,10 +2,10 @@
 
 // Fetch target queue. P2 enqueues each predicted block at the tail and P3
 // overwrites its range a cycle later with the final prediction. The steer stage
-// hands entries in order to the micro-op cache or the slow path, sending a block
-// in its enqueue cycle when the queue has nothing older to steer. Redirects read
-// and annotate entries by pointer, and committed entries are walked one a cycle
-// into training and freed as their training record is taken.
+// hands blocks in order to the micro-op cache or the slow path from a head
+// register that copies the entry at the steer pointer, or straight from P2 when
+// nothing older is queued. Redirects read and annotate entries by pointer, and
+// committed entries are walked one a cycle into training.
 module cu_ftq
   import cu_pkg::*;
 (
@@ -29,6 +29,14 @@ module cu_ftq
     input  logic         fast_ready_i,
     output logic         steer_valid_o,
     output logic         steer_fire_o,
+
+    // final records for the paths, never one for a block in its steer cycle
+    output logic       path_final_valid_o,
+    output ftq_final_t path_final_o,
+
+    // the micro-op cache's copy of the block offered next cycle
+    output logic       steer_load_o,
+    output steer_cmp_t steer_next_o,
 
     // micro-op cache lookup of the block steered next cycle, and its result
     input  logic                            p1_valid_i,
@@ -212,7 +220,147 @@ module cu_ftq
 
   assign final_seen_d = (final_seen_q & ~enq_we) | final_we;
 
-  // Steer stage
+  // Steer head. The entry at the steer pointer is kept in head_q, so that the
+  // offered block and the micro-op cache's copy of it come from registers. The
+  // head is loaded from the entry after it in the cycle it leaves, and takes a
+  // final record for its own pointer in place.
+  fetch_block_t head_q;
+  fetch_block_t head_d;
+  logic         head_valid_q;
+  logic         head_valid_d;
+  logic         head_load;
+  logic         head_match;
+  logic         head_final_now;
+  fetch_block_t enq_block;
+  ftq_ptr_t     after_ptr;
+  body_t        after_body;
+
+  // The checkpoints, the resolve record and the record's training fields stay
+  // in the entry, so these two functions leave them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fetch_block_t block_of(body_t body, ftq_ptr_t ptr, logic final_seen);
+    fetch_block_t block;
+    block.ptr         = ptr;
+    block.provisional = !final_seen;
+    block.start       = body.start;
+    block.len         = body.len;
+    block.slots       = body.slots;
+    block.taken       = body.taken;
+    block.taken_slot  = body.taken_slot;
+    block.target      = body.target;
+    block.trans       = body.trans;
+    return block;
+  endfunction
+
+  function automatic fetch_block_t block_final(fetch_block_t block, ftq_final_t fin);
+    fetch_block_t result;
+    result             = block;
+    result.provisional = 1'b0;
+    result.len         = fin.len;
+    result.slots       = fin.slots;
+    result.taken       = fin.taken;
+    result.taken_slot  = fin.taken_slot;
+    result.target      = fin.target;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    enq_block.ptr         = tail_ptr_q;
+    enq_block.provisional = 1'b1;
+    enq_block.start       = enq_i.start;
+    enq_block.len         = enq_i.len;
+    enq_block.slots       = enq_i.slots;
+    enq_block.taken       = enq_i.taken;
+    enq_block.taken_slot  = enq_i.taken_slot;
+    enq_block.target      = enq_i.target;
+    enq_block.trans       = enq_i.trans;
+  end
+
+  assign head_match = head_valid_q && (final_i.ptr == steer_ptr_q);
+  assign head_final_now = final_fire && head_match;
+
+  // Next head
+  always_comb begin
+    fetch_block_t after;
+    after_ptr  = ftq_inc(steer_ptr_q);
+    after_body = entries_q[after_ptr.idx];
+    after      = block_of(after_body, after_ptr, final_seen_q[after_ptr.idx]);
+    if (final_we[after_ptr.idx]) begin
+      after = block_final(after, final_i);
+    end
+    if (after_ptr == tail_ptr_q) begin
+      after = enq_block;
+    end
+
+    if (!head_valid_q) begin
+      head_d = enq_block;
+    end else if (steer_fire) begin
+      head_d = after;
+    end else if (head_final_now) begin
+      head_d = block_final(head_q, final_i);
+    end else begin
+      head_d = head_q;
+    end
+  end
+
+  assign head_valid_d = (steer_ptr_d != tail_ptr_d);
+  assign head_load = !head_valid_q || steer_fire || head_final_now || squash_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= head_valid_d;
+    end
+  end
+
+  // head data is only read under head_valid_q
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= head_d;
+    end
+  end
+
+  // micro-op cache copy of the next head
+  assign steer_load_o = head_load;
+  assign steer_next_o.queued = head_valid_d;
+  assign steer_next_o.offset = head_d.start[PageOffsetWidth-1:1];
+  assign steer_next_o.len = head_d.len;
+  assign steer_next_o.ppn0 = head_d.trans.ppn0;
+  assign steer_next_o.crosses = head_d.trans.crosses;
+  assign steer_next_o.ppn1 = head_d.trans.ppn1;
+  assign steer_next_o.fault   = (head_d.trans.fault0 != FaultNone) ||
+      (head_d.trans.fault1 != FaultNone) || head_d.trans.pmp_deny0 || head_d.trans.pmp_deny1;
+
+  // Final records for the paths. A record for the head is taken into the head
+  // and never passed on in its own cycle, because a path may take the head in
+  // that cycle with its guessed range. If the head does go, the record follows
+  // it a cycle later from late_q. Any other record passes straight through,
+  // and in a cycle with a late record it is always one for a block that has
+  // not been steered yet, which no path holds.
+  logic       late_valid_q;
+  ftq_final_t late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= head_final_now && steer_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_final_now) begin
+      late_q <= final_i;
+    end
+  end
+
+  assign path_final_valid_o = late_valid_q || (final_valid_i && !head_match);
+  assign path_final_o = late_valid_q ? late_q : final_i;
+
+  // Offered block. When nothing older is queued the P2 enqueue goes out in its
+  // own cycle, provisional like a head that has no final record yet.
   logic     steer_valid;
   logic     force_slow;
   logic     choose_fast;
@@ -222,38 +370,8 @@ module cu_ftq
   ftq_ptr_t force_ptr_q;
   logic     stick_slow_q;
 
-  always_comb begin
-    ftq_entry_t steer_entry;
-    steer_entry = entry_of(entries_q[steer_ptr_q.idx], meta_q[steer_ptr_q.idx]);
-    if (final_fire && (final_i.ptr == steer_ptr_q)) begin
-      steer_entry = apply_final(steer_entry, final_i);
-    end
-
-    sp_block_o.ptr = steer_ptr_q;
-    if (steer_ptr_q == tail_ptr_q) begin
-      steer_valid            = enq_fire;
-      sp_block_o.provisional = 1'b1;
-      sp_block_o.start       = enq_i.start;
-      sp_block_o.len         = enq_i.len;
-      sp_block_o.slots       = enq_i.slots;
-      sp_block_o.taken       = enq_i.taken;
-      sp_block_o.taken_slot  = enq_i.taken_slot;
-      sp_block_o.target      = enq_i.target;
-      sp_block_o.trans       = enq_i.trans;
-    end else begin
-      // An entry whose P3 record is late (the return stack stalled P3) is still
-      // sent as provisional, so neither path mistakes its range for final.
-      steer_valid            = 1'b1;
-      sp_block_o.provisional = !final_seen_q[steer_ptr_q.idx] && !final_we[steer_ptr_q.idx];
-      sp_block_o.start       = steer_entry.start;
-      sp_block_o.len         = steer_entry.len;
-      sp_block_o.slots       = steer_entry.slots;
-      sp_block_o.taken       = steer_entry.taken;
-      sp_block_o.taken_slot  = steer_entry.taken_slot;
-      sp_block_o.target      = steer_entry.target;
-      sp_block_o.trans       = steer_entry.trans;
-    end
-  end
+  assign steer_valid = head_valid_q || enq_fire;
+  assign sp_block_o = head_valid_q ? head_q : enq_block;
 
   // Path choice. A provisional block goes fast when its first instruction is
   // cached, a final block only when its whole range is. A block refused by the
@@ -312,11 +430,9 @@ module cu_ftq
 
   // block after the offered one
   always_comb begin
-    ftq_ptr_t after_ptr;
-    after_ptr  = ftq_inc(steer_ptr_q);
     next_valid = 1'b1;
-    next_start = entries_q[after_ptr.idx].start;
-    if (steer_ptr_q == tail_ptr_q) begin
+    next_start = after_body.start;
+    if (!head_valid_q) begin
       next_valid = p1_valid_i;
       next_start = p1_start_i;
     end else if (after_ptr == tail_ptr_q) begin
@@ -491,13 +607,36 @@ module cu_ftq
       LookupWaitingBlock,
       (steer_valid && !lookup_next) |-> (uc_lookup_valid_o && (uc_lookup_start_o == sp_block_o.start)))
 
+  // Steer head
+  `CU_ASSERT(HeadValid, head_valid_q == (steer_ptr_q != tail_ptr_q))
+  `CU_ASSERT(HeadIsEntry, head_valid_q |-> (head_q == block_of(
+                          entries_q[steer_ptr_q.idx], steer_ptr_q, final_seen_q[steer_ptr_q.idx])))
+  `CU_ASSERT(HeadLoadCovers, (head_valid_d != head_valid_q) |-> head_load)
+
+  // A path takes an entry's final range, or a provisional block whose record
+  // reaches the paths in a later cycle.
+  `CU_ASSERT(
+      SteerFinalRange,
+      ((sp_valid_o || fast_valid_o) && !sp_block_o.provisional) |-> (head_valid_q && final_seen_q[steer_ptr_q.idx] && (sp_block_o.len == entries_q[steer_ptr_q.idx].len)))
+  `CU_ASSERT(
+      NoFinalInSteerCycle,
+      (sp_valid_o || fast_valid_o) |-> !(path_final_valid_o && (path_final_o.ptr == steer_ptr_q)))
+  `CU_ASSERT(LateFinalFollows,
+             (steer_fire && head_final_now) |=> (path_final_valid_o && (path_final_o.ptr == $past
+             (steer_ptr_q))))
+  `CU_ASSERT(SteeredFinalPassed,
+             (final_fire && (ptr_age(final_i.ptr, train_ptr_q
+             ) < steer_age)) |-> (path_final_valid_o && (path_final_o == final_i)))
+
   `CU_COVER(CoverFull, full)
   `CU_COVER(CoverLookupAhead, lookup_next && !steer_fire)
   `CU_COVER(CoverDual, steer_fire && dual)
   `CU_COVER(CoverDualWaitsSlow, steer_valid && dual && fast_ready_i && !sp_ready_i)
   `CU_COVER(CoverTagsWait, steer_valid && tags_wait)
   `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
-  `CU_COVER(CoverFinalBypass, steer_fire && final_fire && (final_i.ptr == steer_ptr_q))
+  `CU_COVER(CoverLateFinal, steer_fire && head_final_now)
+  `CU_COVER(CoverHeadFinalWaits, head_final_now && !steer_fire)
+  `CU_COVER(CoverHeadFromEnq, steer_fire && head_valid_q && (after_ptr == tail_ptr_q) && enq_fire)
   `CU_COVER(CoverSquashWrap, squash_i.valid && (squash_i.keep_ptr.wrap != tail_ptr_q.wrap))
   `CU_COVER(CoverRasCommitPush, ras_commit_valid_o && (ras_commit_op_o == RasPush))
   `CU_COVER(CoverRasCommitPop, ras_commit_valid_o && (ras_commit_op_o == RasPop))

@@ -413,6 +413,21 @@ package cu_pkg;
     trans_t                   trans;
   } fetch_block_t;
 
+  // Compare fields of the block the steer stage offers in the next cycle, which
+  // the micro-op cache copies at the edge that loads the FTQ's steer head. With
+  // queued low that block is the P2 enqueue, and the cache ignores the other
+  // fields: it keeps its own copy of P2's start and takes the rest from P2.
+  typedef struct packed {
+    logic                       queued;
+    logic [PageOffsetWidth-1:1] offset;
+    logic [BlockLenWidth-1:0]   len;
+    logic [PpnWidth-1:0]        ppn0;
+    logic                       crosses;
+    logic [PpnWidth-1:0]        ppn1;
+    // any page fault or PMP deny
+    logic                       fault;
+  } steer_cmp_t;
+
   // training record of one committed block
   typedef struct packed {
     ftq_ptr_t   ptr;

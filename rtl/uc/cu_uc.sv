@@ -1,11 +1,11 @@
 `include "cu_assert.svh"
 
 // Micro-op cache lookup and arrays. The tags of both windows of the next block to
-// steer are read a cycle ahead and compared in the steer cycle with the block's
-// translation, and a block dispatched to the fast path reads its hit lines in that
-// cycle. Valid bits and the owning I-cache ways are flops, so a kill, fence.i or
-// disable clears lines without an array access. The fill unit's tag reads and line
-// writes take the arrays in cycles the lookup leaves free.
+// steer are read a cycle ahead, and in the steer cycle they are compared with our
+// own copy of the offered block's start, range and translation, loaded at the edge
+// that loads the FTQ's steer head. The hit lines are read in that cycle whenever F1
+// can take the block. Valid bits and the owning I-cache ways are flops, so a kill,
+// fence.i or disable clears lines without an array access.
 module cu_uc
   import cu_pkg::*;
   import cu_uc_pkg::*;
@@ -20,16 +20,25 @@ module cu_uc
     input logic [VaddrWidth-1:0] lookup_start_i,
 
     // steer stage
-    input  logic         steer_valid_i,
-    input  fetch_block_t steer_block_i,
-    input  logic         steer_fire_i,
-    output logic         tags_ready_o,
-    output logic         hit_first_o,
-    output logic         hit_full_o,
-    input  logic         fast_valid_i,
-    output logic         fast_ready_o,
-    output logic         cancel_valid_o,
-    output ftq_ptr_t     cancel_ptr_o,
+    input logic         steer_valid_i,
+    input fetch_block_t steer_block_i,
+    input logic         steer_fire_i,
+
+    // compare fields of the block offered next cycle
+    input logic                             steer_load_i,
+    input steer_cmp_t                       steer_next_i,
+    input logic                             p1_fire_i,
+    input logic       [PageOffsetWidth-1:1] p1_offset_i,
+    input trans_t                           p2_trans_i,
+    input logic       [  BlockLenWidth-1:0] p2_len_i,
+
+    output logic     tags_ready_o,
+    output logic     hit_first_o,
+    output logic     hit_full_o,
+    input  logic     fast_valid_i,
+    output logic     fast_ready_o,
+    output logic     cancel_valid_o,
+    output ftq_ptr_t cancel_ptr_o,
 
     input logic       final_valid_i,
     input ftq_final_t final_i,
@@ -199,29 +208,34 @@ module cu_uc
   logic                  fill_rsp_bank_q;
   logic [UcRowWidth-1:0] fill_rsp_row_q;
 
-  function automatic logic [UcBanks-1:0][UcRowWidth-1:0] bank_rows(logic [VaddrWidth-1:0] start);
+  function automatic logic [UcBanks-1:0][UcRowWidth-1:0] bank_rows(
+      logic [PageOffsetWidth-1:1] offset);
     logic [UcBanks-1:0][UcRowWidth-1:0] rows;
     logic [UcRowWidth-1:0] row;
-    row = start[UcTagLow-1:UcIndexLow+1];
+    row = offset[UcTagLow-1:UcIndexLow+1];
     rows[1] = row;
-    rows[0] = start[UcIndexLow] ? row + 1'b1 : row;
+    rows[0] = offset[UcIndexLow] ? row + 1'b1 : row;
     return rows;
   endfunction
 
   // Whether a start's row in a bank is a stored row. The bank 0 row of an odd
   // window is one higher, so the stored row is decremented instead, which
   // keeps the adder off the start's path into tags_ready_o and lookup_read.
-  function automatic logic is_row(logic [VaddrWidth-1:0] start, int unsigned bank,
+  function automatic logic is_row(logic [PageOffsetWidth-1:1] offset, int unsigned bank,
                                   logic [UcRowWidth-1:0] stored);
     logic [UcRowWidth-1:0] row;
-    row = start[UcTagLow-1:UcIndexLow+1];
+    row = offset[UcTagLow-1:UcIndexLow+1];
     if (bank == 0) begin
-      return start[UcIndexLow] ? (row == stored - 1'b1) : (row == stored);
+      return offset[UcIndexLow] ? (row == stored - 1'b1) : (row == stored);
     end
     return row == stored;
   endfunction
 
-  assign lookup_row = bank_rows(lookup_start_i);
+  // only the page offset picks the rows
+  logic unused_lookup;
+  assign unused_lookup = ^{lookup_start_i[VaddrWidth-1:PageOffsetWidth], lookup_start_i[0]};
+
+  assign lookup_row = bank_rows(lookup_start_i[PageOffsetWidth-1:1]);
 
   // A hold copy that captures another row in this cycle no longer counts. If
   // it did, a loop of two blocks whose rows alternate would find each block's
@@ -230,8 +244,9 @@ module cu_uc
   // checked on its own.
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
-      lookup_held[b] = (read_ok_q[b] && is_row(lookup_start_i, b, read_row_q[b])) ||
-          (!capture[b] && hold_ok_q[b] && is_row(lookup_start_i, b, hold_row_q[b]));
+      lookup_held[b] = (read_ok_q[b] && is_row(lookup_start_i[PageOffsetWidth-1:1], b, read_row_q[b]
+                        )) || (!capture[b] && hold_ok_q[b] &&
+                               is_row(lookup_start_i[PageOffsetWidth-1:1], b, hold_row_q[b]));
     end
   end
 
@@ -334,12 +349,15 @@ module cu_uc
   logic       [            1:0][ UcWindowParcels-1:0]                     window_cracks;
   logic       [            1:0][UcMaxWindowLines-1:0][ UcWindowParcels:0] slot_range;
   logic                                                                   blocked_fault;
-  logic                                                                   prev_known_q;
+  logic                                                                   entry_known_q;
   ftq_ptr_t                                                               prev_ptr_q;
   logic                                                                   prev_taken_q;
-  logic                                                                   prev_taken;
+  logic                                                                   entry_ok;
+  logic                                                                   start_here;
+  logic                                                                   start_next;
   logic                                                                   entry_guess;
-  logic                                                                   full_cover;
+  logic                                                                   cover_plain;
+  logic                                                                   cover_entry;
 
 
   // Cached micro-ops that start before a parcel of the two-window span
@@ -356,36 +374,93 @@ module cu_uc
     return count;
   endfunction
 
-  assign need_row = bank_rows(steer_block_i.start);
+  // ---------------------------------------------------------------------------
+  // Copy of the offered block
+  // ---------------------------------------------------------------------------
+  // The copy is loaded with the FTQ's head. A block offered in its P2 cycle takes
+  // its start from p2_offset_q, which follows P2's start register, and its range
+  // and translation from P2 in that cycle.
+  logic                                       copy_queued_q;
+  logic [PageOffsetWidth-1:1]                 copy_offset_q;
+  logic [PageOffsetWidth-1:1]                 copy_offset_d;
+  logic [        UcBanks-1:0][UcRowWidth-1:0] copy_rows_q;
+  logic [  BlockLenWidth-1:0]                 copy_len_q;
+  logic [       PpnWidth-1:0]                 copy_ppn0_q;
+  logic                                       copy_crosses_q;
+  logic [       PpnWidth-1:0]                 copy_ppn1_q;
+  logic                                       copy_fault_q;
+  logic [PageOffsetWidth-1:1]                 p2_offset_q;
+  logic [PageOffsetWidth-1:1]                 offer_offset;
+  logic [  BlockLenWidth-1:0]                 offer_len;
+  logic [       PpnWidth-1:0]                 offer_ppn0;
+  logic                                       offer_crosses;
+  logic [       PpnWidth-1:0]                 offer_ppn1;
+  logic                                       p2_fault;
+
+  always_comb begin
+    copy_offset_d = p1_fire_i ? p1_offset_i : p2_offset_q;
+    if (steer_next_i.queued) begin
+      copy_offset_d = steer_next_i.offset;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_queued_q <= 1'b0;
+    end else if (steer_load_i) begin
+      copy_queued_q <= steer_next_i.queued;
+    end
+  end
+
+  // the copy is only read under steer_valid_i
+  always_ff @(posedge clk_i) begin
+    if (p1_fire_i) begin
+      p2_offset_q <= p1_offset_i;
+    end
+    if (steer_load_i) begin
+      copy_offset_q  <= copy_offset_d;
+      copy_rows_q    <= bank_rows(copy_offset_d);
+      copy_len_q     <= steer_next_i.len;
+      copy_ppn0_q    <= steer_next_i.ppn0;
+      copy_crosses_q <= steer_next_i.crosses;
+      copy_ppn1_q    <= steer_next_i.ppn1;
+      copy_fault_q   <= steer_next_i.fault;
+    end
+  end
+
+  assign p2_fault = (p2_trans_i.fault0 != FaultNone) || (p2_trans_i.fault1 != FaultNone) ||
+      p2_trans_i.pmp_deny0 || p2_trans_i.pmp_deny1;
+
+  assign offer_offset = copy_offset_q;
+  assign need_row = copy_rows_q;
+  assign offer_len = copy_queued_q ? copy_len_q : p2_len_i;
+  assign offer_ppn0 = copy_queued_q ? copy_ppn0_q : p2_trans_i.ppn0;
+  assign offer_crosses = copy_queued_q ? copy_crosses_q : p2_trans_i.crosses;
+  assign offer_ppn1 = copy_queued_q ? copy_ppn1_q : p2_trans_i.ppn1;
+  assign blocked_fault = copy_queued_q ? copy_fault_q : p2_fault;
 
   // Physical windows of the block
   always_comb begin
     logic last_window;
-    last_window = &steer_block_i.start[PageOffsetWidth-1:UcIndexLow];
-    window_paddr[0] = {steer_block_i.trans.ppn0, steer_block_i.start[PageOffsetWidth-1:0]};
+    last_window = &offer_offset[PageOffsetWidth-1:UcIndexLow];
+    window_paddr[0] = {offer_ppn0, offer_offset, 1'b0};
     window_ok[0] = 1'b1;
     if (last_window) begin
-      window_paddr[1] = {steer_block_i.trans.ppn1, {PageOffsetWidth{1'b0}}};
-      window_ok[1] = steer_block_i.trans.crosses;
+      window_paddr[1] = {offer_ppn1, {PageOffsetWidth{1'b0}}};
+      window_ok[1] = offer_crosses;
     end else begin
       window_paddr[1] = {
-        steer_block_i.trans.ppn0,
-        steer_block_i.start[PageOffsetWidth-1:UcIndexLow] + 1'b1,
-        {UcIndexLow{1'b0}}
+        offer_ppn0, offer_offset[PageOffsetWidth-1:UcIndexLow] + 1'b1, {UcIndexLow{1'b0}}
       };
       window_ok[1] = 1'b1;
     end
   end
 
-  assign blocked_fault = (steer_block_i.trans.fault0 != FaultNone) ||
-      (steer_block_i.trans.fault1 != FaultNone) || steer_block_i.trans.pmp_deny0 ||
-      steer_block_i.trans.pmp_deny1;
-
   // Rows of the offered block
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
-      read_match[b] = read_ok_q[b] && is_row(steer_block_i.start, b, read_row_q[b]);
-      hold_match[b] = hold_ok_q[b] && is_row(steer_block_i.start, b, hold_row_q[b]);
+      read_match[b] = read_ok_q[b] && (need_row[b] == read_row_q[b]);
+      hold_match[b] = hold_ok_q[b] && (need_row[b] == hold_row_q[b]);
     end
   end
 
@@ -477,7 +552,7 @@ module cu_uc
     for (int b = 0; b < UcBanks; b++) begin
       logic              window;
       logic [UcWays-1:0] live;
-      window = steer_block_i.start[UcIndexLow] ^ 1'(b);
+      window = offer_offset[UcIndexLow] ^ 1'(b);
       for (int w = 0; w < UcWays; w++) begin
         live[w] = enable_i && window_ok[window] && valid_q[b][need_row[b]][w];
       end
@@ -498,7 +573,7 @@ module cu_uc
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       logic bank;
-      bank             = steer_block_i.start[UcIndexLow] ^ 1'(i);
+      bank             = offer_offset[UcIndexLow] ^ 1'(i);
       hit_way[i]       = view[bank].hit;
       extra_hit[i]     = view[bank].extra;
       slot_valid[i]    = view[bank].slot_valid;
@@ -520,12 +595,14 @@ module cu_uc
 
   // Entry parcel. After a block that fell through, a first instruction at parcel
   // one means the previous block's last instruction straddles; the queue's
-  // continuity check catches a wrong guess.
-  assign prev_taken = (final_valid_i && (final_i.ptr == prev_ptr_q)) ? final_i.taken : prev_taken_q;
-  assign entry_guess = prev_known_q && (prev_ptr_q == ftq_dec(
-      steer_block_i.ptr
-  )) && !prev_taken && !starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}] &&
-      starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+1'b1];
+  // continuity check catches a wrong guess. The previous block's final record may
+  // arrive in this cycle, so the coverage is found both ways and entry_ok picks
+  // one late instead of running through the compare.
+  assign entry_ok = entry_known_q &&
+      !((final_valid_i && (final_i.ptr == prev_ptr_q)) ? final_i.taken : prev_taken_q);
+  assign start_here = starts[{1'b0, offer_offset[UcIndexLow-1:1]}];
+  assign start_next = starts[{1'b0, offer_offset[UcIndexLow-1:1]}+1'b1];
+  assign entry_guess = entry_ok && !start_here && start_next;
 
 
   // A block whose rows were not read, or were overwritten by a fill access, is held
@@ -535,23 +612,31 @@ module cu_uc
   assign tags_ready_o = !steer_valid_i || !enable_i || blocked_fault ||
       (&(read_match | hold_match));
 
-  assign hit_first_o = steer_valid_i && !blocked_fault &&
-      starts[{1'b0, steer_block_i.start[UcIndexLow-1:1]}+UcPosWidth'(entry_guess)];
-  assign full_cover = uc_covers(
+  assign hit_first_o = steer_valid_i && !blocked_fault && (start_here || (entry_ok && start_next));
+  assign cover_plain = uc_covers(
       span_cover,
       starts,
       window_cover[0][UcWindowParcels],
       window_starts[1][0],
-      steer_block_i.start[UcIndexLow-1:1],
-      entry_guess,
-      steer_block_i.len
+      offer_offset[UcIndexLow-1:1],
+      1'b0,
+      offer_len
   );
-  assign hit_full_o = steer_valid_i && !blocked_fault && full_cover;
+  assign cover_entry = uc_covers(
+      span_cover,
+      starts,
+      window_cover[0][UcWindowParcels],
+      window_starts[1][0],
+      offer_offset[UcIndexLow-1:1],
+      1'b1,
+      offer_len
+  );
+  assign hit_full_o = steer_valid_i && !blocked_fault && (entry_guess ? cover_entry : cover_plain);
 
   // Lane of the first micro-op of each slot, counted from the block's first
   always_comb begin
     logic [LaneWidth-1:0] origin;
-    origin = uops_before(starts, cracks, (SpanParcels + 1)'(steer_block_i.start[UcIndexLow-1:1]));
+    origin = uops_before(starts, cracks, (SpanParcels + 1)'(offer_offset[UcIndexLow-1:1]));
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < UcMaxWindowLines; j++) begin
         logic [SpanParcels:0] first;
@@ -593,8 +678,8 @@ module cu_uc
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       touch_d[i].valid = fast_fire && (|hit_way[i]);
-      touch_d[i].index.bank = steer_block_i.start[UcIndexLow] ^ 1'(i);
-      touch_d[i].index.row = need_row[steer_block_i.start[UcIndexLow]^1'(i)];
+      touch_d[i].index.bank = offer_offset[UcIndexLow] ^ 1'(i);
+      touch_d[i].index.row = need_row[offer_offset[UcIndexLow]^1'(i)];
       touch_d[i].ways = hit_way[i];
     end
   end
@@ -609,20 +694,20 @@ module cu_uc
 
   assign touch_o = touch_q;
 
-  // Previous steered block, for the entry parcel
+  // Previous steered block, for the entry parcel. The block offered after a
+  // steered one is always the next in FTQ order until a squash.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_known_q <= 1'b0;
-      prev_ptr_q   <= '0;
-      prev_taken_q <= 1'b0;
+      entry_known_q <= 1'b0;
+      prev_ptr_q    <= '0;
+      prev_taken_q  <= 1'b0;
     end else begin
       if (squash_i.valid) begin
-        prev_known_q <= 1'b0;
+        entry_known_q <= 1'b0;
       end else if (steer_fire_i) begin
-        prev_known_q <= 1'b1;
-        prev_ptr_q <= steer_block_i.ptr;
-        prev_taken_q <= (final_valid_i && (final_i.ptr == steer_block_i.ptr)) ? final_i.taken :
-            steer_block_i.taken;
+        entry_known_q <= 1'b1;
+        prev_ptr_q    <= steer_block_i.ptr;
+        prev_taken_q  <= steer_block_i.taken;
       end else if (final_valid_i && (final_i.ptr == prev_ptr_q)) begin
         prev_taken_q <= final_i.taken;
       end
@@ -635,6 +720,7 @@ module cu_uc
   cu_uc_read u_read (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .steer_valid_i       (steer_valid_i),
       .fire_i              (fast_fire),
       .block_i             (steer_block_i),
       .entry_i             (entry_guess),
@@ -745,6 +831,9 @@ module cu_uc
   // Assertions
   // ---------------------------------------------------------------------------
   `CU_ASSERT_KNOWN(HitFirstKnown, hit_first_o)
+  `CU_ASSERT(
+      CopyIsOffer,
+      steer_valid_i |-> ((offer_offset == steer_block_i.start[PageOffsetWidth-1:1]) && (offer_len == steer_block_i.len) && (offer_ppn0 == steer_block_i.trans.ppn0) && (offer_crosses == steer_block_i.trans.crosses) && (offer_ppn1 == steer_block_i.trans.ppn1) && (blocked_fault == ((steer_block_i.trans.fault0 != FaultNone) || (steer_block_i.trans.fault1 != FaultNone) || steer_block_i.trans.pmp_deny0 || steer_block_i.trans.pmp_deny1))))
   `CU_ASSERT_KNOWN(FastReadyKnown, fast_ready_o)
   `CU_ASSERT_KNOWN(TagGrantKnown, fill_tag_req_ready_o)
   `CU_ASSERT_KNOWN(WriteGrantKnown, fill_wr_ready_o)
@@ -777,6 +866,60 @@ module cu_uc
       end
     end
   end
+
+`ifndef CU_SYNTHESIS
+  // Ways whose tags, as the read register or the hold copy has them, still
+  // describe the line: no fill write and no kill of the way since the tag read.
+  logic [UcBanks-1:0][UcWays-1:0] read_fresh_q;
+  logic [UcBanks-1:0][UcWays-1:0] hold_fresh_q;
+  logic [UcBanks-1:0][UcWays-1:0] read_changed;
+  logic [UcBanks-1:0][UcWays-1:0] hold_changed;
+  logic [UcBanks-1:0][UcWays-1:0] lookup_changed;
+
+  always_comb begin
+    for (int b = 0; b < UcBanks; b++) begin
+      for (int w = 0; w < UcWays; w++) begin
+        logic written;
+        written = fill_wr_grant && (fill_wr_i.index.bank == 1'(b)) &&
+            (fill_wr_i.way == UcWayWidth'(w));
+        read_changed[b][w] = (written && (fill_wr_i.index.row == read_row_q[b])) ||
+            (valid_q[b][read_row_q[b]][w] && !valid_d[b][read_row_q[b]][w]);
+        hold_changed[b][w] = (written && (fill_wr_i.index.row == hold_row_q[b])) ||
+            (valid_q[b][hold_row_q[b]][w] && !valid_d[b][hold_row_q[b]][w]);
+        lookup_changed[b][w] = (written && (fill_wr_i.index.row == lookup_row[b])) ||
+            (valid_q[b][lookup_row[b]][w] && !valid_d[b][lookup_row[b]][w]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_fresh_q <= '0;
+      hold_fresh_q <= '0;
+    end else begin
+      for (int b = 0; b < UcBanks; b++) begin
+        if (lookup_read) begin
+          read_fresh_q[b] <= ~lookup_changed[b];
+        end else begin
+          read_fresh_q[b] <= read_fresh_q[b] & ~read_changed[b];
+        end
+        if (capture[b]) begin
+          hold_fresh_q[b] <= read_fresh_q[b] & ~read_changed[b];
+        end else begin
+          hold_fresh_q[b] <= hold_fresh_q[b] & ~hold_changed[b];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < UcBanks; b++) begin : g_fresh_check
+    for (genvar w = 0; w < UcWays; w++) begin : g_way
+      `CU_ASSERT(ReadSinceTags,
+                 (data_req[b][w] && !data_we[b][w]) |-> (read_match[b] ? read_fresh_q[b][w] :
+                 (hold_match[b] && hold_fresh_q[b][w])))
+    end
+  end
+`endif
 
   // A kill names an I-cache set, whose bits above the row must be kept per line.
   if (UcRowWidth >= IcacheSetWidth) begin : g_rows_check

@@ -2,9 +2,9 @@
 
 // Read stages of the fast path. F1 takes the hit lines from the data arrays, lines up
 // the block's micro-ops in lanes and rebuilds its parcels, and confirms a provisional
-// block once its final range arrives. F2 runs the same prediction check as predecode
-// on the rebuilt parcels, then allocates the block's placeholders and writes its
-// micro-ops in one go, in FTQ order with the slow path.
+// block once its final record arrives in a later cycle. F2 runs the same prediction
+// check as predecode on the rebuilt parcels, then allocates the block's placeholders
+// and writes its micro-ops in one go, in FTQ order with the slow path.
 module cu_uc_read
   import cu_pkg::*;
   import cu_uc_pkg::*;
@@ -14,7 +14,8 @@ module cu_uc_read
     input logic clk_i,
     input logic rst_ni,
 
-    // dispatch and the lookup result of its block
+    // offered block and its lookup result, and its dispatch
+    input logic steer_valid_i,
     input logic fire_i,
     input fetch_block_t block_i,
     input logic entry_i,
@@ -129,6 +130,8 @@ module cu_uc_read
   logic f1_covered;
   logic f1_drop;
   logic f1_move;
+  logic f1_leaves;
+  logic f1_load;
   logic bounce;
 
   logic f2_valid_q;
@@ -157,8 +160,15 @@ module cu_uc_read
       !f1_drop;
   assign cancel_ptr_o = f1_block_q.ptr;
   assign f1_move = f1_valid_q && !f1_drop && !bounce && !f1_block.provisional && f2_free;
-  assign ready_o = !f1_valid_q || f1_move;
-  assign hold_o = f1_valid_q && !f1_move;
+
+  // F1 is free next cycle when its block has a final range and F2 can take it, or
+  // when the final record bounces it. The ready leaves out the coverage and the
+  // squash, so that it comes from our own state, the final record and the queue's
+  // ready. It is low in a few cycles where F1 would empty anyway (a bounce with
+  // F2 full), which only costs the offered block a cycle.
+  assign f1_leaves = (!f1_block_q.provisional || f1_final_now) && (!f2_valid_q || alloc_ready_i);
+  assign ready_o = !f1_valid_q || f1_leaves;
+  assign hold_o = !ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,8 +180,12 @@ module cu_uc_read
     end
   end
 
+  // The data registers take the offered block whenever F1 can take one, so that
+  // only f1_valid_q waits for the steer handshake.
+  assign f1_load = steer_valid_i && ready_o;
+
   always_ff @(posedge clk_i) begin
-    if (fire_i) begin
+    if (f1_load) begin
       f1_block_q              <= block_i;
       f1_entry_q              <= entry_i;
       f1_slot_valid_q         <= slot_valid_i;
@@ -182,9 +196,6 @@ module cu_uc_read
       f1_starts_q             <= starts_i;
       f1_first_straddles_q    <= first_straddles_i;
       f1_second_starts_zero_q <= second_starts_zero_i;
-      if (final_valid_i && (final_i.ptr == block_i.ptr)) begin
-        f1_block_q <= apply_final(block_i, final_i);
-      end
     end else if (f1_final_now) begin
       f1_block_q <= f1_block;
     end
@@ -424,6 +435,10 @@ module cu_uc_read
   `CU_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `CU_ASSERT(FireIntoFree, fire_i |-> ready_o)
+  `CU_ASSERT(FireLoads, fire_i |-> f1_load)
+  `CU_ASSERT(ReadyEmpties, (f1_valid_q && ready_o) |-> (f1_move || f1_drop || bounce))
+  // a path never takes a final record in the cycle it takes the block
+  `CU_ASSERT(NoFinalAtFire, fire_i |-> !(final_valid_i && (final_i.ptr == block_i.ptr)))
   `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid)
   `CU_ASSERT(F2OlderThanF1, f1_valid_q && f2_valid_q |-> ftq_younger(f1_block_q.ptr, f2_block_q.ptr
                             ))

@@ -1,8 +1,9 @@
 // Pointer, squash and hand-off properties of the fetch target queue
 
 // We count the four pointers from the handshakes we see, remember a tag of every
-// enqueued block's start and its final length, and check the pointers, the steered
-// blocks and the training walk against them. A squash rewinds the tail and the
+// enqueued block's start and its length, and check the pointers, the steered
+// blocks, the final records passed to the paths, the micro-op cache's copy of the
+// head and the training walk against them. A squash rewinds the tail and the
 // steer pointer as the queue specification says, so an entry that outlives a squash
 // or is steered twice shows up as a wrong pointer or tag. The SymbiYosys harness
 // runs the same properties as immediate assertions under FORMAL.
@@ -28,6 +29,11 @@ module cu_ftq_props
     input fetch_block_t sp_block_o,
     input logic         fast_valid_o,
     input logic         fast_ready_i,
+
+    input logic       path_final_valid_o,
+    input ftq_final_t path_final_o,
+    input logic       steer_load_o,
+    input steer_cmp_t steer_next_o,
 
     input logic                            p1_valid_i,
     input logic           [VaddrWidth-1:0] p1_start_i,
@@ -60,6 +66,9 @@ module cu_ftq_props
 );
 
   typedef logic [TagWidth-1:0] tag_t;
+
+  // tag bits that the page offset of the micro-op cache's copy holds
+  localparam int unsigned OffsetTagWidth = (TagWidth < PageOffsetWidth) ? TagWidth : PageOffsetWidth;
 
   // steps from b forward to a
   function automatic int unsigned ftq_dist(ftq_ptr_t a, ftq_ptr_t b);
@@ -96,6 +105,12 @@ module cu_ftq_props
   tag_t                                               lost_tag_q;
   logic                                               lost_provisional_q;
   logic        [BlockLenWidth-1:0]                    lost_len_q;
+  // final record of a head taken in the cycle it arrived, due on the paths next
+  logic                                               late_due_q;
+  ftq_ptr_t                                           late_ptr_q;
+  logic        [BlockLenWidth-1:0]                    late_len_q;
+  // the micro-op cache's copy of the offered block
+  steer_cmp_t                                         copy_q;
 
   // ages from the oldest live entry
   int unsigned                                        commit_age;
@@ -127,17 +142,12 @@ module cu_ftq_props
   logic final_live;
   assign final_live = final_valid_i && ftq_dist(final_i.ptr, train_q) < tail_age;
 
-  // final range of the entry at the steer pointer, a final record of this cycle included
+  // Range of the entry at the steer pointer. A final record of this cycle only
+  // counts from the next cycle on.
   logic                     steer_final;
   logic [BlockLenWidth-1:0] steer_len;
-  always_comb begin
-    steer_final = final_seen_q[steer_q.idx];
-    steer_len   = len_q[steer_q.idx];
-    if (final_live && final_i.ptr == steer_q) begin
-      steer_final = 1'b1;
-      steer_len   = final_i.len;
-    end
-  end
+  assign steer_final = final_seen_q[steer_q.idx];
+  assign steer_len   = len_q[steer_q.idx];
 
   // block at the steer stage, and whether it must wait for the cache's tags
   logic block_present;
@@ -175,6 +185,10 @@ module cu_ftq_props
       lost_tag_q           <= '0;
       lost_provisional_q   <= 1'b0;
       lost_len_q           <= '0;
+      late_due_q           <= 1'b0;
+      late_ptr_q           <= '0;
+      late_len_q           <= '0;
+      copy_q               <= '0;
     end else begin
       ftq_ptr_t steer_next;
       steer_next = steer_any ? ftq_inc(steer_q) : steer_q;
@@ -194,6 +208,7 @@ module cu_ftq_props
       end else if (enq_fire) begin
         tag_q[tail_q.idx]        <= enq_i.start[TagWidth-1:0];
         final_seen_q[tail_q.idx] <= 1'b0;
+        len_q[tail_q.idx]        <= enq_i.len;
         tail_q                   <= ftq_inc(tail_q);
       end
       steer_q <= steer_next;
@@ -237,6 +252,13 @@ module cu_ftq_props
       lost_tag_q         <= block_tag;
       lost_provisional_q <= bypass || !steer_final;
       lost_len_q         <= steer_len;
+
+      late_due_q         <= final_live && !bypass && final_i.ptr == steer_q && steer_any;
+      late_ptr_q         <= final_i.ptr;
+      late_len_q         <= final_i.len;
+      if (steer_load_o) begin
+        copy_q <= steer_next_o;
+      end
     end
   end
 
@@ -274,13 +296,11 @@ module cu_ftq_props
   // steer stage
   logic same_block;
   logic bypass_block;
-  logic kept_provisional;
   logic one_or_both;
   logic held_block;
   logic final_held;
   assign same_block = sp_block_o.ptr == offered_ptr_q;
   assign bypass_block = enq_fire && sp_block_o.provisional && sp_block_o.start == enq_i.start;
-  assign kept_provisional = waited_valid_q && waited_provisional_q && same_block;
   assign one_or_both = (sp_fire && !fast_valid_o) || (fast_fire && !sp_valid_o) ||
       (sp_fire && fast_fire && sp_block_o.provisional);
   assign held_block = sp_valid_o && same_block && sp_block_o.start[TagWidth-1:0] == offered_tag_q;
@@ -290,9 +310,7 @@ module cu_ftq_props
   `CU_FTQ_PROP(SteerInOrder, !steered || sp_block_o.ptr == steer_q)
   `CU_FTQ_PROP(SteerBypass, !(steered && bypass) || bypass_block)
   `CU_FTQ_PROP(SteerEntry, !queued || sp_block_o.start[TagWidth-1:0] == tag_q[steer_q.idx])
-  // a provisional block that waits may keep the flag once its final record is in
-  `CU_FTQ_PROP(SteerProvisional,
-               !queued || sp_block_o.provisional == !steer_final || kept_provisional)
+  `CU_FTQ_PROP(SteerProvisional, !queued || sp_block_o.provisional == !steer_final)
   `CU_FTQ_PROP(SteerFinalRange, !(queued && !sp_block_o.provisional) || sp_block_o.len == steer_len)
   `CU_FTQ_PROP(OnePathOrBoth, !steer_any || one_or_both)
   `CU_FTQ_PROP(FastOnHit,
@@ -368,6 +386,28 @@ module cu_ftq_props
 
   `CU_FTQ_PROP(LookupAfter, !offered_ready || after_named)
   `CU_FTQ_PROP(LookupNext, offered_ready || next_named)
+
+  // Final records for the paths. A record for a steered block passes in its own
+  // cycle, one for a head taken in its arrival cycle follows a cycle later, and
+  // none names the block offered in this cycle.
+  logic steered_record;
+  assign steered_record = final_live && ftq_dist(final_i.ptr, train_q) < steer_age;
+
+  `CU_FTQ_PROP(
+      PathFinalLate,
+      !late_due_q || (path_final_valid_o && path_final_o.ptr == late_ptr_q && path_final_o.len == late_len_q))
+  `CU_FTQ_PROP(
+      PathFinalSteered,
+      !steered_record || (path_final_valid_o && path_final_o.ptr == final_i.ptr && path_final_o.len == final_i.len))
+  `CU_FTQ_PROP(PathFinalNotOffered,
+               !(steered && path_final_valid_o) || path_final_o.ptr != sp_block_o.ptr)
+
+  // The micro-op cache's copy names the queued head and its range, or the P2
+  // enqueue when nothing is queued.
+  `CU_FTQ_PROP(CopyQueued, copy_q.queued == !bypass)
+  `CU_FTQ_PROP(
+      CopyHead,
+      bypass || (copy_q.len == steer_len && copy_q.offset[OffsetTagWidth-1:1] == tag_q[steer_q.idx][OffsetTagWidth-1:1]))
 
   // Prefetcher read port. A live entry reads as final once its record is written
   // or arrives in this cycle, and then carries the final length.

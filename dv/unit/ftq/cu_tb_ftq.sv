@@ -58,6 +58,10 @@ module cu_tb_ftq;
   logic uc_hit_full_i = 1'b0;
   logic cont_valid_i;
   cont_redirect_t cont_i;
+  logic path_final_valid_o;
+  ftq_final_t path_final_o;
+  logic steer_load_o;
+  steer_cmp_t steer_next_o;
 
   cu_ftq dut (.*);
 
@@ -77,6 +81,11 @@ module cu_tb_ftq;
   // the block refused by the continuity check, which is fetched again on the slow path
   bit forced;
   int unsigned forced_n;
+  // final record of a head taken in the cycle it arrived, due on the path stream next
+  bit late_due;
+  ftq_final_t late_final;
+  // the micro-op cache's copy of the offered block, as loaded from steer_next_o
+  steer_cmp_t copy;
 
   // Knobs
   int unsigned enq_pct = 70, sp_ready_pct = 70, train_ready_pct = 70;
@@ -85,7 +94,7 @@ module cu_tb_ftq;
 
   int unsigned cycle = 0;
   int unsigned seen_full = 0, seen_provisional = 0, seen_bypass = 0, seen_ras = 0;
-  int unsigned seen_squash = 0, seen_trained = 0;
+  int unsigned seen_squash = 0, seen_trained = 0, seen_late = 0, seen_copy_p2 = 0;
   int unsigned seen_tags_wait = 0, seen_tags_stuck = 0, seen_ready_waits = 0, seen_tags_forced = 0;
   int unsigned seen_lookup_queue = 0, seen_lookup_p2 = 0, seen_lookup_p1 = 0;
   int unsigned seen_lookup_offered = 0, seen_lookup_empty = 0, seen_lookup_squash = 0;
@@ -248,6 +257,8 @@ module cu_tb_ftq;
     quiet_after_squash = 0;
     stuck = 0;
     forced = 0;
+    late_due = 0;
+    copy = '0;
     repeat (cycles) @(negedge clk_i);
     rst_ni = 1'b1;
   endtask
@@ -448,7 +459,8 @@ module cu_tb_ftq;
           sq
       );
 
-    // steer stage
+    // Steer stage. A queued block carries the final record only from the cycle
+    // after the record arrived.
     want_sp_valid = 0;
     want_sp = '0;
     if (steer_n < tail_n) begin
@@ -456,15 +468,7 @@ module cu_tb_ftq;
       ftq_entry_t e = entry[s];
       bit done = final_done[s];
       want_sp_valid = 1;
-      if (fin && fin_n == steer_n) begin
-        e.len = final_i.len;
-        e.slots = final_i.slots;
-        e.taken = final_i.taken;
-        e.taken_slot = final_i.taken_slot;
-        e.target = final_i.target;
-        done = 1;
-        seen_bypass++;
-      end
+      if (fin && fin_n == steer_n) seen_bypass++;
       want_sp.ptr = to_ptr(steer_n);
       want_sp.provisional = !done;
       want_sp.start = e.start;
@@ -516,6 +520,48 @@ module cu_tb_ftq;
     if (want_sp_valid && sp_block_o !== want_sp)
       $fatal(1, "steered block\n  got  %p\n  want %p\n(cycle %0d)", sp_block_o, want_sp, cycle);
     sp_take = want_sp_valid && sp_ready_i;
+
+    // the micro-op cache's copy names the queued block, or P2 when nothing is queued
+    if (copy.queued !== (steer_n < tail_n))
+      $fatal(
+          1,
+          "copy queued %b with steer %0d tail %0d (cycle %0d)",
+          copy.queued,
+          steer_n,
+          tail_n,
+          cycle
+      );
+    if (steer_n < tail_n) begin
+      ftq_entry_t e = entry[slot(steer_n)];
+      if (copy.offset !== e.start[PageOffsetWidth-1:1] || copy.len !== e.len ||
+          copy.ppn0 !== e.trans.ppn0 || copy.crosses !== e.trans.crosses ||
+          copy.ppn1 !== e.trans.ppn1 || copy.fault !== (e.trans.fault0 != FaultNone ||
+          e.trans.fault1 != FaultNone || e.trans.pmp_deny0 || e.trans.pmp_deny1))
+        $fatal(1, "copy %p of entry %0d\n  want %p (cycle %0d)", copy, steer_n, e, cycle);
+    end else if (enq) begin
+      seen_copy_p2++;
+    end
+
+    // Final records for the paths: a record that arrives for the queued head is
+    // held back, and follows a cycle later if the head was taken in that cycle.
+    begin
+      bit want_valid = late_due || (fin && !(steer_n < tail_n && fin_n == steer_n));
+      ftq_final_t want_final = late_due ? late_final : final_i;
+      if (path_final_valid_o !== want_valid || (want_valid && path_final_o !== want_final))
+        $fatal(
+            1,
+            "path final %b %p, expected %b %p (cycle %0d)",
+            path_final_valid_o,
+            path_final_o,
+            want_valid,
+            want_final,
+            cycle
+        );
+      seen_late += late_due;
+    end
+    late_due   = fin && steer_n < tail_n && fin_n == steer_n && sp_take;
+    late_final = final_i;
+    if (steer_load_o) copy = steer_next_o;
 
     // redirect read port
     if (tail_n > train_n && !(fin && fin_n == rd_n) && !(res && res_n == rd_n) && !entry_equal(
@@ -759,6 +805,9 @@ module cu_tb_ftq;
 
     $display("full %0d, provisional %0d, bypass %0d, squashes %0d, trained %0d, ras commits %0d",
              seen_full, seen_provisional, seen_bypass, seen_squash, seen_trained, seen_ras);
+    $display("final records after their head left %0d, copies of a P2 block %0d", seen_late,
+             seen_copy_p2);
+    if (seen_late == 0 || seen_copy_p2 == 0) $fatal(1, "head record cases not reached");
     $display(
         "tags waits %0d, stuck and refetched blocks past low tags %0d %0d, ready blocks that wait %0d",
         seen_tags_wait, seen_tags_stuck, seen_tags_forced, seen_ready_waits);

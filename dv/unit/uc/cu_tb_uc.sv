@@ -28,6 +28,12 @@ module cu_tb_uc;
   logic                                           steer_valid_i;
   fetch_block_t                                   steer_block_i;
   logic                                           steer_fire_i;
+  logic                                           steer_load_i;
+  steer_cmp_t                                     steer_next_i;
+  logic                                           p1_fire_i;
+  logic                      [PageOffsetWidth-1:1] p1_offset_i;
+  trans_t                                         p2_trans_i;
+  logic                      [BlockLenWidth-1:0]  p2_len_i;
   logic                                           tags_ready_o;
   logic                                           hit_first_o;
   logic                                           hit_full_o;
@@ -73,6 +79,12 @@ module cu_tb_uc;
       .steer_valid_i       (steer_valid_i),
       .steer_block_i       (steer_block_i),
       .steer_fire_i        (steer_fire_i),
+      .steer_load_i        (steer_load_i),
+      .steer_next_i        (steer_next_i),
+      .p1_fire_i           (p1_fire_i),
+      .p1_offset_i         (p1_offset_i),
+      .p2_trans_i          (p2_trans_i),
+      .p2_len_i            (p2_len_i),
       .tags_ready_o        (tags_ready_o),
       .hit_first_o         (hit_first_o),
       .hit_full_o          (hit_full_o),
@@ -124,7 +136,7 @@ module cu_tb_uc;
   int unsigned cov_multi_line_hit, cov_first_cycle, cov_allocs, cov_resets, cov_tag_reads;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
   int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
-  int unsigned cov_hold_capture_write, cov_same_pair;
+  int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
 
   function automatic void fail(string msg);
     $display("%0t ERROR cycle %0d: %s", $time, cycle, msg);
@@ -924,6 +936,11 @@ module cu_tb_uc;
   // steer state
   bit              offer_valid;
   fetch_block_t    offer;
+  // the offer is the P2 enqueue, whose start the cache copies from P1 and whose
+  // range and translation it takes in the offer cycle; p2_offset is P2's start
+  bit              offer_p2;
+  bit              p2_known;
+  logic [PageOffsetWidth-1:1] p2_offset;
   int unsigned     offer_final_len;
   bit              offer_fresh;
   ftq_ptr_t        next_ptr;
@@ -1136,6 +1153,12 @@ module cu_tb_uc;
     fill_wr_i = '0;
     fast_valid_i = 0;
     steer_fire_i = 0;
+    steer_load_i = 0;
+    steer_next_i = '0;
+    p1_fire_i = 0;
+    p1_offset_i = '0;
+    p2_trans_i = '0;
+    p2_len_i = '0;
     lookup_valid_i = 0;
     lookup_start_i = '0;
     steer_valid_i = 0;
@@ -1226,7 +1249,11 @@ module cu_tb_uc;
       end
     end
 
-    // P3 records of provisional blocks
+    // P3 records of provisional blocks. The FTQ keeps a record for the offered
+    // block to itself and passes it on only after the block leaves.
+    if (fin_q.size() != 0 && fin_q[0].due <= cycle && offer_valid && fin_q[0].ptr == offer.ptr) begin
+      fin_q[0].due = cycle + 1;
+    end
     if (fin_q.size() != 0 && fin_q[0].due <= cycle) begin
       final_req_t f = fin_q.pop_front();
       final_valid_i = 1;
@@ -1239,6 +1266,11 @@ module cu_tb_uc;
     if (offer_valid) begin
       steer_valid_i = 1;
       steer_block_i = offer;
+      if (offer_p2) begin
+        p2_trans_i = offer.trans;
+        p2_len_i = offer.len;
+        cov_p2_offer++;
+      end
     end
     alloc_ready_i = $urandom() % 100 < ready_pct;
     sp_ready = $urandom() % 100 < sp_ready_pct;
@@ -1397,6 +1429,39 @@ module cu_tb_uc;
         fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due});
       end
     end
+    // The copy of the next offer. A block that waits is queued in the FTQ, and
+    // a new one may come from P2, whose start moved there from P1 in this cycle
+    // or earlier.
+    steer_load_i = 1;
+    steer_next_i.queued = next_valid;
+    steer_next_i.offset = next.start[PageOffsetWidth-1:1];
+    steer_next_i.len = next.len;
+    steer_next_i.ppn0 = next.trans.ppn0;
+    steer_next_i.crosses = next.trans.crosses;
+    steer_next_i.ppn1 = next.trans.ppn1;
+    steer_next_i.fault = block_faulty(next);
+    if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < 30) begin
+      steer_next_i.queued = 0;
+      if (!p2_known || p2_offset != next.start[PageOffsetWidth-1:1] || $urandom() % 2) begin
+        p1_fire_i = 1;
+        p1_offset_i = next.start[PageOffsetWidth-1:1];
+      end else begin
+        cov_p2_held_start++;
+      end
+    end else if ($urandom() % 100 < 30) begin
+      p1_fire_i = 1;
+      p1_offset_i = upcoming_valid && $urandom() % 2 ? upcoming.start[PageOffsetWidth-1:1] :
+          (PageOffsetWidth - 1)'($urandom());
+    end
+    if (!next_valid) begin
+      steer_next_i = '0;
+      steer_next_i.offset = (PageOffsetWidth - 1)'($urandom());
+    end
+    if (p1_fire_i) begin
+      p2_offset = p1_offset_i;
+      p2_known  = 1;
+    end
+
     if (look_valid && !(do_squash && !rule_lookups)) begin
       int unsigned r = rand_steer ? $urandom() % 100 : 99;
       lookup_valid_i = r >= 4;
@@ -1642,6 +1707,7 @@ module cu_tb_uc;
     end
     offer_valid = next_valid;
     offer = next;
+    offer_p2 = !steer_next_i.queued;
     if (do_squash) squash_model(squash_i.keep_ptr, squash_i.all);
 
     // Hold copies take the read rows of the offered block, and a write of the
@@ -1867,6 +1933,7 @@ module cu_tb_uc;
     fin_q.delete();
     fin_last_due = 0;
     offer_valid = 0;
+    p2_known = 0;
     read_rows = '{'0, '0};
     read_sure = '{1, 1};
     hold_rows = '{'0, '0};
@@ -2396,6 +2463,8 @@ module cu_tb_uc;
     check_cover("tag reads", cov_tag_reads);
     check_cover("first cycle after reset", cov_first_cycle);
     check_cover("resets in traffic", cov_resets);
+    check_cover("offer of a P2 block", cov_p2_offer);
+    check_cover("P2 start moved earlier", cov_p2_held_start);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;

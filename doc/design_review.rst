@@ -268,6 +268,61 @@ rather than the function. The fixes changed no budget of the plan.
        the adder off the cut chain. The early redirect and exit PC need a
        register or an earlier target compare.
      - ``make pnr CU_UNIT=cu_predecode`` (not passing).
+   * - The steer chain. The FTQ's steer pointer selected the offered block
+       out of the 48 entries, the micro-op cache compared its tags with that
+       block, and the hit chose the path and moved the steer pointer, F1,
+       the slow path's request, the aligner and the fill unit's collector in
+       the same cycle. The joined netlist missed 2,778 ps by 912 ps on this
+       chain after two RTL attempts (best figures -912 ps into the steer
+       pointer, -764 ps into F1's slot bases, -648 ps into the instruction
+       cache's demand register).
+     - high (clock)
+     - The steer stage is restructured. The FTQ keeps the entry at the steer
+       pointer in a steer head register with a final bit, and the micro-op
+       cache compares its tags against its own copy of the offered block's
+       compare fields, loaded at the same edge. F1's data registers load
+       whenever F1 can take a block, and only its valid bit follows the
+       handshake.
+     - ``unit_ftq``, ``unit_uc``, the ``steer_*`` rows and every top-level
+       test with the micro-op cache. The joined timing has not been run on
+       the change (see :doc:`synthesis`).
+   * - Head steered on a guessed range. A P2 block is not taken for one cycle
+       because the fast path's ready is low and becomes the head. In its P3
+       cycle the main BTB shortens it from [0x1000, 0x1020) to
+       [0x1000, 0x1010), but the head register still holds the guess and
+       sends it fast, so 0x1010 to 0x101E are delivered twice, or the
+       continuity check refetches the next block forever.
+     - high
+     - The head register carries a final bit. A head without its registered
+       final record is dispatched as provisional, and the record reaches the
+       paths in the cycle after the dispatch (the FTQ registers a record that
+       arrives in the dispatch cycle). No path merges a record in the cycle
+       it takes a block.
+     - ``steer_shorten``, ``steer_shorten_burst``, ``steer_alternate`` and
+       ``steer_alternate_burst`` (overrides under back-end stalls, with the
+       testbench's final-range check), and the FTQ assertions
+       ``SteerFinalRange``, ``NoFinalInSteerCycle`` and ``LateFinalFollows``.
+   * - Tags held across a fill. The lookahead reads the next block's row in
+       bank 0 while the fill unit writes way 5 of that row with another
+       window. The next cycle's compare hits way 5 on the stale tag and reads
+       the new window's micro-ops under the old block's PCs.
+     - high
+     - Valid bits are read live in the compare cycle, and a fill write to a
+       row whose tags are held invalidates the held copy, so the row is read
+       again. Fills are held off only by a read of the same macro or row,
+       with the wait limit.
+     - ``steer_set_fill``, ``steer_set_fill_burst``, ``steer_kill_inval_held``,
+       ``steer_evict_held`` and ``steer_fencei_held``, and ``unit_uc``.
+   * - Compare split across two units. The head register sits in the FTQ and
+       the tags in the micro-op cache, so the compare and coverage (about 1.3
+       to 1.6 ns) lie on a path straight through one unit, which the port
+       delays leave about 1,062 ps.
+     - high (clock)
+     - Both operands are registers of the micro-op cache for a queued head.
+       A block offered in its P2 cycle still takes its translation and
+       range from the predictor's P2 registers, so that case keeps a path
+       from the cache's inputs through the compare to its hit outputs.
+     - ``cu_uc`` timed alone with the port delays (:doc:`synthesis`).
 
 Review of the integrated design
 -------------------------------

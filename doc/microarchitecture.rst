@@ -231,8 +231,10 @@ The steer stage hands one block a cycle to the fast path or the slow path
 pointer equals the tail and a block is being enqueued, that block is
 dispatched in the same cycle with ``provisional`` set, so the instruction
 cache read starts at P2. The slow path then takes the final range from the
-P3 final record in the next cycle. Otherwise the entry at the steer pointer is
-dispatched, with any final record written in the same cycle bypassed.
+P3 final record in the next cycle. Otherwise the steer head register, a copy
+of the entry at the steer pointer, is dispatched. A head whose final record has
+not been registered goes out as provisional, and a record that arrives in its
+dispatch cycle reaches the paths a cycle later from the FTQ.
 
 A squash keeps entries up to ``keep_ptr`` and drops younger ones: the tail
 moves to the entry after ``keep_ptr``, and the steer pointer too if it was

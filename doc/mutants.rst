@@ -327,3 +327,10 @@ from its previous version to the line of the same statement. M52 (the NA4
 match of ``cu_pmp``) left the table, because its line is gone: the register
 unit now stores an NA4 write as OFF, so the checker never sees NA4 and its
 NA4 arm was removed.
+
+The registered steer stage took out F1's merge of a final record in the cycle
+it takes a block, because a path now never sees a record in that cycle. The
+line of M34 (the pointer compare of that merge) is gone, so the row left the
+table. M33's old text again occurs twice in ``cu_uc.sv`` and its row was moved
+by hand to the same statement, and ``relocate`` followed M10, M12, M14, M31,
+M35, M36, M57 and M58.

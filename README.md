@@ -45,7 +45,8 @@ prefetcher walks the queue ahead of the decode path.
 - 32-entry return stack with a committed stack and a speculative store,
   repaired exactly from checkpoints (a restart push into a full store waits
   for a commit).
-- 48-entry fetch target queue with provisional dispatch at P2 to either path,
+- 48-entry fetch target queue that steers blocks from a head register, with
+  provisional dispatch at P2 or from the head to either path,
   commit-time training through an update buffer with arbitration into the
   one-port arrays.
 - Redirect and recovery control for back-end redirects (mispredict, trap,
@@ -156,22 +157,27 @@ Every failing test and missed cover point is listed in
   and not the other unit benches, which were last swept before the queue's
   changes.
 
-- One cover point of the plan is not hit (`make coverage`): a partial
-  squash of the decode buffer. As the specification reads, it cannot
-  happen, and the known-issues list gives the reason.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- The design misses 360 MHz at WC. In the bottom-up run of the current RTL
-  (`SYNTH_MODE=part scripts/synth.sh` for each part, then `joined`, which is
-  what `make synth-units` runs; `doc/synthesis.rst`, "Bottom-up run of the
-  current RTL") every unit meets the clock inside at both corners, and the
-  joined netlist meets it at BC (+1,001 ps) but misses it at WC by 912 ps on
-  57,112 endpoints. 50,309 of them lie on the steer chain: the FTQ's steer
-  pointer selects the offered block, the micro-op cache compares its tags,
-  and the hit chooses the path and moves the steer pointer, F1 and the slow
-  path's request in the same cycle. After two RTL attempts its best figures
-  are -912 ps into the steer pointer, -764 ps into the cache's F1 slot bases
-  and -648 ps into the instruction cache's demand register. Three smaller
+- Timing closure at 360 MHz is not shown. The last joined timing
+  (`make synth-units`; `doc/synthesis.rst`, "Bottom-up run of the current
+  RTL") was run before the steer stage was restructured: every unit met the
+  clock inside at both corners, and the joined netlist met it at BC
+  (+1,001 ps) but missed it at WC by 912 ps on 57,112 endpoints, 50,309 of
+  them on the steer chain (the FTQ's steer pointer selected the offered
+  block out of the 48 entries in front of the micro-op cache's tag compare;
+  best figures -912 ps into the steer pointer, -764 ps into the cache's F1
+  slot bases and -648 ps into the instruction cache's demand register). The
+  steer stage now offers blocks from a head register, and the micro-op
+  cache compares against its own registered copy of the block
+  (`doc/ftq.rst`). `cu_ftq` alone with the constraint file's port delays
+  (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_ftq`) meets the
+  clock at +129.8 ps WC and +622.8 ps BC. The joined timing has not been run
+  on the new steer stage. A block offered in its P2 cycle still takes its
+  translation and range from the predictor's P2 registers into the cache's
+  compare, so `cu_uc` keeps a path from its inputs to its hit outputs, which
+  the port delays leave about 1,062 ps for. The micro-op cache's F1 ready
+  still reads the micro-op queue's ready of the same cycle. Three smaller
   chains have had no RTL attempt yet: the predictor's update buffer into the
   TAGE useful bits (-139 ps), the cache's F2 early redirect through the early
   arbiter (-44 ps) and the return stack's free list through the provisional
@@ -203,7 +209,12 @@ Every failing test and missed cover point is listed in
   libraries of `cu_uopq`, `cu_uc` and `cu_uc_fill` in the time, and a partial
   run with those three units as RTL and the reduced build's other netlists
   ran `reduced_alu_straight` to its end but read 1,819 from the micro-op
-  counter where 1,843 micro-ops were delivered. The cause was not found.
+  counter where 1,843 micro-ops were delivered. 500 runs of the RTL under
+  other initial array states and seeds never showed it, including 60 with
+  the netlist run's traffic, so the design and the counter check are not
+  suspected. The likely cause is the order in which Verilator evaluates the
+  ASAP7 flop models behind each other at one edge (`doc/netlist.rst`,
+  "Counter mismatch"), which was not proven on the reduced netlists.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -298,9 +298,15 @@ Recovery
 
 Three sources can redirect, in age order, which is also their priority. The
 early redirects of predecode and of the fast path's F2 stage come through
-``cu_early_arb``, which passes the one with the older FTQ pointer. Only
-the oldest valid one takes effect, and the others are dropped for the cycle.
-Everything happens in the redirect cycle: ``cu_recovery`` drives
+``cu_early_arb``, which registers each of them in its own flops and passes
+the one with the older FTQ pointer in the next cycle. A source keeps raising
+its redirect until a squash keeps its block, so a raise is not registered when
+the cycle's squash drops its block or keeps exactly that block, which is the
+registered redirect taking effect. A redirect therefore sits in the arbiter
+for one cycle only, and its data flops load every cycle without an enable,
+which keeps the late valid of the F2 check off the wide data path. Only
+the oldest valid redirect takes effect, and the others are dropped for the
+cycle. Everything else happens in the redirect cycle: ``cu_recovery`` drives
 ``ftq_rd_ptr_o`` with the named pointer, reads the entry combinationally,
 forms ``restart_o`` for P0 and drives ``squash_o``, which every unit applies
 at the end of the cycle.

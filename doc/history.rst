@@ -45,6 +45,26 @@ valid       1     flops  entry was allocated since reset
 useful      2     flops  usefulness, 0 to 3
 ==========  ====  =====  =========================================================
 
+A state change (a valid bit set, a useful counter written or decremented, or
+aging) is registered at the table's port and reaches the flops one cycle
+later. The change comes late in its cycle from the update buffer, and its
+index selects one of 1,024 entries, so the decode and its fanout start from
+that register instead. A P1 read in the cycle between takes the entry through
+a bypass that applies the registered change, so every read returns what it
+would have returned had the change landed at once. For example, a record that
+allocates entry 0x13f of T2 in cycle ``t`` leaves the flops unchanged until the
+end of ``t + 1``, and a P1 read of that entry in ``t + 1`` still sees it valid
+with useful 0. The RAM write of the record is not delayed.
+
+==================  ====  ====================================================
+Register            Bits  Meaning
+==================  ====  ====================================================
+``pend_op_q``       2     registered state operation (keep, write, decrement)
+``pend_idx_q``      10    its entry
+``pend_useful_q``   2     useful value of a write
+``pend_age_q``      1     aging of every entry in the same cycle
+==================  ====  ====================================================
+
 Index and tag
 ~~~~~~~~~~~~~
 
@@ -265,8 +285,9 @@ Aging
 
 Every allocation attempt counts in a 13-bit counter, and the attempt that wraps
 it (every 8,192 attempts) halves the useful counter of every entry of every
-table in its own cycle. An entry that the same record writes takes the written
-value, and a decremented one is decremented from its value before halving.
+table, through the same registered state change as the record's own writes.
+An entry that the same record writes takes the written value, and a
+decremented one is decremented from its value before halving.
 Because attempts come only from mispredictions, a program that predicts
 correctly never ages its entries.
 
@@ -336,11 +357,22 @@ because it only decides whether the record is pushed. The training handshake
 with the FTQ does not wait for it (see the next-fetch predictor document,
 section "Training"). The write starts from registers in the update buffer, and
 its drop bit comes from the ring entry named by the write pointer, a register
-select that is ready before the write's own counter step. The ring holds 656
-flops (eight entries of 80 bits, their valid bits and two 4-bit pointers whose
-upper bits only the assertions read). The synthesis document gives the timing
-of the ring before the allocation fields and the drop were added. The present
-logic has not been synthesized.
+select that is ready before the write's own counter step. The grant that
+validates the write is late, because it depends on whether P1 moves, so in
+its cycle it only reaches the RAM ports and each table's state register. The
+ring holds 656 flops (eight entries of 80 bits, their valid bits and two 4-bit
+pointers whose upper bits only the assertions read). The synthesis document
+gives the timing of the ring before the allocation fields and the drop were
+added.
+
+We synthesized ``cu_tage`` alone with the port delays of the constraint file
+(ideal clock, no wires). The training write meets its budget with 878 ps to
+spare at the RAM address pins, and the valid and useful flops are reached only
+from the registered state change. The training check does not meet its
+budget. From ``chk_i`` to ``chk_change_o`` it takes about 1,430 ps through the
+unit, where the port delays leave 1,062 ps, so its slack is -364 ps. In the
+whole design ``chk_i`` leaves the training stage's flops early, which is why
+the joined run has not shown this path.
 
 Direction-accuracy bounds
 -------------------------

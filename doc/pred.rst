@@ -37,11 +37,16 @@ P1 moves on when P2 is free or leaving, no override or restart is raised and
 no training write holds the arrays. P2 leaves when the ITLB has answered and
 the FTQ has room. P3 takes one cycle unless the return stack holds it
 (``ras_hold_i``, see below) or the block pushes onto a full speculative store
-(``ras_full_i``). A restart from recovery loads P0 in its own cycle and
-empties P1 to P3, so the new block is in P1 one cycle later and is enqueued
-the cycle after. The block dropped from P3 gets no final record
-and no trace, because it is younger than the entry the restart names and the
-FTQ squashes it in the same cycle.
+(``ras_full_i``). P2 does not wait for that final decision. It is held while
+the return stack holds P3, or while the store is full and the P3 block has a
+call slot (``p3_may_push_q``, registered when the block enters P3), whether
+or not the call turns out taken. The return stack's part of the enqueue valid
+thus comes straight from flops. The cost is one bubble for a block behind a
+call that is not taken while the store is full. A restart from recovery loads
+P0 in its own cycle and empties P1 to P3, so the new block is in P1 one cycle
+later and is enqueued the cycle after. The block dropped from P3 gets no final
+record and no trace, because it is younger than the entry the restart names
+and the FTQ squashes it in the same cycle.
 
 The ITLB is asked once per block, when it leaves P1. P2 holds the block until
 the response and keeps the translation in flops if the FTQ is full. If P2 is
@@ -77,7 +82,12 @@ the recorded fallthrough. On a miss it is 16 parcels with no slots. A call
 pushes the address after it, and a return pops.
 
 The override is raised when the final block differs from the guess in length,
-slots, taken flag, taken slot or successor. The block's start never changes.
+slots, taken flag, taken slot or successor. Only the directions and the return
+stack's top arrive at P3, so P2 already compares the guess with the block that
+each outcome would give (slot 0 taken, slot 1 taken, none taken) and registers
+the three results. P3 picks one of them with the directions and adds a compare
+of the return stack's top with the guessed successor when the taken slot is a
+return. The block's start never changes.
 Its final record carries ``override`` and is written into the entry it
 already holds, the blocks in P1 and P2 are dropped (the P2 block is not
 enqueued in that cycle), the history is repaired to the block's checkpoint
@@ -184,6 +194,7 @@ Register            Bits   Meaning
 ``top_addr_q``      48     address on top of the speculative stack
 ``commit_base_q``   5      base of the committed stack
 ``commit_depth_q``  6      committed depth, 0 to 32
+``full_q``          1      32 entries are live
 ``commit_*_q``      51     registered commit record (valid, operation, return
                            address)
 ``restart_*_q``     113    registered restart record and its valid bit
@@ -209,7 +220,9 @@ in the next cycle, because the FTQ forms it late in its cycle from the training
 handshake, the entry read and a 48-bit add. A call whose record arrives in
 cycle ``C`` therefore still counts as live in ``C + 1``, and its entry is free
 from ``C + 2``. ``full_o`` is high when 32 entries are live, and the predictor
-then holds a pushing block in P3.
+then holds a pushing block in P3. It comes straight from a flop (``full_q``),
+which is loaded from the next values of ``alloc_q`` and ``free_q``, because
+the predictor's P2 enqueue waits on it.
 
 The delay changes nothing that P3 or a restart can see, so the repair below
 stays exact:
@@ -341,8 +354,11 @@ its counters change, and returns in ``tage_chk_meta_i`` the counters the
 record is to be trained from, brought up to date from the records already
 buffered (see the direction predictor document, section "Training").
 Records that change anything enter an eight-entry buffer, which stores that
-returned metadata in place of the entry's own, and ``tage_chk_push_o``
-tells ``cu_tage`` that the record was taken. Written records stay in the
+returned metadata in place of the entry's own. ``tage_chk_push_o`` tells
+``cu_tage`` that the block leaves the training stage. ``cu_tage`` keeps the
+record in its ring only when its own counters change, and such a record always
+enters the buffer when it leaves, so the signal needs no more than the
+stage's valid and the buffer's count. Written records stay in the
 buffer as history, so a block trained soon after another with the same
 start builds on that update rather than on what it read at prediction.
 Duplicates that still get through are cleared when a lookup finds two ways

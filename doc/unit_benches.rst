@@ -623,19 +623,24 @@ Early redirect arbiter
 ----------------------
 
 ``unit_early_arb`` drives the arbiter between predecode's and the fast
-path's early redirects, which is one line of logic and has no state, so its
-bench has no directed or reset cases. It is
+path's early redirects, which registers each redirect that the cycle's squash
+leaves alive and passes the older one a cycle later. Its only state is those
+registers, so the bench has no directed or reset cases. It is
 a bench of its own because the top-level tests seldom raise both redirects
 in one cycle: the fast block must wait a cycle for its allocation while the
 slow block behind it reaches predecode. The earlier full run reached that
 case once, and after the timing changes of the steer stage and the ITLB the
 tests in the list no longer reach it. The bench drives 20,000 random pairs
 of distinct blocks at most 47 entries apart, on either side of a wrap of the
-FTQ index, with each port valid three times in four, and expects the older
-block by FTQ order to win and every field of the winner to pass through. It
-fails unless each of both-valid with the fast block older, both-valid with
-the slow block older, slow only, fast only and pairs across a wrap was
-reached at least 100 times. The seed is not used.
+FTQ index, with each port valid three times in four. In one cycle in three
+it also drives a squash that keeps one of the two blocks, a random block of
+the window or none of them. While a redirect is passed on, it squashes as
+recovery does, keeping at most the older raised block. It expects in the next
+cycle the older block by FTQ order among those older than the kept block, with
+every field passing through. It fails unless each of both kept with the fast
+block older, both kept with the slow block older, slow only, fast only, a raise
+dropped by the squash, a raise of exactly the kept block and pairs across a
+wrap was reached at least 100 times. The seed is not used.
 
 .. list-table::
    :header-rows: 1
@@ -789,5 +794,6 @@ reached at least 100 times. The seed is not used.
        ``touch_o``; reset under traffic with lookups of window 0 and of an
        all-ones tag in the first cycle after it
    * - ``unit_early_arb``
-     - the winner and its fields against FTQ age for both, either and
-       neither redirect valid, on both sides of an index wrap
+     - the registered winner and its fields against FTQ age for both, either
+       and neither redirect valid, on both sides of an index wrap, with raises
+       dropped by a squash or by keeping exactly their block

@@ -149,11 +149,6 @@ module cu_ifu
   early_redirect_t                                      early;
   logic                                                 pd_early_valid;
   early_redirect_t                                      pd_early;
-  logic                                                 arb_early_valid;
-  early_redirect_t                                      arb_early;
-  logic                                                 pd_early_load;
-  logic                                                 pd_early_q_valid;
-  early_redirect_t                                      pd_early_q;
   logic                                                 alloc_valid;
   logic                                                 alloc_ready;
   uopq_alloc_t                                          alloc;
@@ -489,8 +484,9 @@ module cu_ifu
       .slow_i       (pd_early),
       .fast_valid_i (fast_early_valid),
       .fast_i       (fast_early),
-      .early_valid_o(arb_early_valid),
-      .early_o      (arb_early)
+      .squash_i     (squash),
+      .early_valid_o(early_valid),
+      .early_o      (early)
   );
 
   cu_recovery u_recovery (
@@ -633,31 +629,6 @@ module cu_ifu
       .fast_end_pc_i      (fast_end_pc),
       .fast_end_straddle_i(fast_end_straddle)
   );
-
-  // The early redirect is registered on its way to recovery and takes effect one
-  // cycle after predecode raises it. Predecode keeps raising it until a squash
-  // keeps its block, so a raise is not taken when this cycle's squash drops the
-  // block or keeps exactly that block (our own registered redirect taking
-  // effect); the register therefore never holds a redirect for more than a cycle.
-  assign pd_early_load = arb_early_valid && (!squash.valid ||
-      (!squash.all && ftq_younger(squash.keep_ptr, arb_early.ptr)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pd_early_q_valid <= 1'b0;
-    end else begin
-      pd_early_q_valid <= pd_early_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pd_early_load) begin
-      pd_early_q <= arb_early;
-    end
-  end
-
-  assign early_valid = pd_early_q_valid;
-  assign early       = pd_early_q;
 
   cu_decode u_decode (
       .clk_i       (clk_i),
@@ -891,7 +862,6 @@ module cu_ifu
   `CU_ASSERT(NoDeliveryWhileRedirecting, be_q_valid |-> (deliver_valid_o == '0))
   `CU_COVER(CoverPathSwitch, path_switches != '0)
   `CU_COVER(CoverTwoPathSwitches, path_switches > 4'd1)
-  `CU_ASSERT(EarlyRegisteredOnce, pd_early_q_valid |-> !pd_early_load)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
 

@@ -76,6 +76,7 @@ module cu_ras
   logic      [    VaddrWidth-1:0]                 restart_push_addr_q;
 
   ras_ptr_t                                       in_use;
+  logic                                           full_q;
   assign in_use = alloc_q - free_q;
 
   // Restart source
@@ -276,6 +277,7 @@ module cu_ras
       top_addr_q     <= '0;
       commit_base_q  <= '0;
       commit_depth_q <= '0;
+      full_q         <= 1'b0;
     end else begin
       alloc_q        <= alloc_d;
       free_q         <= free_d;
@@ -284,6 +286,7 @@ module cu_ras
       top_addr_q     <= top_addr_d;
       commit_base_q  <= commit_base_d;
       commit_depth_q <= commit_depth_d;
+      full_q         <= (ras_ptr_t'(alloc_d - free_d) == SpecFull);
     end
   end
 
@@ -304,7 +307,8 @@ module cu_ras
   assign ckpt_o.top_ptr  = alloc_q - 1'b1;
   assign ckpt_o.depth    = depth_q;
   assign ckpt_o.top_addr = top_addr_q;
-  assign full_o          = (in_use == SpecFull);
+  // The predictor's P2 enqueue waits on the full flag, so it leaves a flop.
+  assign full_o          = full_q;
   assign hold_o          = restart_valid_q;
 
   // Assertions
@@ -318,6 +322,7 @@ module cu_ras
   `CU_ASSERT(NoPushWhenFull, (p3_valid_i && (p3_op_i == RasPush)) |-> !full_o)
   `CU_ASSERT(NoP3WhileHeld, hold_o |-> !p3_valid_i)
   `CU_ASSERT(InUseInRange, in_use <= SpecFull)
+  `CU_ASSERT(FullMatchesCount, full_q == (in_use == SpecFull))
   `CU_ASSERT(DepthInRange, depth_q <= DepthMax)
   `CU_ASSERT(CommitDepthInRange, commit_depth_q <= DepthMax)
   `CU_ASSERT(RestartDepthInRange, restart_valid_i |-> (restart_ckpt_i.depth <= DepthMax))

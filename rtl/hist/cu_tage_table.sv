@@ -4,7 +4,10 @@
 // in a one-port RAM that is read when P1 fires and captured at P2, as the
 // bimodal word is. The valid bit and useful counter of each entry are flops,
 // so reset empties the table, aging halves every useful counter in one cycle
-// and a training write of the useful counter alone needs no RAM cycle.
+// and a training write of the useful counter alone needs no RAM cycle. Those
+// flops take a state change one cycle after its port, and a read in that
+// cycle sees the change through a bypass, so the port behaves as if the
+// change had landed at once.
 module cu_tage_table
   import cu_pkg::*;
   import cu_tage_pkg::*;
@@ -68,35 +71,85 @@ module cu_tage_table
 
   assign p2_entry_o = read_q ? tage_entry_t'(ram_rdata) : hold_q;
 
+  // The training port arrives late from the update buffer and its index fans
+  // out to every entry, so a state change is registered first and applied to
+  // the entries in the next cycle.
+  tage_state_op_e                       pend_op_q;
+  logic           [   TageIdxWidth-1:0] pend_idx_q;
+  logic           [TageUsefulWidth-1:0] pend_useful_q;
+  logic                                 pend_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_op_q     <= StateKeep;
+      pend_idx_q    <= '0;
+      pend_useful_q <= '0;
+      pend_age_q    <= 1'b0;
+    end else begin
+      pend_op_q     <= wr_state_op_i;
+      pend_idx_q    <= wr_idx_i;
+      pend_useful_q <= wr_useful_i;
+      pend_age_q    <= age_i;
+    end
+  end
+
   // Valid bits and useful counters
   logic [TageTableEntries-1:0]                      valid_q;
   logic [TageTableEntries-1:0][TageUsefulWidth-1:0] useful_q;
+  logic [ TageUsefulWidth-1:0]                      pend_useful_next;
   logic                                             p2_valid_q;
   logic [ TageUsefulWidth-1:0]                      p2_useful_q;
+
+  // the entry written by the change keeps its written value over aging, and a
+  // decrement starts from the value before halving
+  always_comb begin
+    pend_useful_next = useful_q[pend_idx_q];
+    if (pend_age_q) begin
+      pend_useful_next = useful_q[pend_idx_q] >> 1;
+    end
+    unique case (pend_op_q)
+      StateWrite: pend_useful_next = pend_useful_q;
+      StateDec: begin
+        if (useful_q[pend_idx_q] != '0) begin
+          pend_useful_next = useful_q[pend_idx_q] - 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
       useful_q <= '0;
     end else begin
-      if (age_i) begin
+      if (pend_age_q) begin
         for (int unsigned i = 0; i < TageTableEntries; i++) begin
           useful_q[i] <= useful_q[i] >> 1;
         end
       end
-      // the entry written by the record keeps its written value over aging
-      unique case (wr_state_op_i)
-        StateWrite: begin
-          valid_q[wr_idx_i]  <= 1'b1;
-          useful_q[wr_idx_i] <= wr_useful_i;
-        end
-        StateDec: begin
-          if (useful_q[wr_idx_i] != '0) begin
-            useful_q[wr_idx_i] <= useful_q[wr_idx_i] - 1'b1;
-          end
-        end
-        default: ;
-      endcase
+      if (pend_op_q == StateWrite) begin
+        valid_q[pend_idx_q] <= 1'b1;
+      end
+      if (pend_op_q != StateKeep) begin
+        useful_q[pend_idx_q] <= pend_useful_next;
+      end
+    end
+  end
+
+  // Read with the pending change applied
+  logic                       rd_pend_hit;
+  logic                       rd_valid;
+  logic [TageUsefulWidth-1:0] rd_useful;
+
+  assign rd_pend_hit = (pend_op_q != StateKeep) && (pend_idx_q == rd_idx_i);
+
+  always_comb begin
+    rd_valid  = valid_q[rd_idx_i];
+    rd_useful = pend_age_q ? useful_q[rd_idx_i] >> 1 : useful_q[rd_idx_i];
+    if (rd_pend_hit) begin
+      rd_valid  = rd_valid || (pend_op_q == StateWrite);
+      rd_useful = pend_useful_next;
     end
   end
 
@@ -105,8 +158,8 @@ module cu_tage_table
       p2_valid_q  <= 1'b0;
       p2_useful_q <= '0;
     end else if (rd_fire_i) begin
-      p2_valid_q  <= valid_q[rd_idx_i];
-      p2_useful_q <= useful_q[rd_idx_i];
+      p2_valid_q  <= rd_valid;
+      p2_useful_q <= rd_useful;
     end
   end
 
@@ -120,6 +173,10 @@ module cu_tage_table
   `CU_ASSERT(FireNeedsRequest, rd_fire_i |-> rd_req_i)
   `CU_ASSERT(NoFireDuringWrite, !(rd_fire_i && wr_ram_i))
   `CU_ASSERT(InvalidNotUseful, !p2_valid_q |-> (p2_useful_q == '0))
+  `CU_ASSERT_KNOWN(PendOpKnown, pend_op_q)
+  `CU_ASSERT(PendFollowsPort, ##1 (pend_op_q == $past(wr_state_op_i)) && (pend_age_q == $past
+                              (age_i)))
   `CU_COVER(CoverAgeAndWrite, age_i && (wr_state_op_i != StateKeep))
+  `CU_COVER(CoverReadBypass, rd_fire_i && rd_pend_hit)
 
 endmodule

@@ -93,7 +93,9 @@ module cu_pred
   logic                         p2_fire;
   logic                         p3_done;
   logic                         p3_stall;
+  logic                         p3_block;
   logic                         p3_override;
+  logic                         differs;
   logic                         flush;
   logic                         grant;
   logic                         p1_idle;
@@ -107,10 +109,9 @@ module cu_pred
   logic       [BtbSetWidth-1:0] vld_set;
   logic       [    BtbWays-1:0] vld;
 
-  assign flush = restart_valid_i || p3_override;
+  assign flush   = restart_valid_i || p3_override;
   assign p3_done = p3_valid_q && !p3_stall && !restart_valid_i;
-  assign p2_fire = p2_valid_q && trans_ready && ftq_enq_ready_i && !(p3_valid_q && p3_stall) &&
-                   !flush;
+  assign p2_fire = ftq_enq_valid_o && ftq_enq_ready_i;
   // P1 would not move this cycle whatever the update buffer does
   assign p1_idle = !p1_valid_q || flush || (p2_valid_q && !p2_fire);
   assign p1_fire = p1_valid_q && !p1_idle && !grant;
@@ -330,17 +331,21 @@ module cu_pred
     assign unused_ind = ^{ind_chk, ind_chk_apply, ind_wr_valid, ind_wr_set, ind_wr_way, ind_wr_entry};
   end
 
-  assign ftq_enq_valid_o      = p2_valid_q && trans_ready && !(p3_valid_q && p3_stall) && !flush;
-  assign ftq_enq_o.start      = p2_pc_q;
-  assign ftq_enq_o.len        = p2_guess_q.len;
-  assign ftq_enq_o.slots      = p2_guess_q.slots;
-  assign ftq_enq_o.taken      = p2_guess_q.taken;
-  assign ftq_enq_o.taken_slot = p2_guess_q.taken_slot;
-  assign ftq_enq_o.target     = p2_guess_q.target;
-  assign ftq_enq_o.trans      = p2_trans;
-  assign ftq_enq_o.hist       = p2_hist_q;
+  // P2 stays while P3 may stall, and an override can then only come from a
+  // P3 that moves, so neither term waits for the return stack's full flag to
+  // meet the final prediction.
+  assign ftq_enq_valid_o = p2_valid_q && trans_ready && !p3_block && !restart_valid_i &&
+      !(p3_valid_q && differs);
+  assign ev_block_o = p2_fire;
 
-  assign ev_block_o           = p2_fire;
+  assign ftq_enq_o.start = p2_pc_q;
+  assign ftq_enq_o.len = p2_guess_q.len;
+  assign ftq_enq_o.slots = p2_guess_q.slots;
+  assign ftq_enq_o.taken = p2_guess_q.taken;
+  assign ftq_enq_o.taken_slot = p2_guess_q.taken_slot;
+  assign ftq_enq_o.target = p2_guess_q.target;
+  assign ftq_enq_o.trans = p2_trans;
+  assign ftq_enq_o.hist = p2_hist_q;
 
   // addresses P3 needs, formed here from the BTB entry
   logic      [  NearHighWidth-1:0]                 p2_high_inc;
@@ -384,10 +389,55 @@ module cu_pred
     end
   end
 
+  // a block can only push the return stack at a call slot
+  logic p2_may_push;
+
+  always_comb begin
+    p2_may_push = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (p2_btb.slots[s].valid && (p2_btb.slots[s].br_type inside {BrCall, BrIndCall})) begin
+        p2_may_push = 1'b1;
+      end
+    end
+  end
+
   assign p2_ind_meta.hit = ind_hit && (|p2_ind_slot);
   assign p2_ind_meta.way = ind_way;
 
   assign p2_fall_pc = near_add(p2_pc_q, p2_high_inc, parcel_bytes(p2_btb.fall_len));
+
+  // Which slot ends the block is known only at P3, from the direction. We
+  // compare the block that each outcome would give with the guess here, so the
+  // override at P3 is a select behind the direction, and only a return's
+  // target from the return stack is compared there. Index s stands for slot s
+  // taken, and index NumSlots for none.
+  logic [NumSlots-1:0] p2_ret_slot;
+  logic [  NumSlots:0] p2_differs;
+
+  always_comb begin
+    block_pred_t outcome;
+    for (int s = 0; s < NumSlots; s++) begin
+      outcome.len        = slot_end_len(p2_btb.slots[s].offset, p2_btb.slots[s].rvc);
+      outcome.slots[0]   = slot_view(p2_btb.slots[0]);
+      outcome.slots[1]   = (s == 0) ? '0 : slot_view(p2_btb.slots[1]);
+      outcome.taken      = 1'b1;
+      outcome.taken_slot = 1'(s);
+      outcome.target     = p2_slot_target[s];
+      p2_ret_slot[s]     = (p2_btb.slots[s].br_type == BrRet);
+      if (p2_ret_slot[s]) begin
+        outcome.target = p2_guess_q.target;
+      end
+      p2_differs[s] = (outcome != p2_guess_q);
+    end
+
+    outcome.len          = p2_btb.fall_len;
+    outcome.slots[0]     = slot_view(p2_btb.slots[0]);
+    outcome.slots[1]     = slot_view(p2_btb.slots[1]);
+    outcome.taken        = 1'b0;
+    outcome.taken_slot   = 1'b0;
+    outcome.target       = p2_fall_pc;
+    p2_differs[NumSlots] = (outcome != p2_guess_q);
+  end
 
   // ---------------------------------------------------------------------------
   // P3: final prediction
@@ -407,6 +457,9 @@ module cu_pred
   logic        [  VaddrWidth-1:0]                 p3_fall_pc_q;
   logic        [    NumSlots-1:0]                 p3_target_ok_q;
   ind_meta_t                                      p3_ind_meta_q;
+  logic                                           p3_may_push_q;
+  logic        [    NumSlots-1:0]                 p3_ret_slot_q;
+  logic        [      NumSlots:0]                 p3_differs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,6 +488,9 @@ module cu_pred
       p3_fall_pc_q     <= p2_fall_pc;
       p3_target_ok_q   <= p2_target_ok;
       p3_ind_meta_q    <= p2_ind_meta;
+      p3_may_push_q    <= p2_may_push;
+      p3_ret_slot_q    <= p2_ret_slot;
+      p3_differs_q     <= p2_differs;
     end
   end
 
@@ -446,7 +502,6 @@ module cu_pred
   logic                             taken_rvc;
   ras_op_e                          final_ras_op;
   hist_upd_t                        final_hist;
-  logic                             differs;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -487,17 +542,31 @@ module cu_pred
 
     final_hist =
         block_hist(final_pred.slots, final_pred.taken, final_pred.taken_slot, p3_branch_pc_q);
+  end
 
-    differs = (final_pred.len != p3_guess_q.len) || (final_pred.slots != p3_guess_q.slots) ||
-              (final_pred.taken != p3_guess_q.taken) ||
-              (final_pred.taken_slot != p3_guess_q.taken_slot) ||
-              (final_pred.target != p3_guess_q.target);
+  // override from the outcome compares of P2
+  logic ret_target_differs;
+
+  assign ret_target_differs = (ras_top_addr_i != p3_guess_q.target);
+
+  always_comb begin
+    differs = p3_differs_q[NumSlots];
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (slot_taken[s]) begin
+        differs = p3_differs_q[s] || (p3_ret_slot_q[s] && ret_target_differs);
+      end
+    end
   end
 
   // P3 waits while the return stack applies a restart, and a push also waits
   // for a free entry
   assign p3_stall = ras_hold_i || ((final_ras_op == RasPush) && ras_full_i);
   assign p3_override = p3_done && differs;
+
+  // The stall as P2 sees it, from registers only. It holds P2 behind a block
+  // with a call slot while the store is full, even when the call is not
+  // taken, which costs that block one bubble.
+  assign p3_block = p3_valid_q && (ras_hold_i || (p3_may_push_q && ras_full_i));
 
   // The return stack registers a restart and applies it a cycle later over
   // whatever P3 did, so P3's operation is not gated by the late restart.
@@ -621,10 +690,15 @@ module cu_pred
   `CU_ASSERT(P3WaitsOnlyForRas,
              p3_valid_q && !p3_done && !restart_valid_i |-> ras_full_i || ras_hold_i)
   `CU_ASSERT(ItlbOneOutstanding, itlb_req_valid_o |-> !p2_valid_q || p2_fire)
+  `CU_ASSERT(BlockCoversStall, p3_valid_q && p3_stall |-> p3_block)
+  `CU_ASSERT(PushNeedsCallSlot, p3_valid_q && (final_ras_op == RasPush) |-> p3_may_push_q)
+  `CU_ASSERT(EnqNotDuringFlush, ftq_enq_valid_o |-> !flush)
+  `CU_ASSERT(DiffersMatchesFinal, p3_valid_q |-> differs == (final_pred != p3_guess_q))
   `CU_COVER(OverrideSeen, p3_override)
   `CU_COVER(UbtbChain, p1_fire && ubtb_hit && p1_guess.taken)
   `CU_COVER(ItlbWait, p2_valid_q && !trans_ready)
   `CU_COVER(RasStall, p3_valid_q && p3_stall)
+  `CU_COVER(RasBlockWithoutStall, p2_valid_q && p3_block && !p3_stall)
   `CU_COVER(RestartOverOverride, restart_valid_i && p3_valid_q && differs)
 
 endmodule

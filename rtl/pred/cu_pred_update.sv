@@ -392,7 +392,11 @@ module cu_pred_update
   // the return stack's commit off that ready in the same cycle.
   assign t1_leave = !buf_full;
   assign t1_push = t1_valid_q && (btb_change || tage_chk_change_i || ind_write) && !buf_full;
-  assign tage_chk_push_o = t1_push;
+
+  // cu_tage keeps a record in its ring only when its own counters change, and
+  // then the record is pushed whenever it leaves, so it is told of the leave
+  // alone, which comes from flops.
+  assign tage_chk_push_o = t1_valid_q && t1_leave;
 
   // A record also steals a cycle once it has waited too long, because a
   // record that later blocks build on is never pushed again and could
@@ -491,6 +495,7 @@ module cu_pred_update
   `CU_ASSERT(TrainWaitsOnlyWhenFull, (t1_valid_q && !train_ready_o) |-> buf_full)
   `CU_ASSERT(UpdCountRange, count_q <= UpdCountWidth'(UpdEntries))
   `CU_ASSERT(UpdNoPushWhenFull, buf_full |-> !t1_push)
+  `CU_ASSERT(UpdTageChangePushed, tage_chk_push_o && tage_chk_change_i |-> t1_push)
   `CU_ASSERT(UpdGrantHasWork, grant_o |-> (head_btb.we || head_tage.we || head_ind.we))
   `CU_ASSERT(UpdNoIndWithoutTable, !INDIRECT_EN |-> !t1_push || !push_ind.we)
   `CU_ASSERT(UpdPointers, UpdIdxWidth'(tail_q - head_q) == UpdIdxWidth'(count_q))

@@ -172,6 +172,8 @@ M58  M32  uc       the row compare of the offered block, now in the function    
                    ``is_row``, which the lookup and the hold copies share
 M59  M40  uc_fill  the empty test of the trimmed fill, now written as            proof
                    ``trm_empty``
+M60  M42  hist     the decrement of a useful counter, now applied a cycle late   unit_tage
+                   from the table's pending change
 ===  ===  =======  ============================================================  ==============
 
 M07 and M08 (the return stack's rewind and its pre-freed operations) and M52
@@ -334,3 +336,10 @@ line of M34 (the pointer compare of that merge) is gone, so the row left the
 table. M33's old text again occurs twice in ``cu_uc.sv`` and its row was moved
 by hand to the same statement, and ``relocate`` followed M10, M12, M14, M31,
 M35, M36, M57 and M58.
+
+The predictor's timing work registered the state change of each TAGE table
+and applied it a cycle later, so M42's decrement of a useful counter is now
+the decrement of the pending useful value. Its line is gone and M42 left the
+table. Its fault came back as M60 on the line that now does the same job,
+with the same test (``unit_tage``). M04's old text occurs twice in
+``cu_pred.sv`` and its row was moved by hand to the same statement.

@@ -175,6 +175,42 @@ earlier ones were, without a delay target in effect. OpenSTA read the clock
 from the constraint file in every run, so the slack figures of all runs hold
 for the netlists that abc built.
 
+Units timed with their port delays
+----------------------------------
+
+After the steer stage was restructured and the paths between the predictor,
+TAGE, the return stack and the early arbiter were cut, the changed units were
+mapped again on their own and timed with the constraint file's input and
+output delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh
+<unit>``), which is how a layout times a unit. A path from an input to a
+register, or from a register to an output, then has about 1,895 ps inside the
+unit, and a path straight through it about 1,062 ps. Slack is in ps. Each
+unit was run once on a shared machine, and the joined netlist was not timed
+again.
+
+================  =======  ======  ========  ========  =======  =======  ===================================================
+Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst path (WC)
+================  =======  ======  ========  ========  =======  =======  ===================================================
+``cu_ftq``        251,641  28,934  +129.8    +622.8    +63.3    +18.3    ``final_i`` through the prefetcher read port's merge
+                                                                         to ``pf_len_o``
+``cu_pred``       135,911  19,596  +87.5     +598.1    +55.3    +15.1    ``ras_top_addr_i`` to ``tage_p1_valid_o``
+``cu_tage``       156,303  20,194  -363.7    +380.7    +55.6    +15.5    ``chk_i`` to ``chk_change_o`` (the training check,
+                                                                         about 1,430 ps straight through)
+``cu_ras``        22,579   3,643   +910.7    +1,423.9  +70.4    +23.0
+``cu_early_arb``  550      144     +1,452.0  +1,687.7  +65.9    +31.1
+================  =======  ======  ========  ========  =======  =======  ===================================================
+
+Before the change, ``cu_pred`` timed the same way missed by 291.1 ps (the
+TAGE direction through the override into the P1 outputs, 1,353 ps straight
+through) and ``cu_tage`` by 320.7 ps on the same training check. The training
+check is the one failing path of these runs. In the whole design its input
+leaves the training stage's flops early, and a fix needs TAGE to hold its own
+copy of the training record (see :doc:`history`). The micro-op cache was
+started the same way on the restructured RTL and had not finished when these
+figures were recorded. A block offered in its P2 cycle still takes its
+translation and range from the predictor's P2 registers into the cache's
+compare, so ``cu_uc`` keeps a path from its inputs to its hit outputs.
+
 Bottom-up run of the current RTL
 --------------------------------
 

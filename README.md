@@ -177,11 +177,17 @@ Every failing test and missed cover point is listed in
   translation and range from the predictor's P2 registers into the cache's
   compare, so `cu_uc` keeps a path from its inputs to its hit outputs, which
   the port delays leave about 1,062 ps for. The micro-op cache's F1 ready
-  still reads the micro-op queue's ready of the same cycle. Three smaller
-  chains have had no RTL attempt yet: the predictor's update buffer into the
-  TAGE useful bits (-139 ps), the cache's F2 early redirect through the early
-  arbiter (-44 ps) and the return stack's free list through the provisional
-  dispatch into the instruction cache's bank address (-38 ps). The chain
+  still reads the micro-op queue's ready of the same cycle. Timed alone with
+  the port delays (`doc/synthesis.rst`, "Units timed with their port
+  delays"), `cu_pred`, `cu_ras` and `cu_early_arb` meet the clock, and
+  `cu_tage` misses by 363.7 ps at WC on its training check, which runs
+  straight through the unit (about 1,430 ps). The three smaller
+  chains of that run (the predictor's update buffer into the TAGE useful
+  bits, -139 ps, the cache's F2 early redirect through the early arbiter,
+  -44 ps, and the return stack's free list into the P2 enqueue, -38 ps) have
+  been cut in the RTL: TAGE's tables register their state change, the
+  arbiter registers each source, and the return stack's full flag is a
+  flop. The chain
   through the micro-op count and the queue's ready (-1,140 ps before) is
   gone. abc maps without a delay target, because the flow's abc script
   ignores the period Yosys passes it, and buffers a high-fanout net as a
@@ -189,7 +195,8 @@ Every failing test and missed cover point is listed in
   joined netlist.
 - Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
   size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
-  `cu_ras`. `cu_predecode` (43,189 cells) was stopped in the timing repair
+  `cu_ras`, the first and the last on their RTL before their outputs were
+  registered, and they were not laid out again. `cu_predecode` (43,189 cells) was stopped in the timing repair
   after clock tree synthesis at -514 ps at WC: its S2 logic drives the
   allocation, decoder, early redirect and fill outputs without a register.
   The reduced build (`CU_BUILD=reduced`) brings only `cu_itlb` under the

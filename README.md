@@ -131,7 +131,7 @@ Each figure comes from one run of `make test` on main, seed as in
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 99.3% (783 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.22, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
-| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.1% of lines, 98.8% of branches, 211 of 212 cover points (1 missed, known issue) | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.2% of lines, 98.9% of branches, 215 of 216 cover points (1 missed, known issue) | `make coverage` |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
@@ -157,6 +157,10 @@ Every failing test and missed cover point is listed in
   and not the other unit benches, which were last swept before the queue's
   changes.
 
+- One cover point is not hit (`make coverage`): `cu_pred.RasBlockWithoutStall`,
+  the P2 hold on a registered possible push that the exact return-stack
+  stall would not have needed. No program fills the speculative store with
+  a call at P3 in that way.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing closure at 360 MHz is not shown. The last joined timing

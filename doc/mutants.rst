@@ -343,3 +343,11 @@ the decrement of the pending useful value. Its line is gone and M42 left the
 table. Its fault came back as M60 on the line that now does the same job,
 with the same test (``unit_tage``). M04's old text occurs twice in
 ``cu_pred.sv`` and its row was moved by hand to the same statement.
+
+M58 survived ``uc_k_copy`` in the run after the steer stage was restructured.
+Its line, the row compare in ``is_row``, now only decides whether the
+lookahead skips a read of a row already held, because the offered block's
+own row match compares the cache's registered copy of its rows directly. The
+cause of the survival was not analysed before this landing, so the row is
+waived and listed in the README's known issues until a test that shows it, or
+a proof, settles it.

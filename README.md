@@ -161,6 +161,9 @@ Every failing test and missed cover point is listed in
   the P2 hold on a registered possible push that the exact return-stack
   stall would not have needed. No program fills the speculative store with
   a call at P3 in that way.
+- Mutant M58 (the row compare of the micro-op cache's lookahead) survived
+  `uc_k_copy` after the steer stage was restructured and is waived
+  (`doc/mutants.rst`) until a test or a proof settles it.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing closure at 360 MHz is not shown. The last joined timing

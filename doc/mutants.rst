@@ -37,10 +37,10 @@ outcome, the test, the seconds taken and the method or reason. Then it prints
 the count of each outcome (killed, proved, survived (waived), survived, not
 proved, not built, not run, line gone) and the waived rows of the table. It
 fails on any outcome other than killed, proved and survived (waived), and when
-the table holds more than two waived rows. No row is waived today. In the
-``.ci/run`` of this landing's tree the table's 49 rows ended as 44 killed and
-5 proved (M15, M17, M36, M50 and M59), with no survivor, and the mutant
-stage took about 14 minutes of the 30-minute run on eight cores.
+the table holds more than two waived rows. M58 is the one waived row today
+(see the end of this page). In the last run (``make mutants`` by hand on this
+landing's RTL) the table's 48 rows ended as 42 killed, 5 proved (M15, M17,
+M36, M50 and M59) and M58 survived, in about 25 minutes on eight cores.
 
 Proofs
 ------

@@ -211,6 +211,58 @@ figures were recorded. A block offered in its P2 cycle still takes its
 translation and range from the predictor's P2 registers into the cache's
 compare, so ``cu_uc`` keeps a path from its inputs to its hit outputs.
 
+Joined timing of the restructured steer stage
+---------------------------------------------
+
+``make synth-units`` was run once on the RTL of commit ``c636e08``, with
+``SYNTH_JOBS=3``, on an otherwise idle machine. It mapped the top and all 15
+units again (the micro-op cache took 52 minutes) and timed the joined
+netlists with the full constraints. Slack is in ps.
+
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+cells                           1,972,069, of which 187,054 flops and 140
+                                macros
+area                            395,572 um² (159,600 um² in macros)
+worst setup slack, WC           -794.5 (total -722,220.8)
+worst setup slack, BC           +1,025.1
+worst hold slack, WC and BC     +54.9 and +15.1
+==============================  ==========================================
+
+The worst endpoints at WC group as follows.
+
+=========  ===========  ==========================================  ================================================
+Endpoints  Worst slack  Units passed                                Path
+=========  ===========  ==========================================  ================================================
+105        -794.5       ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the ITLB's answer of a block offered in its P2
+                        ``cu_ftq``, ``cu_uc``                       cycle through the predictor's P2 multiplexer
+                                                                    into the cache's compare, the FTQ's choice and
+                                                                    the cache's row copy
+219        -558.2       ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the same compare into the steer pointer
+                        ``cu_ftq``
+36         -490.4       ``cu_itlb``, ``cu_pred``, ``cu_uc``         the same compare into F1's slot bases
+523        -463.2       ``cu_early_arb``, ``cu_recovery``,          a registered early redirect through recovery
+                        ``cu_uc_fill``                              into the fill unit's window queue
+129        -310.5       as the first row, then ``cu_predecode``     the same compare into the instruction cache's
+                        and ``cu_icache``                           demand register
+976        -240.4       as the first row, then ``cu_predecode``     the same compare into the aligner's entry
+                                                                    records
+104        -171.5       ``cu_uc``, ``cu_uopq``                      the cache's F2 parcels into the queue's entries
+908        -146.0       ``cu_ras``, ``cu_pred``, ``cu_ftq``,        the return stack's top address through the P2
+                        ``cu_uc``, ``cu_ftq``, ``cu_uc``            enqueue into the cache's data macro addresses
+=========  ===========  ==========================================  ================================================
+
+The worst slack at WC improved from -912 ps before the restructuring to
+-794.5 ps, and none of the groups above starts at the FTQ's entry select.
+What fails now is mostly the case the head register does not cover: a block
+offered in its P2 cycle still brings its translation and range from the ITLB
+and the predictor's P2 registers into the cache's compare. That needs the
+cache to load its copy of the P2 block's translation and range at the P1
+edge, which was not done. The early redirect into the fill unit and the
+predecode outputs (the fourth to sixth rows) were not changed either.
+The units were not timed alone with their port delays in this run.
+
 Bottom-up run of the current RTL
 --------------------------------
 

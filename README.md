@@ -166,9 +166,9 @@ Every failing test and missed cover point is listed in
   (`doc/mutants.rst`) until a test or a proof settles it.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing closure at 360 MHz is not shown. The last joined timing
-  (`make synth-units`; `doc/synthesis.rst`, "Bottom-up run of the current
-  RTL") was run before the steer stage was restructured: every unit met the
+- Timing closure at 360 MHz is not shown. Before the steer stage was restructured,
+  the joined timing (`make synth-units`; `doc/synthesis.rst`, "Bottom-up run
+  of the current RTL") showed this: every unit met the
   clock inside at both corners, and the joined netlist met it at BC
   (+1,001 ps) but missed it at WC by 912 ps on 57,112 endpoints, 50,309 of
   them on the steer chain (the FTQ's steer pointer selected the offered
@@ -179,8 +179,12 @@ Every failing test and missed cover point is listed in
   cache compares against its own registered copy of the block
   (`doc/ftq.rst`). `cu_ftq` alone with the constraint file's port delays
   (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_ftq`) meets the
-  clock at +129.8 ps WC and +622.8 ps BC. The joined timing has not been run
-  on the new steer stage. A block offered in its P2 cycle still takes its
+  clock at +129.8 ps WC and +622.8 ps BC. The joined timing of the new steer stage
+  (`make synth-units`; `doc/synthesis.rst`, "Joined timing of the
+  restructured steer stage") misses the clock by 794.5 ps at WC and meets it
+  at BC (+1,025.1 ps), with positive hold slack at both corners. Its worst
+  paths run from the ITLB through the predictor's P2 multiplexer into the
+  cache's compare for a block offered in its P2 cycle. A block offered in its P2 cycle still takes its
   translation and range from the predictor's P2 registers into the cache's
   compare, so `cu_uc` keeps a path from its inputs to its hit outputs, which
   the port delays leave about 1,062 ps for. The micro-op cache's F1 ready

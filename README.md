@@ -183,10 +183,9 @@ Every failing test and missed cover point is listed in
   (`make synth-units`; `doc/synthesis.rst`, "Joined timing of the
   restructured steer stage") misses the clock by 794.5 ps at WC and meets it
   at BC (+1,025.1 ps), with positive hold slack at both corners. Its worst
-  paths run from the ITLB through the predictor's P2 multiplexer into the
-  cache's compare for a block offered in its P2 cycle. A block offered in its P2 cycle still takes its
-  translation and range from the predictor's P2 registers into the cache's
-  compare, so `cu_uc` keeps a path from its inputs to its hit outputs, which
+  paths are those of a block offered in its P2 cycle, which still takes its
+  translation and range from the ITLB and the predictor's P2 registers into
+  the cache's compare, so `cu_uc` keeps a path from its inputs to its hit outputs, which
   the port delays leave about 1,062 ps for. The micro-op cache's F1 ready
   still reads the micro-op queue's ready of the same cycle. Timed alone with
   the port delays (`doc/synthesis.rst`, "Units timed with their port

@@ -4,7 +4,7 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect reduced
 export BUILD
 
-.PHONY: all ci lint elab test formal coverage mutants synth synth-units netlist netlist-x netlist-test pnr clean
+.PHONY: all ci lint elab test formal coverage mutants synth synth-units netlist netlist-cells netlist-x netlist-test pnr clean
 
 all: lint elab test
 
@@ -39,7 +39,11 @@ synth-units:
 	SYNTH_MODE=units scripts/synth.sh
 
 # the netlists of the last bottom-up run, reset from X and one test
-netlist: netlist-x netlist-test
+netlist: netlist-cells netlist-x netlist-test
+
+# our flop cell models against the platform's on chains of flops, no netlist needed
+netlist-cells:
+	scripts/netlist_sim.sh cells
 
 netlist-x:
 	scripts/netlist_sim.sh x

@@ -7,7 +7,8 @@
 # (build/syn), the testbench parameters and defines from rtl/builds/$CU_BUILD.f.
 # NETLIST_MEM_KB caps the virtual memory of each tool. NETLIST_RTL_UNITS lists
 # units whose RTL the test takes in place of their netlist, which makes the
-# test a partial one and is reported as such.
+# test a partial one and is reported as such. netlist_sim.sh cells needs no
+# netlist and checks our flop cell models on chains of flops.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -30,24 +31,126 @@ fail() {
 }
 
 case "$mode" in
-  x | test) ;;
-  *) fail "usage: netlist_sim.sh x|test" ;;
+  x | test | cells) ;;
+  *) fail "usage: netlist_sim.sh x|test|cells" ;;
 esac
 
 # Tools and models
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME must point at the OpenROAD flow scripts"
 stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
-cells=("$stdcell"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v
-  "$stdcell"/asap7sc7p5t_SEQ_RVT_TT_220101.v)
-for file in "${cells[@]}"; do
+seq_cells="$stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v"
+platform_cells=("$stdcell"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v "$seq_cells")
+for file in "${platform_cells[@]}"; do
   [ -f "$file" ] || fail "cell model $file not found"
 done
 macros=(syn/models/cu_fakeram_model.sv syn/models/fakeram*.sv)
-for file in "${macros[@]}"; do
-  [ -f "$file" ] || fail "macro model $file not found"
+cell_models=(syn/models/DFFHQx4_ASAP7_75t_R.sv syn/models/DFFASRHQNx1_ASAP7_75t_R.sv)
+for file in "${macros[@]}" "${cell_models[@]}"; do
+  [ -f "$file" ] || fail "model $file not found"
 done
-[ -f "rtl/builds/$build.f" ] || fail "no build rtl/builds/$build.f"
 command -v /usr/bin/time >/dev/null || fail "/usr/bin/time not found"
+
+# Our flop models in place of the platform's
+# Verilator 5.052 turns the platform's sequential primitives into processes
+# that write the flop at once, so a flop behind another of the same clock can
+# take the new value. The cells we model are cut out of copies of the cell
+# files, and a copy is only rewritten when it changes, to keep the libraries.
+cell_dir="${BUILD:-build}/netlist/stdcell"
+mkdir -p "$cell_dir"
+modelled=()
+for file in "${cell_models[@]}"; do
+  modelled+=("$(basename "$file" .sv)")
+done
+cells=()
+for file in "${platform_cells[@]}"; do
+  copy="$cell_dir/$(basename "$file")"
+  awk -v cut="${modelled[*]}" '
+    BEGIN { split(cut, names, " "); for (i in names) skip[names[i]] = 1 }
+    /^module / { name = $2; sub(/\(.*/, "", name); if (name in skip) cutting = 1 }
+    !cutting { print }
+    /^endmodule/ { cutting = 0 }
+  ' "$file" >"$copy.new" || fail "could not filter $file"
+  if cmp -s "$copy.new" "$copy"; then
+    rm "$copy.new"
+  else
+    mv "$copy.new" "$copy"
+  fi
+  cells+=("$copy")
+done
+for cell in "${modelled[@]}"; do
+  [ "$(cat "${platform_cells[@]}" | grep -cE "^module $cell[ (]")" = 1 ] ||
+    fail "the platform cell files do not define $cell exactly once"
+  ! grep -qE "^module $cell[ (]" "${cells[@]}" || fail "$cell is still in the copied cell files"
+done
+cells+=("${cell_models[@]}")
+
+# With one build job Verilator compiles all its C++ as one file, which took
+# cu_uc_fill's compiler past the machine's memory, so the files go in 32 groups.
+verilator_flags=(-Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-SPECIFYIGN
+  -x-assign unique -x-initial unique -CFLAGS -O0
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -j 1 --output-groups 32)
+
+# time and peak memory of one step, under the memory cap
+measured() {
+  local name=$1
+  shift
+  local status=0
+  (
+    ulimit -v "$mem_kb"
+    /usr/bin/time -f "%e %M" -o "$out/$name.time" nice -n 10 "$@"
+  ) >"$out/$name.log" 2>&1 || status=$?
+  if [ -s "$out/$name.time" ]; then
+    read -r seconds peak_kb < <(tail -n 1 "$out/$name.time")
+    echo "netlist: $name took $seconds s, peak memory $((peak_kb / 1024)) MiB (exit $status)"
+  fi
+  return "$status"
+}
+
+# Chains of flop cells
+# The platform's primitives are built too, to show the race in Verilator.
+# Icarus runs them without the race, so there they are the reference for our
+# set and reset, and that run must pass as well.
+if [ "$mode" = cells ]; then
+  for tool in verilator iverilog vvp; do
+    command -v "$tool" >/dev/null || fail "$tool not found"
+  done
+  out="${BUILD:-build}/netlist/cells"
+  rm -rf "$out"
+  mkdir -p "$out"
+  ours=("$cell_dir/$(basename "$seq_cells")" "${cell_models[@]}")
+  result=()
+  for run in verilator_ours verilator_platform icarus_ours icarus_platform; do
+    if [[ $run == *_ours ]]; then files=("${ours[@]}"); else files=("$seq_cells"); fi
+    if [[ $run == verilator_* ]]; then
+      measured "${run}_build" verilator --binary --timing "${verilator_flags[@]}" \
+        --timescale 1ns/10ps --top-module cu_netlist_cells -Mdir "$out/$run" -o sim \
+        dv/netlist/cu_netlist_cells.sv "${files[@]}" ||
+        fail "Verilator build $run failed, see $out/${run}_build.log"
+      measured "$run" "$out/$run/sim" +verilator+seed+7 +verilator+rand+reset+2 || true
+    else
+      measured "${run}_build" iverilog -g2012 -s cu_netlist_cells -o "$out/$run.vvp" \
+        dv/netlist/cu_netlist_cells.sv "${files[@]}" ||
+        fail "Icarus compile $run failed, see $out/${run}_build.log"
+      measured "$run" vvp -n "$out/$run.vvp" || true
+    fi
+    if grep -q '^NETLIST CELL CHECK PASSED' "$out/$run.log"; then
+      result+=("$run passed")
+    elif grep -q '^NETLIST CELL CHECK FAILED' "$out/$run.log"; then
+      result+=("$run failed")
+      grep '^ERROR' "$out/$run.log" | head -n 20 | sed "s/^/netlist:   $run: /"
+    else
+      fail "$run ended without a result, see $out/$run.log"
+    fi
+  done
+  printf 'netlist: %s\n' "${result[@]}"
+  for run in verilator_ours icarus_ours icarus_platform; do
+    [[ " ${result[*]} " == *" $run passed "* ]] || fail "$run failed, see $out/$run.log"
+  done
+  echo "NETLIST CELL CHECK PASSED"
+  exit 0
+fi
+
+[ -f "rtl/builds/$build.f" ] || fail "no build rtl/builds/$build.f"
 
 # Netlists: the top and every unit it instantiates
 top="$results/top/1_2_yosys.v"
@@ -70,21 +173,18 @@ echo "netlist: build $build, ${#units[@]} units, netlists in $results"
 ls -l --time-style=+%F\ %T "${netlists[@]}" |
   awk '{print "netlist:   " $6 " " $7 " " $5 " bytes " $8}'
 
-# time and peak memory of one step, under the memory cap
-measured() {
-  local name=$1
-  shift
-  local status=0
-  (
-    ulimit -v "$mem_kb"
-    /usr/bin/time -f "%e %M" -o "$out/$name.time" nice -n 10 "$@"
-  ) >"$out/$name.log" 2>&1 || status=$?
-  if [ -s "$out/$name.time" ]; then
-    read -r seconds peak_kb < <(tail -n 1 "$out/$name.time")
-    echo "netlist: $name took $seconds s, peak memory $((peak_kb / 1024)) MiB (exit $status)"
-  fi
-  return "$status"
-}
+# Sequential cells of the netlists
+# Every sequential cell of the platform is in its SEQ file. A netlist must
+# hold none but those we model, because the others would race as above.
+grep -o '^module [A-Za-z0-9_]*' "$seq_cells" | cut -c 8- >"$out/sequential_cells.txt"
+[ -s "$out/sequential_cells.txt" ] || fail "no cell found in $seq_cells"
+grep -ohwF -f "$out/sequential_cells.txt" "${netlists[@]}" >"$out/sequential_found.txt" ||
+  [ $? -eq 1 ] || fail "could not search the netlists for sequential cells"
+sort "$out/sequential_found.txt" | uniq -c | awk '{print "netlist:   " $1 " " $2}'
+unmodelled=$(sort -u "$out/sequential_found.txt" |
+  { grep -vxF -f <(printf '%s\n' "${modelled[@]}") || true; } | xargs)
+[ -z "$unmodelled" ] || fail "sequential cells without a model in syn/models: $unmodelled"
+[ -s "$out/sequential_found.txt" ] || fail "no flop cell found in the netlists"
 
 if [ "$mode" = x ]; then
   command -v iverilog >/dev/null || fail "iverilog not found"
@@ -127,12 +227,15 @@ dv/scripts/build_prog.sh "dv/tests/cases/$prog.S" "$out/progs" >"$out/prog.log" 
 # Every unit is a library of its own, built from its netlist alone, because
 # Verilator's time to inline a unit's cells grows with the square of their
 # number and one build of the whole netlist needs more than 8 GB. A library
-# newer than its netlist is kept.
-# With one build job Verilator compiles all its C++ as one file, which took
-# cu_uc_fill's compiler past the machine's memory, so the files go in 32 groups.
-verilator_flags=(-Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-SPECIFYIGN
-  -x-assign unique -x-initial unique -CFLAGS -O0
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -j 1 --output-groups 32)
+# newer than its netlist and every model is kept.
+newer_than() {
+  local target=$1 file
+  shift
+  [ -f "$target" ] || return 1
+  for file in "$@"; do
+    [ "$target" -nt "$file" ] || return 1
+  done
+}
 libs=()
 rtl_units=" ${NETLIST_RTL_UNITS:-} "
 rtl=()
@@ -153,7 +256,7 @@ for unit in "${units[@]}"; do
   dir="$out/lib/$unit"
   file="$results/$unit/1_2_yosys.v"
   libs+=("$dir/$unit.sv" "$PWD/$dir/lib$unit.a")
-  [ -f "$dir/lib$unit.a" ] && [ "$dir/lib$unit.a" -nt "$file" ] && continue
+  newer_than "$dir/lib$unit.a" "$file" "${cells[@]}" "${macros[@]}" && continue
   rm -rf "$dir"
   mkdir -p "$dir"
   measured "lib_$unit" verilator --cc --build --assert --lib-create "$unit" \

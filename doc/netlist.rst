@@ -6,16 +6,19 @@ We simulate the gate-level netlists of the bottom-up synthesis run
 starts the whole netlist from an unknown state in Icarus and checks that it
 leaves reset with its control outputs known. The netlist test runs one
 top-level test of the testbench in Verilator with the netlist in place of the
-RTL. Both are started from ``scripts/netlist_sim.sh``:
+RTL. Both are started from ``scripts/netlist_sim.sh``, which also checks
+our flop cell models on their own:
 
-=====================  ========================================================
-Make target            Run
-=====================  ========================================================
-``make netlist-x``     Reset from X in Icarus (``netlist_sim.sh x``).
-``make netlist-test``  One top-level test in Verilator (``netlist_sim.sh
-                       test``).
-``make netlist``       Both.
-=====================  ========================================================
+======================  ========================================================
+Make target             Run
+======================  ========================================================
+``make netlist-x``      Reset from X in Icarus (``netlist_sim.sh x``).
+``make netlist-test``   One top-level test in Verilator (``netlist_sim.sh
+                        test``).
+``make netlist-cells``  Chains of flop cells in Verilator and Icarus
+                        (``netlist_sim.sh cells``), without a netlist.
+``make netlist``        All three.
+======================  ========================================================
 
 The netlists are read from ``build/syn`` (``SYN_DIR`` names another run). The
 script takes the top netlist (``results/asap7/cu_ifu/top/1_2_yosys.v``) and
@@ -26,8 +29,10 @@ that was synthesized, because the netlist does not record its build. A port
 whose width differs from the build's types stops both checks, which catches
 most mix-ups. The cells are simulated with the ASAP7 Verilog models of the
 platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the five
-``asap7sc7p5t_*_RVT_TT`` files) and the macros with our models in
-``syn/models``. Outputs go to ``build/netlist/<build>``. Every tool runs
+``asap7sc7p5t_*_RVT_TT`` files), except the two flop cells of our netlists,
+which have models of our own (see Flop cell models). The macros are
+simulated with our models in ``syn/models`` too. Outputs go to
+``build/netlist/<build>``. Every tool runs
 under ``nice`` with its virtual memory capped at ``NETLIST_MEM_KB``
 (10,000,000 KB by default), and the script prints its time and peak memory.
 Neither check is part of CI.
@@ -81,9 +86,9 @@ run ends with ``NETLIST X CHECK PASSED`` or fails.
 
 Icarus does not run the concurrent assertions of the macro models
 (``-gsupported-assertions`` drops them) and ignores the timing checks of the
-cell models, as it does without ``-gspecify``. The clock-to-output and
-setup checks of the cells are therefore not exercised, and every cell has
-zero delay.
+cell models, as it does without ``-gspecify``. Our flop models have no
+timing checks at all. The clock-to-output and setup checks of the cells are
+therefore not exercised, and every cell has zero delay.
 
 Netlist test
 ------------
@@ -121,6 +126,102 @@ netlist. It exists because the two largest units take too long to build as
 netlists on a shared machine (see Results), and a run with it is a partial
 test. The script says so in its last line, which then reads ``PASSED WITH
 THE RTL OF`` and the units.
+
+Flop cell models
+----------------
+
+The platform models its flops with user-defined primitives, which Verilator
+5.052 compiles into clocked processes that write the flop's state at once.
+A flop behind such a cell can then take the value captured at the same
+edge, and a pipeline stage disappears (see Counter mismatch). We therefore
+simulate the two flop cells of our netlists with models of our own in
+``syn/models``. They are written from the cells' Liberty functions as
+edge-triggered processes with nonblocking assignments:
+
+============================  ================================  ===============================
+Cell                          Pins                              Function
+============================  ================================  ===============================
+``DFFHQx4_ASAP7_75t_R``       ``CLK``, ``D`` in, ``Q`` out      ``Q`` takes ``D`` at the rising
+                                                                edge of ``CLK``.
+``DFFASRHQNx1_ASAP7_75t_R``   ``CLK``, ``D``, ``RESETN``,       ``QN`` takes ``!D`` at the
+                              ``SETN`` in, ``QN`` out           rising edge of ``CLK``.
+                                                                ``RESETN`` low drives ``QN``
+                                                                high and ``SETN`` low drives it
+                                                                low, both at once.
+============================  ================================  ===============================
+
+The Liberty describes the state of ``DFFASRHQNx1`` as ``QN``, so its clear
+pin is ``SETN`` and its preset pin is ``RESETN``. A flop that resets to 0
+therefore needs ``RESETN`` on the reset and ``SETN`` held high, and one that
+resets to 1 the other way round. When both controls are low,
+``SETN`` wins and ``QN`` is low, as the Liberty (``clear_preset_var1 : L``)
+and the platform's primitive say. If ``SETN`` is then released while
+``RESETN`` is still low, ``QN`` goes high at once. In Icarus an unknown
+control makes ``QN`` unknown until a clock edge with both controls high.
+
+The script copies the platform's cell files into ``build/netlist/stdcell``
+without these two modules and gives the copies and our models to both
+Icarus and Verilator. It fails if the platform does not define each of the
+two cells exactly once. A copy is only rewritten when it changes, and a
+unit's library is rebuilt when it is older than its netlist or than any
+cell or macro model, so libraries built with the platform's flops are
+rebuilt on the first run.
+
+No other sequential cell should appear in our netlists. The flow's
+``DONT_USE_CELLS`` exclude the scan flops (``SDF*``) and the clock gates
+(``ICG*``), the RTL has no negative-edge flop and no ``OPENROAD_CLKGATE``,
+and a latch, which the platform's latch map would turn into ``DHLx1`` or
+``DLLx1``, fails ``make elab``. The choice among the plain flops is left to
+Yosys, though. Both netlist checks therefore count the instances of every
+cell of the platform's sequential file
+(``asap7sc7p5t_SEQ_RVT_TT_220101.v``) in the netlists and fail on a cell
+that has no model of ours, or when they find no flop at all.
+
+Cell check
+~~~~~~~~~~
+
+``make netlist-cells`` builds the testbench
+``dv/netlist/cu_netlist_cells.sv`` four times, in Verilator and in Icarus,
+each with our models and with the platform's. Three chains of six stages
+sit behind a stimulus flop that runs a 16-bit LFSR:
+
+================  ===================================================
+Chain             Stages 1 to 6
+================  ===================================================
+0                 five ``DFFHQx4``, then an RTL flop
+1                 five ``DFFASRHQNx1`` (the fourth with the reset on
+                  ``SETN``), then an RTL flop
+2                 ``DFFASRHQNx1`` and ``DFFHQx4`` in turn (the fifth
+                  with the reset on ``SETN``), then an RTL flop
+================  ===================================================
+
+The flops with a reset must hold their reset value during reset. For 200
+cycles after it, the stages are sampled between edges, and stage n must show
+the stimulus of exactly n cycles before (inverted once for every
+``DFFASRHQNx1`` up to it) on each of the last 184 cycles. A second part
+drives the controls of one ``DFFASRHQNx1`` directly through the cases above
+(each control alone, both low, each released first, a clock edge under each),
+and in Icarus also an unknown ``RESETN``. The runs with our models must
+pass. The Icarus run with the platform's primitives must pass as well, which
+checks the testbench's expectations against the cell. The Verilator run with
+the platform's primitives is only reported.
+
+===========  ===========  ===============================================
+Models       Simulator    Result (``make netlist-cells``)
+===========  ===========  ===============================================
+ours         Verilator    passed, every stage n delayed by n cycles
+platform     Verilator    failed, see below
+ours         Icarus       passed
+platform     Icarus       passed
+===========  ===========  ===============================================
+
+With the platform's primitives in Verilator, the ``DFFHQx4`` chain kept every
+stage, but the two chains with ``DFFASRHQNx1`` did not. From stage 3 on,
+every ``DFFASRHQNx1`` and the RTL flop behind it matched no fixed delay (45
+or 46 of the 184 cycles were wrong against the closest delay), and the
+``DFFHQx4`` at stage 4 of chain 2 lagged by 3 cycles instead of 4. The set
+and reset cases passed there. Each Verilator build took about 20 s and
+290 MiB.
 
 Results
 -------
@@ -306,7 +407,9 @@ stage disappeared. With the two flop cells of our netlists (``DFFHQx4`` and
 ``DFFASRHQNx1``) written as edge-triggered processes with nonblocking
 assignments, every flop of the model took the old value. Rewriting
 ``DFFASRHQNx1`` alone is not enough, because a ``DFFHQx4`` in front of the
-rewritten cell then raced in the same way.
+rewritten cell then raced in the same way. Both netlist checks now take such
+models of the two cells (see Flop cell models), and the cell check shows the
+race with the platform's primitives and none with ours.
 
 Every flop with a reset is a ``DFFASRHQNx1`` in our netlists. One of them is
 ``be_q_valid`` in the top, which gates the micro-op count on its way to the
@@ -315,8 +418,9 @@ counter as well as the lanes of the delivery port. A counter that samples
 over a back-end redirect, which the back end takes and discards. In
 ``reduced_alu_straight`` most deliveries fill all eight lanes, so a loss of
 whole cycles of eight lanes fits this. The reduced netlists are no longer at
-hand, so the partial test was not run again with other flop models, and the
-cause is likely but not shown.
+hand and were not synthesized again, so ``reduced_alu_straight`` has not run
+on a netlist with our flop models. The cause is likely, but it is still not
+shown on the failing netlist.
 
 The top netlist of a bottom-up run of the current default build, with the
 RTL of every unit and the platform's cell models, passed ``alu_straight``,
@@ -333,12 +437,22 @@ Not run
 The reset check needs about 20 GB for the full-size netlist and 13 GB for
 the reduced one, so it was run with the machine to itself, and the default
 cap of ``NETLIST_MEM_KB`` is too small for either. The netlist test has not
-passed on any netlist. On the whole reduced
-netlist it needs the libraries of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``,
-and libraries that are newer than their netlists are kept, so
-``CU_BUILD=reduced make netlist-test`` builds only those three. Verilator was
-not tried on the full-size netlist. The netlist test still takes the
-platform's flop models, and its cycle-exact checks should not be trusted
-until it simulates ``DFFHQx4`` and ``DFFASRHQNx1`` with edge-triggered
-models (see Counter mismatch). Every figure is for zero-delay cells, and
-no timing annotation (SDF) was simulated.
+passed on any netlist. On the whole reduced netlist it needs the libraries of
+``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``. Verilator was not tried on the
+full-size netlist.
+
+The netlist runs of Results and Counter mismatch were taken with the
+platform's flop models, except the nine tests said to use edge-triggered
+models. Neither check has run on a synthesized netlist with our models,
+because no netlist was at hand and none was synthesized for this. The
+script's handling of the models (the cut copies of the cell files, the count
+of sequential cells and the rebuild of older libraries) was only run on a
+small hand-written netlist of one unit. With a ``DFFHQNx1`` added to its two
+flops both checks failed on the count, and without it the unit's library was
+built with our models and rebuilt after a model changed. That netlist lacks
+the unit's ports, so both checks then stopped when the testbench was built.
+The next run of the netlist test rebuilds every library. The first thing to
+run is ``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc cu_uc_fill" make
+netlist-test`` on a new synthesis of the reduced build, to see whether the
+counter then reads 1,843. Every figure is for zero-delay cells, and no
+timing annotation (SDF) was simulated.

@@ -106,6 +106,7 @@ make mutants     # the one-line mutants of dv/mutants/table.tsv
 make synth       # ASAP7 synthesis through the OpenROAD flow scripts (not in CI)
 make synth-units # the same, unit by unit in parallel, then timed joined (not in CI)
 make pnr CU_UNIT=<unit>  # layout of one unit with the OpenROAD flow (not in CI, doc/layout.rst)
+make netlist-cells  # our ASAP7 flop models on chains of flops, against the platform's (not in CI)
 make netlist-x   # the synthesized netlist from X through reset in Icarus (not in CI, doc/netlist.rst)
 make netlist-test  # one top-level test on the synthesized netlist in Verilator (not in CI)
 ```
@@ -231,7 +232,11 @@ Every failing test and missed cover point is listed in
   the netlist run's traffic, so the design and the counter check are not
   suspected. The likely cause is the order in which Verilator evaluates the
   ASAP7 flop models behind each other at one edge (`doc/netlist.rst`,
-  "Counter mismatch"), which was not proven on the reduced netlists.
+  "Counter mismatch"). The netlist checks now simulate the two flop cells of
+  our netlists with edge-triggered models of our own, which keep every stage
+  of a chain of flops in Verilator where the platform's models lose some
+  (`make netlist-cells`), but no netlist has run with them, so the cause is
+  not shown on the reduced netlists.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -334,20 +334,28 @@ lanes 1 and 3 put lane 0 on port 0, lane 1 on ports 1 and 2, lane 2 on port
 3, lane 3 on ports 4 and 5, lane 4 on port 6 and lane 5 on port 7. A third AMO
 in lane 4 would need ports 6 and 7, so lane 4 fits and lane 5 waits.
 
-A squash with ``all`` empties the ring. A squash without it never drops a
-ring entry, because the ring holds only blocks that have allocated and such a
-squash keeps every block that allocated before its cycle. An early redirect
-names the block in S2 or F2, and the squash that answers it comes one cycle
-later and keeps that block. A continuity refusal keeps everything older than
-the refused block, which has not allocated. For example, predecode raises an
-early redirect for block 12 in cycle t, and block 12 allocates in that cycle.
-The squash comes in cycle t+1 and keeps block 12, and block 13 can be handed
-over in cycle t+1 at the earliest, so it is dropped on arrival. The ring
-therefore loses only this cycle's arrivals, and only when the squash drops
-their block. Every lane of the hand-off carries the block's FTQ pointer
-straight from the S2 register, and lane 0's pointer decides whether they are
-dropped. The assertion ``PartialSquashKeepsRing`` checks that no squash
-without ``all`` finds a ring entry younger than the block it keeps.
+A squash with ``all`` empties the ring, and only a back-end redirect sets
+``all``. A squash without it never drops a ring entry, because the ring holds
+only blocks that have allocated and such a squash keeps every one of them.
+The early redirects of predecode and of the fast path name the block that S2
+or F2 still holds, and blocks allocate in FTQ order, so every block that
+allocated before that cycle is older. The squash that answers comes one cycle
+later and keeps the named block. A continuity refusal keeps everything older
+than the refused block, which has not allocated.
+
+For example, predecode raises an early redirect for block 12 in cycle t, and
+block 12 allocates in that cycle. The squash comes in cycle t+1 and keeps
+block 12. Block 13 can be handed over in cycle t+1 at the earliest, so it is
+dropped on arrival. The ring therefore loses only this cycle's arrivals, and
+only when the squash drops their block. Every lane of the hand-off carries the
+block's FTQ pointer straight from the S2 register, and lane 0's pointer
+decides whether they are dropped.
+
+In simulation the assertion ``PartialSquashKeepsRing`` checks that no squash
+without ``all`` finds a ring entry younger than the block it keeps. The cover
+point ``SquashKeepsRingBlock`` counts the squashes without ``all`` that keep a
+block still in the ring, which is as close as a squash comes to the case the
+assertion rules out.
 
 Micro-op queue
 --------------
@@ -376,12 +384,13 @@ lane leaves. After a ``UcFault`` micro-op leaves, nothing is delivered until a
 squash with ``all``. Lanes also leave in a squash cycle, because the back end
 discards what it takes then.
 
-A squash with ``all`` empties the queue. A squash without it moves the tail
-back to the end of the kept block, which is recorded per FTQ index from the
-tail in the cycle after the allocation. That is in time, because a restore
-never keeps the block that was allocated last. Only the predecode early
-redirect and the continuity check squash without ``all`` today, and neither
-drops an allocated block, but the fast path will.
+A squash with ``all`` empties the queue. A squash without it that drops
+allocated blocks moves the tail back to the end of the kept block, which is
+recorded per FTQ index from the tail in the cycle after the allocation. That
+is in time, because a restore never keeps the block that was allocated last.
+In the whole design no squash without ``all`` drops an allocated block (see
+"Decoders"), so the restore is exercised only by ``unit_uopq`` and the formal
+harness, which drive the squash freely.
 
 Continuity check
 ----------------

@@ -334,19 +334,26 @@ module cu_decode
   // a block that was still in S2 or F2 when its redirect was raised or refused,
   // so every block it drops reaches us in the squash cycle at the earliest.
   logic ring_dropped;
+  logic ring_holds_kept;
 
   always_comb begin
     logic [BufIdxWidth-1:0] rel;
-    ring_dropped = 1'b0;
+    ring_dropped    = 1'b0;
+    ring_holds_kept = 1'b0;
     for (int e = 0; e < BufDepth; e++) begin
       rel = BufIdxWidth'(e) - head_q;
       if ((BufCntWidth'(rel) < count_q) && ftq_younger(buf_q[e].insn.ftq, squash_i.keep_ptr)) begin
         ring_dropped = 1'b1;
       end
+      if ((BufCntWidth'(rel) < count_q) && (buf_q[e].insn.ftq == squash_i.keep_ptr)) begin
+        ring_holds_kept = 1'b1;
+      end
     end
   end
 
   `CU_ASSERT(PartialSquashKeepsRing, (squash_i.valid && !squash_i.all) |-> !ring_dropped)
+  // shows the check above is not vacuous
+  `CU_COVER(SquashKeepsRingBlock, squash_i.valid && !squash_i.all && ring_holds_kept)
 `endif
 
   for (genvar j = 1; j < MaxBlockInsns; j++) begin : gen_group_check

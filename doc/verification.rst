@@ -1041,6 +1041,11 @@ Test                            Checks
 ``uc_norvc12``                  twelve 32-bit instructions, 48 bytes, exactly 6.0
 ``uc_norvc17``                  seventeen 32-bit instructions, 68 bytes, three
                                 blocks, bounded at 5.67 (``+rate_min=5.66``)
+``uc_k_rows``                   16 blocks of 16 instructions, each starting at
+                                parcel 8 of a window and ending in a jump five
+                                blocks on, so every block needs new rows in both
+                                banks (rows 1 to 9); 6.0 and resident from pass
+                                100 of 130
 ``uc_redirect_latency``         20 random branches over more blocks than the
                                 micro-BTB holds, so redirects meet micro-BTB
                                 misses; latency by path

@@ -1046,6 +1046,9 @@ Test                            Checks
                                 blocks on, so every block needs new rows in both
                                 banks (rows 1 to 9); 6.0 and resident from pass
                                 100 of 130
+``uc_k_long``                   2 KiB of straight compressed code over every row
+                                of both banks; 6.0 and resident from pass 100 of
+                                110 (a known issue)
 ``uc_redirect_latency``         20 random branches over more blocks than the
                                 micro-BTB holds, so redirects meet micro-BTB
                                 misses; latency by path

@@ -135,13 +135,31 @@ Training
 Training works on a committed FTQ entry, the same way for the check and the
 write. The new words are computed from the counters the block read at
 prediction, brought up to date from the recent records (below), so no RAM read
-is needed before a write. ``chk_change_o`` tells the update buffer
-combinationally whether the entry changes anything, and only such entries are
-buffered. ``chk_meta_o`` is the entry's metadata with the updated counters.
-The buffer stores it in place of the entry's own, so the write computes
-exactly what the check did. A granted record takes the port of each RAM it
-changes for one cycle. Only the use-alternate counter and the decrement after
-a failed allocation start from the current flop values.
+is needed before a write. The check runs on the record in the update
+buffer's first training stage (``chk_i``), and its result is registered when
+the record moves into the second stage (``chk_load_i``). In that stage
+``chk_change_o`` tells the update buffer whether the entry changes anything,
+and only such entries are buffered. ``chk_meta_o`` is the entry's metadata
+with the updated counters. The buffer stores it in place of the entry's own,
+so the write computes exactly what the check did. A granted record takes the
+port of each RAM it changes for one cycle. Only the use-alternate counter and
+the decrement after a failed allocation start from the current flop values.
+The use-alternate moves of the record are therefore registered with the
+answer, and ``chk_change_o`` compares the counter they give with the current
+one in the cycle the record leaves. Both outputs come from registers through
+that 4-bit compare.
+
+=====================  ====  ====================================================
+Register               Bits  Meaning
+=====================  ====  ====================================================
+``held_valid_q``       1     the second stage holds a checked record
+``held_change_q``      1     the record changes a RAM word, a useful counter or
+                             attempts an allocation
+``held_alt_move_q``    2     per slot, the record moves the use-alternate counter
+``held_alt_up_q``      2     per slot, the direction of that move
+``held_meta_q``        32    ``chk_meta_o``
+``held_recent_q``      80    the ring entry the record leaves if it is pushed
+=====================  ====  ====================================================
 
 A slot is *trained* when it holds a conditional branch that the block executed,
 and its direction is the resolved one at the resolve record's offset and the
@@ -220,10 +238,14 @@ A checked entry takes its bimodal word from the youngest ring entry with
 youngest ring entry that wrote the same table and index, either as a provider
 with ``dropped`` clear or as an allocation, and the next section says how that
 entry's tag decides. The ring is as deep as the update buffer, so every record
-still waiting for its write is in it. The buffer writes its records in the
-order they entered the ring, so a second pointer follows the writes and always
-names the ring entry of the record being written. Valid bits and both pointers
-are reset, the contents are not.
+still waiting for its write is in it. The record leaving the second stage in
+the check's cycle reaches the ring only at the clock edge. It takes part in
+the check as the youngest entry (``held_recent_q``), and the ring entry that
+its push will overwrite is left out, so the check sees exactly the ring of
+the next cycle. The buffer writes its records in the order they entered the
+ring, so a second pointer follows the writes and always names the ring entry
+of the record being written. Valid bits and both pointers are reset, the
+contents are not.
 
 For example, ten copies of a taken branch whose provider counter read 4 at
 prediction reach training back to back. The first is trained from 4 and
@@ -347,32 +369,46 @@ six-way priority select, a counter multiplexer and the use-alternate choice
 into the P3 registers. The checkpoint's folds are restored on a restart with
 only the source multiplexer and at most two fold steps whose leaving bits come
 from the checkpoint itself (see the history section). The training check
-starts from the registered training stage and compares the bimodal index and
-the provider's table, index and tag with the provider and allocation fields of
-all eight ring entries at once. The order of the ring entries by age depends
+starts from the update buffer's first training stage, a register in
+``cu_pred``, and compares the bimodal index and the provider's table, index
+and tag with the provider and allocation fields of the eight ring entries and
+the leaving record at once. The order of these nine entries by age depends
 only on the tail pointer, so the mask that keeps the youngest match is ready
 before the compares settle, and the pick is a flat AND-OR in front of the
-counter step. ``chk_change_o`` ends in the update buffer and in the ring,
-because it only decides whether the record is pushed. The training handshake
-with the FTQ does not wait for it (see the next-fetch predictor document,
-section "Training"). The write starts from registers in the update buffer, and
-its drop bit comes from the ring entry named by the write pointer, a register
-select that is ready before the write's own counter step. The grant that
-validates the write is late, because it depends on whether P1 moves, so in
-its cycle it only reaches the RAM ports and each table's state register. The
-ring holds 656 flops (eight entries of 80 bits, their valid bits and two 4-bit
-pointers whose upper bits only the assertions read). The synthesis document
-gives the timing of the ring before the allocation fields and the drop were
-added.
+counter step. The check ends in the answer registers. ``chk_change_o`` leaves
+them through the use-alternate compare and an OR, so the update buffer's push
+decision and the ring's push start early in their cycle. The training
+handshake with the FTQ does not wait for either (see the next-fetch predictor
+document, section "Training stages"). The write record comes from the update
+buffer's head register, and its drop bit comes from the ring entry named by
+the write pointer, a register select that is ready before the write's own
+counter step. The grant that validates the write is late, because it depends
+on whether P1 moves, so in its cycle it only reaches the RAM ports and each
+table's state register. The ring holds 656 flops (eight entries of 80 bits,
+their valid bits and two 4-bit pointers whose upper bits only the assertions
+read), and the answer registers 118. The synthesis document gives the timing
+of the ring before the allocation fields and the drop were added.
 
 We synthesized ``cu_tage`` alone with the port delays of the constraint file
-(ideal clock, no wires). The training write meets its budget with 878 ps to
-spare at the RAM address pins, and the valid and useful flops are reached only
-from the registered state change. The training check does not meet its
-budget. From ``chk_i`` to ``chk_change_o`` it takes about 1,430 ps through the
-unit, where the port delays leave 1,062 ps, so its slack is -364 ps. In the
-whole design ``chk_i`` leaves the training stage's flops early, which is why
-the joined run has not shown this path.
+(ideal clock, no wires), as ``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1
+scripts/synth.sh cu_tage``. Slack is in ps.
+
+=================================================  ======  ========
+Path                                               Corner  Slack
+=================================================  ======  ========
+worst setup path, ``chk_i`` to the answer          WC      +712.8
+registers (1,142 ps inside the unit)
+``chk_change_o``, from ``use_alt_q``               WC      +1,284.1
+``wr_valid_i`` to the RAM address pins             WC      +1,393.8
+worst setup path                                   BC      +1,333.0
+worst hold path                                    WC      +55.6
+worst hold path                                    BC      +15.5
+=================================================  ======  ========
+
+The rows for ``chk_change_o`` and ``wr_valid_i`` come from ``report_checks``
+on the same netlist. Before the answer was registered, the path from
+``chk_i`` to ``chk_change_o`` ran straight through the unit in about
+1,430 ps, where the port delays leave 1,062 ps, and missed by 363.7 ps.
 
 Direction-accuracy bounds
 -------------------------

@@ -349,30 +349,62 @@ The entry is written only if it changed, and cleared if no slot is left.
 Blocks that missed take a free way, else a round-robin way that no waiting
 record is about to fill. A block whose start was cleared by a buffered
 record counts as a miss, because its old way may already be promised to
-another start. ``cu_tage`` is asked through ``tage_chk_o`` whether
-its counters change, and returns in ``tage_chk_meta_i`` the counters the
-record is to be trained from, brought up to date from the records already
-buffered (see the direction predictor document, section "Training").
-Records that change anything enter an eight-entry buffer, which stores that
-returned metadata in place of the entry's own. ``tage_chk_push_o`` tells
-``cu_tage`` that the block leaves the training stage. ``cu_tage`` keeps the
-record in its ring only when its own counters change, and such a record always
-enters the buffer when it leaves, so the signal needs no more than the
-stage's valid and the buffer's count. Written records stay in the
-buffer as history, so a block trained soon after another with the same
-start builds on that update rather than on what it read at prediction.
-Duplicates that still get through are cleared when a lookup finds two ways
-with one tag.
+another start. ``cu_tage`` tells whether its counters change, and returns
+in ``tage_chk_meta_i`` the counters the record is to be trained from, brought
+up to date from the records already buffered (see the direction predictor
+document, section "Training"). Records that change anything enter an
+eight-entry buffer, which stores that returned metadata in place of the
+entry's own. Written records stay in the buffer as history, so a block
+trained soon after another with the same start builds on that update rather
+than on what it read at prediction. Duplicates that still get through are
+cleared when a lookup finds two ways with one tag.
 
-The training stage holds one block. It takes the next one from the FTQ when
-it is empty or the buffer has room. A block spends one cycle in the stage
-while its record is checked and leaves at the end of it, pushing the record
-if it changes anything. While the buffer is full the block waits, even when
-its record would change nothing. ``train_ready_o`` therefore depends only on
-the stage's valid flop and the buffer count. This matters for timing, because
-the FTQ moves its train pointer and forms the return stack's commit record
-from the handshake in the same cycle. The wait is short, because a full
-buffer steals a prediction cycle (see the next section).
+Training stages
+~~~~~~~~~~~~~~~
+
+Training runs in two stages of one block each. T0 only registers the block
+from the FTQ, together with the BTB data the block read at prediction. While
+the block sits in T0, ``cu_tage`` checks it and registers its answer at the
+edge that moves the block into T1. In T1 the new BTB entry is built, the
+indirect table is checked, and the block leaves at the end of the cycle,
+pushing the record if any part of it changes something. We split the stages
+this way because the direction check is too deep to cross from one unit into
+the other and back in one cycle, so its answer must come from ``cu_tage``'s
+registers.
+
+=====================  =========  =============================================
+Signal                 Direction  Meaning
+=====================  =========  =============================================
+``tage_chk_o``         out        the record in T0 (a register)
+``tage_chk_load_o``    out        the T0 record moves into T1 at the next
+                                  edge, and ``cu_tage`` registers its answer
+``tage_chk_change_i``  in         the T1 record changes ``cu_tage``'s state
+``tage_chk_meta_i``    in         metadata the T1 record is trained from
+``tage_chk_push_o``    out        the T1 record leaves the stage in this cycle
+=====================  =========  =============================================
+
+``cu_tage`` keeps the record in its ring only when its own counters change,
+and such a record always enters the buffer when it leaves, so the push
+signal needs no more than T1's valid and the buffer's count. Because the
+record leaving T1 reaches the ring only at the clock edge, the check of the
+block behind it in T0 counts the leaving record as the youngest ring entry.
+Every record is therefore judged against the same records as if the check
+ran in T1.
+
+For example, two copies A and B of a loop block arrive back to back. In
+cycle 1 A is in T0 and is checked. In cycle 2 A is in T1 and pushed, and B
+is checked in T0 with A's result already taken into account. In cycle 3 B is
+in T1 and is pushed only if it still changes something after A.
+
+T1 takes the next block when it is empty or its block leaves, and T0 takes
+one when it is empty or its block moves into T1. While the buffer is full the
+T1 block waits, even when its record would change nothing. ``train_ready_o``
+is therefore low only when both stages hold a block and the buffer is full,
+and it comes straight from flops. This matters for timing, because the FTQ moves its train pointer
+and forms the return stack's commit record from the handshake in the same
+cycle. The wait is short, because a full buffer steals a prediction cycle
+(see the next section). T0 costs one cycle of training latency but no
+throughput, since both stages move every cycle while the buffer has room.
 
 Write arbitration
 ~~~~~~~~~~~~~~~~~
@@ -415,6 +447,15 @@ buffered records leave behind, not against the values it read at
 prediction. No record enters the buffer, nothing is granted and P1 moves
 every cycle. The delivery kernels (``uc_k_*``, ``uc_norvc12``) check this,
 because one steal in their window takes them below 6.0.
+
+The direction half of the oldest record is also kept in a register beside
+the buffer (``tage_head_q``), and ``tage_wr_o`` is driven from it. A write
+loads the register with the next buffered record, and a push loads it with
+the pushed record when that record becomes the oldest, because the buffer
+was empty or its last record is written in the same cycle. The record thus
+reaches the six tables of ``cu_tage`` straight from flops, and only its valid
+(``tage_wr_valid_o``, the grant and the record's write bit) waits for the
+grant.
 
 Indirect table training
 ~~~~~~~~~~~~~~~~~~~~~~~

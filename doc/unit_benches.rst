@@ -253,12 +253,15 @@ record that the bench has taken and not yet written, as the update buffer
 does, with at most eight waiting, so writes only carry entries that change
 something. They never come in a cycle where P1 fires.
 
-The bench keeps its own copy of the ring of recent records. ``chk_push_i``
-is driven at random, ``chk_meta_o`` is compared in every cycle with the
-record brought up to date from the youngest matching records the bench has
-seen taken, and ``chk_change_o`` is judged on that record and on whether its
-provider entry was taken by another tag since the read (see :doc:`history`,
-section "Entries taken since the read"). A directed case
+The bench keeps its own copy of the ring of recent records. It loads a
+record into the check in every cycle (``chk_load_i``) and takes the answer
+and decides the push in the next, as the training stages do, so the record
+pushed in a cycle takes part in the check of the one loaded with it.
+``chk_push_i`` is driven at random, ``chk_meta_o`` is compared in every cycle
+with the record brought up to date from the youngest matching records the
+bench has seen taken, and ``chk_change_o`` is judged on that record and on
+whether its provider entry was taken by another tag since the read (see
+:doc:`history`, section "Entries taken since the read"). A directed case
 sends twelve copies of one predicted block back to back, as a loop in flight
 does. Only the first seven may change anything, and once their records are
 written the block must be predicted the same way and change nothing. The
@@ -476,8 +479,8 @@ The bench drives ``cu_pred_update`` as ``cu_pred`` and the FTQ would. It
 holds the BTB's valid bits and entries itself, answers ``vld_set_o`` from
 them and applies each BTB write after the rising edge, as the valid flops
 would. The direction predictor's answer on ``tage_chk_o`` is drawn when a
-block is made and looked up by FTQ index, so it holds whenever the unit
-asks. The metadata it returns is the record's own with the base counters
+block is made, looked up by FTQ index and registered at
+``tage_chk_load_o``, as ``cu_tage`` does. The metadata it returns is the record's own with the base counters
 changed by the FTQ index, so a direction write must carry the returned
 metadata, not the entry's. The indirect table never asks for a new target,
 so no record may write it. Its training is left to the top-level tests.

@@ -101,6 +101,7 @@ module cu_ifu
   logic            [        NumSlots-1:0][CtrWidth-1:0] tage_p3_ctr;
   tage_meta_t                                           tage_p3_meta;
   train_t                                               tage_chk;
+  logic                                                 tage_chk_load;
   logic                                                 tage_chk_change;
   pred_meta_t                                           tage_chk_meta;
   logic                                                 tage_chk_push;
@@ -274,6 +275,7 @@ module cu_ifu
       .tage_p3_ctr_i      (tage_p3_ctr),
       .tage_p3_meta_i     (tage_p3_meta),
       .tage_chk_o         (tage_chk),
+      .tage_chk_load_o    (tage_chk_load),
       .tage_chk_change_i  (tage_chk_change),
       .tage_chk_meta_i    (tage_chk_meta),
       .tage_chk_push_o    (tage_chk_push),
@@ -322,6 +324,7 @@ module cu_ifu
       .p3_ctr_o       (tage_p3_ctr),
       .p3_meta_o      (tage_p3_meta),
       .chk_i          (tage_chk),
+      .chk_load_i     (tage_chk_load),
       .chk_push_i     (tage_chk_push),
       .chk_change_o   (tage_chk_change),
       .chk_meta_o     (tage_chk_meta),

@@ -5,10 +5,11 @@
 // with indices and tags hashed from the block start and the history before the
 // block. At P2 the tags are compared on the RAM output, the longest hit becomes
 // the provider and the next one the alternate, and the result is registered
-// for P3. Training from committed blocks writes only the values that change,
-// judged against what the last records entering the update buffer leave in the
-// arrays rather than against the stale values read at prediction, and leaves
-// alone a provider entry that another tag has taken since the read.
+// for P3. Training checks each committed block one cycle before the update
+// buffer decides on it and registers the answer, judged against what the last
+// records entering the buffer leave in the arrays rather than against the
+// stale values read at prediction. A provider entry that another tag has
+// taken since the read is left alone.
 module cu_tage
   import cu_pkg::*;
   import cu_tage_pkg::*;
@@ -40,6 +41,7 @@ module cu_tage
     output tage_meta_t                              p3_meta_o,
 
     input  train_t     chk_i,
+    input  logic       chk_load_i,
     input  logic       chk_push_i,
     output logic       chk_change_o,
     output pred_meta_t chk_meta_o,
@@ -100,8 +102,15 @@ module cu_tage
   // the entry was taken after the block read it. We then drop the block's
   // provider and useful writes, because they would put the old tag back over
   // the new owner. The ring slot remembers the drop for the write.
+  //
+  // The check runs on the record entering the training stage (chk_i) and its
+  // answer is held for the stage. The record leaving the stage in the same
+  // cycle only reaches the ring at the clock edge, so it takes part as a ninth,
+  // youngest entry, and the ring entry it overwrites is left out.
   localparam int unsigned RecentEntries = cu_pred_pkg::UpdEntries;
   localparam int unsigned RecentIdxWidth = $clog2(RecentEntries);
+  localparam int unsigned Candidates = RecentEntries + 1;
+  localparam int unsigned HeldCandidate = RecentEntries;
 
   tage_recent_t [ RecentEntries-1:0]                   recent_q;
   logic         [ RecentEntries-1:0]                   recent_valid_q;
@@ -119,8 +128,18 @@ module cu_tage
   logic         [  TageTagWidth-1:0]                   chk_entry_tag;
   tage_recent_t                                        chk_recent;
 
+  // held answer of the record in the training stage
+  logic                                                held_valid_q;
+  logic                                                held_change_q;
+  logic         [      NumSlots-1:0]                   held_alt_move_q;
+  logic         [      NumSlots-1:0]                   held_alt_up_q;
+  pred_meta_t                                          held_meta_q;
+  tage_recent_t                                        held_recent_q;
+  logic                                                held_leaves;
+
   assign tail_idx = recent_tail_q[RecentIdxWidth-1:0];
   assign head_idx = recent_head_q[RecentIdxWidth-1:0];
+  assign held_leaves = chk_push_i && chk_change_o;
 
   for (genvar t = 0; t < TageTables; t++) begin : g_chk_hash
     assign chk_tags[t] = tage_tag(t, chk_i.entry.start, chk_i.entry.hist);
@@ -133,53 +152,66 @@ module cu_tage
   assign chk_entry_idx = chk_idx[chk_table];
   assign chk_entry_tag = chk_tags[chk_table];
 
+  // ring entries and the leaving record
+  tage_recent_t [Candidates-1:0] cand;
+  logic         [Candidates-1:0] cand_valid;
+
+  always_comb begin
+    for (int unsigned e = 0; e < RecentEntries; e++) begin
+      cand[e] = recent_q[e];
+      cand_valid[e] = recent_valid_q[e] && !(held_leaves && (tail_idx == RecentIdxWidth'(e)));
+    end
+    cand[HeldCandidate]       = held_recent_q;
+    cand_valid[HeldCandidate] = held_leaves;
+  end
+
   // Slot order by age depends only on the tail register, so it is ready
   // before the compares and the pick below is a flat AND-OR.
-  logic [RecentEntries-1:0][RecentEntries-1:0] recent_younger;
+  logic [Candidates-1:0][Candidates-1:0] recent_younger;
 
   always_comb begin
     logic [RecentIdxWidth-1:0] age_of[RecentEntries];
     for (int unsigned e = 0; e < RecentEntries; e++) begin
       age_of[e] = tail_idx - RecentIdxWidth'(e) - 1'b1;
     end
+    recent_younger = '0;
     for (int unsigned e = 0; e < RecentEntries; e++) begin
       for (int unsigned o = 0; o < RecentEntries; o++) begin
         recent_younger[e][o] = (age_of[o] < age_of[e]);
       end
+      recent_younger[e][HeldCandidate] = 1'b1;
     end
   end
 
-  // slots that wrote the block's word or provider entry
-  logic [RecentEntries-1:0]                                        bim_match;
-  logic [RecentEntries-1:0]                                        entry_match;
-  logic [RecentEntries-1:0]                                        entry_alloc;
-  logic [RecentEntries-1:0]                                        entry_same;
-  logic [RecentEntries-1:0][       NumSlots-1:0][TageCtrWidth-1:0] entry_ctr;
-  logic [RecentEntries-1:0][TageUsefulWidth-1:0]                   entry_useful;
+  // entries that wrote the block's word or provider entry
+  logic [Candidates-1:0]                                        bim_match;
+  logic [Candidates-1:0]                                        entry_match;
+  logic [Candidates-1:0]                                        entry_alloc;
+  logic [Candidates-1:0]                                        entry_same;
+  logic [Candidates-1:0][       NumSlots-1:0][TageCtrWidth-1:0] entry_ctr;
+  logic [Candidates-1:0][TageUsefulWidth-1:0]                   entry_useful;
 
-  for (genvar e = 0; e < RecentEntries; e++) begin : g_recent_match
+  for (genvar e = 0; e < Candidates; e++) begin : g_recent_match
     logic provider_match;
     logic alloc_match;
 
-    assign provider_match = chk_has_provider && !recent_q[e].dropped &&
-        (recent_q[e].provider == chk_i.entry.meta.tage.provider) &&
-        (recent_q[e].idx == chk_entry_idx);
-    assign alloc_match = chk_has_provider && recent_q[e].alloc &&
-        (recent_q[e].alloc_table == chk_table) && (recent_q[e].alloc_idx == chk_entry_idx);
+    assign provider_match = chk_has_provider && !cand[e].dropped &&
+        (cand[e].provider == chk_i.entry.meta.tage.provider) && (cand[e].idx == chk_entry_idx);
+    assign alloc_match = chk_has_provider && cand[e].alloc &&
+        (cand[e].alloc_table == chk_table) && (cand[e].alloc_idx == chk_entry_idx);
 
-    assign bim_match[e] = recent_valid_q[e] && recent_q[e].bim_valid &&
-        (recent_q[e].bim_idx == chk_bim_idx);
-    assign entry_match[e] = recent_valid_q[e] && (provider_match || alloc_match);
+    assign bim_match[e] = cand_valid[e] && cand[e].bim_valid && (cand[e].bim_idx == chk_bim_idx);
+    assign entry_match[e] = cand_valid[e] && (provider_match || alloc_match);
     assign entry_alloc[e] = alloc_match;
-    assign entry_same[e] = alloc_match ? (recent_q[e].alloc_entry.tag == chk_entry_tag) :
-        (recent_q[e].tag == chk_entry_tag);
-    assign entry_ctr[e] = alloc_match ? recent_q[e].alloc_entry.ctr : recent_q[e].ctr;
-    assign entry_useful[e] = alloc_match ? '0 : recent_q[e].useful;
+    assign entry_same[e] = alloc_match ? (cand[e].alloc_entry.tag == chk_entry_tag) :
+        (cand[e].tag == chk_entry_tag);
+    assign entry_ctr[e] = alloc_match ? cand[e].alloc_entry.ctr : cand[e].ctr;
+    assign entry_useful[e] = alloc_match ? '0 : cand[e].useful;
   end
 
   // youngest match wins
-  logic [  RecentEntries-1:0]                   bim_pick;
-  logic [  RecentEntries-1:0]                   entry_pick;
+  logic [     Candidates-1:0]                   bim_pick;
+  logic [     Candidates-1:0]                   entry_pick;
   logic [       NumSlots-1:0][    CtrWidth-1:0] bim_recent_ctr;
   logic [       NumSlots-1:0][TageCtrWidth-1:0] entry_recent_ctr;
   logic [TageUsefulWidth-1:0]                   entry_recent_useful;
@@ -190,11 +222,11 @@ module cu_tage
     bim_recent_ctr      = '0;
     entry_recent_ctr    = '0;
     entry_recent_useful = '0;
-    for (int unsigned e = 0; e < RecentEntries; e++) begin
+    for (int unsigned e = 0; e < Candidates; e++) begin
       bim_pick[e]   = bim_match[e] && ((bim_match & recent_younger[e]) == '0);
       entry_pick[e] = entry_match[e] && ((entry_match & recent_younger[e]) == '0);
       if (bim_pick[e]) begin
-        bim_recent_ctr |= recent_q[e].bim_ctr;
+        bim_recent_ctr |= cand[e].bim_ctr;
       end
       if (entry_pick[e]) begin
         entry_recent_ctr |= entry_ctr[e];
@@ -217,8 +249,6 @@ module cu_tage
     end
   end
 
-  assign chk_meta_o = chk.entry.meta;
-
   // ---------------------------------------------------------------------------
   // Training decisions
   // ---------------------------------------------------------------------------
@@ -230,12 +260,13 @@ module cu_tage
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                            chk_provider_we;
   logic                                            chk_useful_we;
+  logic                                            chk_change_array;
   tage_train_t                                     wr_train;
   logic                                            wr_dropped;
   logic                                            wr_provider_we;
   logic                                            wr_useful_we;
   logic        [UseAltWidth-1:0]                   use_alt_q;
-  logic        [UseAltWidth-1:0]                   chk_use_alt;
+  logic        [UseAltWidth-1:0]                   held_use_alt;
   logic        [   AgeWidth-1:0]                   age_count_q;
   logic                                            age;
 
@@ -249,9 +280,14 @@ module cu_tage
 
   assign chk_provider_we = chk_train.provider_ram_we && !chk_stale;
   assign chk_useful_we = chk_train.provider_useful_we && !chk_stale;
-  assign chk_use_alt = use_alt_update(use_alt_q, chk_train.use_alt_move, chk_train.use_alt_up);
-  assign chk_change_o = bim_chk_change || chk_provider_we || chk_useful_we ||
-      chk_train.alloc_attempt || (chk_use_alt != use_alt_q);
+  assign chk_change_array = bim_chk_change || chk_provider_we || chk_useful_we ||
+      chk_train.alloc_attempt;
+
+  // The use-alternate counter moves with every write, so its part of the
+  // answer is taken from the counter of the cycle the record leaves in.
+  assign held_use_alt = use_alt_update(use_alt_q, held_alt_move_q, held_alt_up_q);
+  assign chk_change_o = held_valid_q && (held_change_q || (held_use_alt != use_alt_q));
+  assign chk_meta_o = held_meta_q;
 
   // the buffer writes its records in ring order
   assign wr_dropped = recent_q[head_idx].dropped;
@@ -277,13 +313,38 @@ module cu_tage
     chk_recent.alloc_entry = chk_train.alloc_entry;
   end
 
+  // held answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q    <= 1'b0;
+      held_change_q   <= 1'b0;
+      held_alt_move_q <= '0;
+      held_alt_up_q   <= '0;
+    end else if (chk_load_i) begin
+      held_valid_q    <= 1'b1;
+      held_change_q   <= chk_change_array;
+      held_alt_move_q <= chk_train.use_alt_move;
+      held_alt_up_q   <= chk_train.use_alt_up;
+    end else if (chk_push_i) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_load_i) begin
+      held_meta_q   <= chk.entry.meta;
+      held_recent_q <= chk_recent;
+    end
+  end
+
+  // ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
       recent_tail_q  <= '0;
       recent_head_q  <= '0;
     end else begin
-      if (chk_push_i && chk_change_o) begin
+      if (held_leaves) begin
         recent_valid_q[tail_idx] <= 1'b1;
         recent_tail_q            <= recent_tail_q + 1'b1;
       end
@@ -294,8 +355,8 @@ module cu_tage
   end
 
   always_ff @(posedge clk_i) begin
-    if (chk_push_i && chk_change_o) begin
-      recent_q[tail_idx] <= chk_recent;
+    if (held_leaves) begin
+      recent_q[tail_idx] <= held_recent_q;
     end
   end
 
@@ -471,7 +532,9 @@ module cu_tage
   `CU_ASSERT_KNOWN(P1ValidKnown, p1_valid_i)
   `CU_ASSERT_KNOWN(P2FireKnown, p2_fire_i)
   `CU_ASSERT_KNOWN(FlushKnown, flush_i)
+  `CU_ASSERT_KNOWN(ChkLoadKnown, chk_load_i)
   `CU_ASSERT_KNOWN(ChkPushKnown, chk_push_i)
+  `CU_ASSERT_KNOWN(ChkChangeKnown, chk_change_o)
   `CU_ASSERT(FireNeedsBlock, p1_fire_i |-> p1_valid_i)
   `CU_ASSERT(P2FireNeedsBlock, p2_fire_i |-> p2_valid_q)
   `CU_ASSERT(NoReadDuringWrite, !(p1_fire_i && wr_valid_i))
@@ -484,9 +547,9 @@ module cu_tage
   `CU_COVER(CoverAge, age)
   `CU_COVER(CoverUseAlt, p2_fire_i && (p2_alt_used != '0))
   `CU_COVER(CoverP2Stall, p2_valid_q && !p2_fire_i && !flush_i)
-  `CU_COVER(CoverForwardBim, chk_push_i && (chk.entry.meta.bim_ctr != chk_i.entry.meta.bim_ctr))
+  `CU_COVER(CoverForwardBim, chk_load_i && (chk.entry.meta.bim_ctr != chk_i.entry.meta.bim_ctr))
   `CU_COVER(CoverForwardProvider,
-            chk_push_i && (chk.entry.meta.tage.provider_ctr != chk_i.entry.meta.tage.provider_ctr))
+            chk_load_i && (chk.entry.meta.tage.provider_ctr != chk_i.entry.meta.tage.provider_ctr))
 
   `CU_ASSERT_ONEHOT0(OneBimPick, bim_pick)
   `CU_ASSERT_ONEHOT0(OneEntryPick, entry_pick)
@@ -550,9 +613,19 @@ module cu_tage
              wr_valid_i && wr_table_valid && wr_table_written |-> !wr_older_found || wr_older_same)
 `endif
 
-  `CU_COVER(CoverDropStale, chk_push_i && chk_change_o && chk_stale)
+  `CU_COVER(CoverDropStale, chk_load_i && chk_stale)
   `CU_COVER(CoverDropWrite,
             wr_valid_i && wr_dropped && (wr_train.provider_ram_we || wr_train.provider_useful_we))
-  `CU_COVER(CoverMergeAlloc, chk_push_i && chk_merge && ((entry_pick & entry_alloc) != '0))
+  `CU_COVER(CoverMergeAlloc, chk_load_i && chk_merge && ((entry_pick & entry_alloc) != '0))
+
+  // held answer
+  `CU_ASSERT(PushNeedsHeld, chk_push_i |-> held_valid_q)
+  `CU_ASSERT(HeldKeepsProvider,
+             held_valid_q |-> (held_meta_q.tage.provider == held_recent_q.provider))
+  `CU_ASSERT(HeldEntersRing, held_leaves |=> (recent_q[$past(tail_idx)] == $past(held_recent_q)))
+  `CU_ASSERT(HeldAnswerStable, held_valid_q && !chk_load_i |=> $stable(held_change_q) && $stable
+                               (held_meta_q))
+  `CU_COVER(CoverMergeLeaving, chk_load_i && (entry_pick[HeldCandidate] || bim_pick[HeldCandidate]))
+  `CU_COVER(CoverUseAltOnlyChange, held_valid_q && chk_change_o && !held_change_q)
 
 endmodule

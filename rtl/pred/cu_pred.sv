@@ -47,6 +47,7 @@ module cu_pred
     input tage_meta_t                              tage_p3_meta_i,
 
     output train_t     tage_chk_o,
+    output logic       tage_chk_load_o,
     input  logic       tage_chk_change_i,
     input  pred_meta_t tage_chk_meta_i,
     output logic       tage_chk_push_o,
@@ -644,6 +645,7 @@ module cu_pred
       .train_i             (train_i),
       .train_ready_o       (train_ready_o),
       .tage_chk_o          (tage_chk_o),
+      .tage_chk_load_o     (tage_chk_load_o),
       .tage_chk_change_i   (tage_chk_change_i),
       .tage_chk_meta_i     (tage_chk_meta_i),
       .tage_chk_push_o     (tage_chk_push_o),

@@ -1,7 +1,8 @@
 `include "cu_assert.svh"
 
-// Training: each committed block is registered, turned into a new BTB entry and
-// checked against the direction predictor; records that change either array
+// Training: each committed block is registered twice, checked against the
+// direction predictor as it moves from the first stage to the second, and
+// turned into a new BTB entry in the second. Records that change any array
 // wait in an eight-entry buffer until a write slot is granted. We keep the BTB
 // data each block read at prediction in a table beside the FTQ, and written
 // records stay in the buffer after their write, so a block trained shortly
@@ -28,6 +29,7 @@ module cu_pred_update
 
     // direction predictor check, and the metadata the record is trained from
     output train_t     tage_chk_o,
+    output logic       tage_chk_load_o,
     input  logic       tage_chk_change_i,
     input  pred_meta_t tage_chk_meta_i,
     output logic       tage_chk_push_o,
@@ -72,8 +74,14 @@ module cu_pred_update
   end
 
   // ---------------------------------------------------------------------------
-  // Training stage
+  // Training stages
   // ---------------------------------------------------------------------------
+  // T0 only registers the block, so that the direction predictor can check it
+  // from a register and hand its answer to T1 from another. T1 does the rest.
+  logic      t0_valid_q;
+  train_t    t0_q;
+  btb_data_t t0_snap_q;
+  logic      t0_leave;
   logic      t1_valid_q;
   train_t    t1_q;
   btb_data_t t1_snap_q;
@@ -82,21 +90,35 @@ module cu_pred_update
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      t0_valid_q <= 1'b0;
       t1_valid_q <= 1'b0;
-    end else if (train_ready_o) begin
-      t1_valid_q <= train_valid_i;
+    end else begin
+      if (train_ready_o) begin
+        t0_valid_q <= train_valid_i;
+      end
+      if (!t1_valid_q || t1_leave) begin
+        t1_valid_q <= t0_valid_q;
+      end
     end
   end
 
+  // The snapshot is taken with the record, because the FTQ entry can be reused
+  // while the record waits in T0.
   always_ff @(posedge clk_i) begin
     if (train_valid_i && train_ready_o) begin
-      t1_q      <= train_i;
-      t1_snap_q <= snap_q[train_i.ptr.idx];
+      t0_q      <= train_i;
+      t0_snap_q <= snap_q[train_i.ptr.idx];
+    end
+    if (tage_chk_load_o) begin
+      t1_q      <= t0_q;
+      t1_snap_q <= t0_snap_q;
     end
   end
 
-  assign train_ready_o = !t1_valid_q || t1_leave;
-  assign tage_chk_o    = t1_q;
+  assign t0_leave        = !t1_valid_q || t1_leave;
+  assign train_ready_o   = !t0_valid_q || t0_leave;
+  assign tage_chk_o      = t0_q;
+  assign tage_chk_load_o = t0_valid_q && t0_leave;
 
   // Training needs neither the translation nor the return-stack checkpoint.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -452,12 +474,34 @@ module cu_pred_update
     end
   end
 
+  // The direction half of the head record crosses into cu_tage, where it
+  // fans out to every table, so we keep a registered copy of it instead of
+  // selecting it from the buffer in the write cycle.
+  logic      [UpdIdxWidth-1:0] next_head;
+  tage_upd_t                   tage_head_d;
+  tage_upd_t                   tage_head_q;
+
+  assign next_head = pop ? head_q + 1'b1 : head_q;
+
+  always_comb begin
+    tage_head_d = tage_head_q;
+    if (t1_push && (tail_q == next_head)) begin
+      tage_head_d = push_tage;
+    end else if (pop) begin
+      tage_head_d = tage_buf_q[head_q+1'b1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tage_head_q <= tage_head_d;
+  end
+
   btb_upd_t  head_btb;
   tage_upd_t head_tage;
   ind_upd_t  head_ind;
 
   assign head_btb             = btb_buf_q[head_q];
-  assign head_tage            = tage_buf_q[head_q];
+  assign head_tage            = tage_head_q;
   assign head_ind             = ind_buf_q[head_q];
 
   assign btb_wr_valid_o       = grant_o && head_btb.we;
@@ -503,9 +547,14 @@ module cu_pred_update
   `CU_ASSERT(UpdTageSameProvider,
              t1_valid_q |-> (tage_chk_meta_i.tage.provider == entry.meta.tage.provider))
   `CU_ASSERT(UpdNoStealFresh, grant_o && p1_fresh_i |-> p1_idle_i)
+  `CU_ASSERT(UpdTageHeadCopy, !buf_empty |-> (tage_head_q == tage_buf_q[head_q]))
+  `CU_ASSERT(UpdLoadWhenFree, tage_chk_load_o |-> !t1_valid_q || tage_chk_push_o)
+  `CU_ASSERT(UpdPushOnlyFromT1, tage_chk_push_o |-> t1_valid_q)
   `CU_COVER(UpdSteal, grant_o && !p1_idle_i)
   `CU_COVER(UpdStarved, grant_o && starved && !p1_idle_i)
   `CU_COVER(UpdFull, buf_full && t1_valid_q)
+  `CU_COVER(UpdHeadFromPush, t1_push && (tail_q == next_head) && pop)
+  `CU_COVER(UpdBothStagesWait, t0_valid_q && t1_valid_q && !t1_leave)
   `CU_COVER(UpdFullWaitsUnchanged,
             buf_full && t1_valid_q && !(btb_change || tage_chk_change_i || ind_write))
   `CU_COVER(UpdForward, t1_push && fwd_hit)

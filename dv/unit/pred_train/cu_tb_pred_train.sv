@@ -30,6 +30,7 @@ module cu_tb_pred_train;
   train_t train_i;
   logic train_ready_o;
   train_t tage_chk_o;
+  logic tage_chk_load_o;
   logic tage_chk_change_i;
   pred_meta_t tage_chk_meta_i;
   logic tage_chk_push_o;
@@ -77,9 +78,13 @@ module cu_tb_pred_train;
 
   assign vld_i = arr_valid[vld_set_o];
 
-  // the direction predictor's answer, decided when the block is made
+  // the direction predictor's answer, decided when the block is made and
+  // registered when the block moves into the second training stage
   bit chk_change_of[FtqDepth];
-  assign tage_chk_change_i = chk_change_of[tage_chk_o.ptr.idx];
+  bit held_change;
+  pred_meta_t held_meta;
+  assign tage_chk_change_i = held_change;
+  assign tage_chk_meta_i = held_meta;
 
   // The direction predictor hands back the metadata a record is trained from.
   // We alter the base counters by entry so that a record stored with its own
@@ -89,7 +94,12 @@ module cu_tb_pred_train;
     m.bim_ctr = m.bim_ctr ^ ($bits(m.bim_ctr))'(r.ptr.idx);
     return m;
   endfunction
-  assign tage_chk_meta_i = stored_meta(tage_chk_o);
+  always @(posedge clk_i) begin
+    if (tage_chk_load_o) begin
+      held_change <= chk_change_of[tage_chk_o.ptr.idx];
+      held_meta   <= stored_meta(tage_chk_o);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Code behind the pool of block starts

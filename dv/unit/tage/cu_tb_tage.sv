@@ -35,6 +35,7 @@ module cu_tb_tage;
   logic [NumSlots-1:0][CtrWidth-1:0] p3_ctr_o;
   tage_meta_t p3_meta_o;
   train_t chk_i;
+  logic chk_load_i;
   logic chk_push_i;
   logic chk_change_o;
   pred_meta_t chk_meta_o;
@@ -227,6 +228,12 @@ module cu_tb_tage;
   recent_t recent[$];
   // records taken and not yet written, oldest first
   checked_t waiting[$];
+  // The DUT loads the record a step hands over and answers for it in the next
+  // step, which also takes it into the ring when asked, as the training
+  // stages do.
+  bit held_valid = 0;
+  bit held_push = 0;
+  train_t held_rec = '0;
   int unsigned pushes = 0, forwards = 0, in_flight_cases = 0;
   int unsigned stale_checks = 0, stale_pushes = 0, stale_writes = 0, alloc_merges = 0, stale_cases = 0;
   tagged_t entries[TageTables][TageTableEntries];
@@ -742,6 +749,7 @@ module cu_tb_tage;
     restart_ckpt_i = '0;
     restart_upd_i = '0;
     chk_i = '0;
+    chk_load_i = 1'b0;
     chk_push_i = 1'b0;
     wr_valid_i = 1'b0;
     wr_i = '0;
@@ -783,16 +791,18 @@ module cu_tb_tage;
 
   // Drive at the falling edge, check 1 ns later, update the model at the rising
   // edge. A write takes the oldest waiting record, as the update buffer does,
-  // and in reset the bench drives whatever the case gives.
+  // and in reset the bench drives whatever the case gives. The step loads
+  // s.chk and answers for, and pushes, the record of the step before.
   task automatic step(stim_t s);
-    checked_t chk = check_record(s.chk);
+    checked_t chk = check_record(held_rec);
     train_t fwd = chk.rec;
-    bit changes = check_changes(chk);
+    bit changes = held_valid && check_changes(chk);
+    bit push = held_valid && held_push;
     if (s.wr && rst_ni) begin
       if (waiting.size() == 0) $fatal(1, "bench: a write with no record waiting (cycle %0d)", cycle);
       s.wr_rec = waiting[0].rec;
     end
-    if (s.push && changes && rst_ni && waiting.size() >= RecentEntries)
+    if (push && changes && rst_ni && waiting.size() >= RecentEntries)
       $fatal(1, "bench: a record taken while eight wait (cycle %0d)", cycle);
     p1_valid_i = s.p1_valid;
     p1_pc_i = s.p1_pc;
@@ -808,7 +818,8 @@ module cu_tb_tage;
     restart_ckpt_i = s.restart ? states[s.restart_base].ckpt : '0;
     restart_upd_i = s.restart_upd;
     chk_i = s.chk;
-    chk_push_i = s.push;
+    chk_load_i = 1'b1;
+    chk_push_i = push;
     wr_valid_i = s.wr;
     wr_i = s.wr_rec;
     #1;
@@ -831,30 +842,32 @@ module cu_tb_tage;
           cycle
       );
 
-    if (chk_meta_o !== fwd.entry.meta)
+    if (held_valid && chk_meta_o !== fwd.entry.meta)
       $fatal(1, "chk_meta_o base %h provider ctr %h useful %0d, want %h %h %0d (start %h, cycle %0d)",
              chk_meta_o.bim_ctr, chk_meta_o.tage.provider_ctr, chk_meta_o.tage.provider_useful,
              fwd.entry.meta.bim_ctr, fwd.entry.meta.tage.provider_ctr,
-             fwd.entry.meta.tage.provider_useful, s.chk.entry.start, cycle);
-    if (fwd.entry.meta !== s.chk.entry.meta) forwards++;
+             fwd.entry.meta.tage.provider_useful, held_rec.entry.start, cycle);
+    if (held_valid && fwd.entry.meta !== held_rec.entry.meta) forwards++;
     if (chk_change_o !== changes)
       $fatal(
           1,
           "chk_change_o %b for entry start %h slots %p taken %b/%0d ctr %h tage %p resolve %p use_alt %0d (cycle %0d)",
           chk_change_o,
-          s.chk.entry.start,
-          s.chk.entry.slots,
-          s.chk.entry.taken,
-          s.chk.entry.taken_slot,
-          s.chk.entry.meta.bim_ctr,
-          s.chk.entry.meta.tage,
-          s.chk.entry.resolve,
+          held_rec.entry.start,
+          held_rec.entry.slots,
+          held_rec.entry.taken,
+          held_rec.entry.taken_slot,
+          held_rec.entry.meta.bim_ctr,
+          held_rec.entry.meta.tage,
+          held_rec.entry.resolve,
           use_alt,
           cycle
       );
-    if (changes) change_seen++;
-    else change_clear++;
-    if (chk.stale) stale_checks++;
+    if (held_valid) begin
+      if (changes) change_seen++;
+      else change_clear++;
+      if (chk.stale) stale_checks++;
+    end
 
     if (p3_valid) check_p3();
 
@@ -887,7 +900,10 @@ module cu_tb_tage;
         void'(waiting.pop_front());
         writes++;
       end
-      if (s.push && changes) note_push(chk);
+      if (push && changes) note_push(chk);
+      held_valid = 1;
+      held_push = s.push;
+      held_rec = s.chk;
 
       if (s.restart) begin
         hist_apply(s.restart_base, s.restart_upd);
@@ -913,6 +929,8 @@ module cu_tb_tage;
     predicted.delete();
     recent.delete();
     waiting.delete();
+    held_valid = 0;
+    held_push = 0;
   endfunction
 
   task automatic do_reset(int unsigned cycles = 3);
@@ -943,12 +961,12 @@ module cu_tb_tage;
     return r;
   endfunction
 
-  // write every waiting record
+  // take the held record and write every waiting record
   task automatic drain();
     stim_t s;
-    while (waiting.size() > 0) begin
+    while (waiting.size() > 0 || (held_valid && held_push)) begin
       s = quiet();
-      s.wr = 1;
+      s.wr = waiting.size() > 0;
       step(s);
     end
   endtask
@@ -1176,9 +1194,10 @@ module cu_tb_tage;
         s = quiet();
         s.chk = r;
         s.push = 1;
-        // a 3-bit counter steps at most seven times
-        if (check_changes(check_record(r)) && i >= 7) late_changes++;
         step(s);
+        // the copies before this one are in the ring now, and a 3-bit counter
+        // steps at most seven times
+        if (check_changes(check_record(r)) && i >= 7) late_changes++;
       end
       if (late_changes != 0)
         $fatal(1, "bench: %0d copies of one block still changed after the seventh", late_changes);
@@ -1295,6 +1314,10 @@ module cu_tb_tage;
     s.p1_fire = 1;
     s.chk = alloc_record(starts[2], 5);
     s.push = 1;
+    step(s);
+    s = quiet();
+    s.p1_valid = 1;
+    s.p1_pc = starts[1];
     step(s);
     s = quiet();
     s.p1_valid = 1;
@@ -1430,6 +1453,10 @@ module cu_tb_tage;
       s.chk = rec_b;
       s.push = 1;
       step(s);
+      s = quiet();
+      s.chk = rec_a;
+      s.push = 1;
+      step(s);
       checked = check_record(rec_a);
       plan_a = model_plan(checked.rec.entry, checked.stale);
       if (checked.stale != (kind == 0 || kind == 3) || (kind == 4 && !checked.alloc_merge) ||
@@ -1438,10 +1465,6 @@ module cu_tb_tage;
                t, checked.stale, checked.alloc_merge, plan_a.alloc_table);
       if (kind == 4 && checked.rec.entry.meta.tage.provider_ctr != plan_b.alloc_ctr)
         $fatal(1, "bench: A not trained from B's allocation");
-      s = quiet();
-      s.chk = rec_a;
-      s.push = 1;
-      step(s);
       drain();
 
       if (kind != 4)
@@ -1478,7 +1501,8 @@ module cu_tb_tage;
         end
       end
       // the update buffer holds eight records
-      s.push = ($urandom() % 3) != 0 && waiting.size() < RecentEntries;
+      s.push = ($urandom() % 3) != 0 &&
+          waiting.size() + ((held_valid && held_push) ? 1 : 0) < RecentEntries;
       s.flush = ($urandom() % 30) == 0;
       s.wr = !s.flush && waiting.size() > 0 && ($urandom() % (focus != 0 ? 3 : 5)) == 0;
       s.p2_fire = p2_valid && !s.flush && ($urandom() % 10) < 7;

@@ -61,7 +61,10 @@ pointer is a 6-bit index and a wrap bit. With all 48 entries live the tail and
 the train pointer share an index and differ in the wrap bit, which
 ``ftq_younger`` reads as "not younger". For that reason the queue measures
 every pointer by its age from the train pointer (0 to 95) and compares ages.
-``enq_ready_o`` is low while 48 entries are live.
+``enq_ready_o`` is low while 48 entries are live. It comes from a flop
+(``full_q``), which is loaded from the next tail and train pointers, because
+the predictor reads the ready late in its cycle to move P1 and the ITLB
+request.
 
 Steer stage
 -----------
@@ -193,6 +196,15 @@ when ``enq_valid_i`` is high and the block in P1 otherwise. The rule is the
 same in a squash cycle. The named block may then be one that the squash
 drops, which costs nothing because the rows are read again later.
 
+The lookup is built for the order in which its inputs arrive. The P2
+enqueue valid comes from the predictor, and ``uc_tags_ready_i`` comes back
+from the cache after that valid has reached it as the offer. So the queue
+forms two names from its registers and P1, one for "move on" and one for
+"wait", where ``enq_valid_i`` only chooses between P2's start and P1's start,
+and ``uc_tags_ready_i`` (with the force bits) picks between the two names in
+the last mux. A P2 block that a full queue refuses is named whatever the
+tags say, since nothing is offered then.
+
 For example, while block A waits in the steer stage with its tags ready
 because the slow path is busy, the lookup already reads the rows of the block
 B behind it. B then has its tags in the cycle after A is taken. A block whose
@@ -292,6 +304,18 @@ taken ``BrCall`` or ``BrIndCall`` pushes ``start + 2 * offset`` plus 2 or 4
 (``rvc``), and a ``BrRet`` pops. Without one, the predicted taken slot
 decides in the same way. ``ras_commit_valid_o`` is raised only for a push or
 a pop.
+
+The operation comes from a flop (``train_op_q``) rather than from the entry
+select, so ``ras_commit_valid_o`` is the training handshake and one compare.
+In every cycle the flop is loaded with the operation of the entry that the
+train pointer names next. Both candidates (the entry at the pointer and the
+one after it) are read, an enqueue, final record or resolve record written
+to them in that cycle is merged in, and ``train_ready_i`` picks between them
+at the end. The merge is needed because the entry after the pointer may be
+the tail, and because a squash may keep exactly the youngest committed block,
+whose redirect then writes its resolve record. The return address is data and still comes from the entry
+select and the add in the commit cycle. The assertion ``TrainOpIsEntry``
+checks the flop against the entry whenever the training walk is valid.
 
 Recovery
 --------

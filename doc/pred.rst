@@ -85,9 +85,12 @@ The override is raised when the final block differs from the guess in length,
 slots, taken flag, taken slot or successor. Only the directions and the return
 stack's top arrive at P3, so P2 already compares the guess with the block that
 each outcome would give (slot 0 taken, slot 1 taken, none taken) and registers
-the three results. P3 picks one of them with the directions and adds a compare
-of the return stack's top with the guessed successor when the taken slot is a
-return. The block's start never changes.
+the three results. P3 picks one of them with the directions. When the taken
+slot is a return, the guessed successor must also equal the return stack's
+top, and that compare is registered too (see "Return target compare" below).
+The override and the enqueue valid therefore follow the directions through a
+few gates and never wait for an address compare. The block's start never
+changes.
 Its final record carries ``override`` and is written into the entry it
 already holds, the blocks in P1 and P2 are dropped (the P2 block is not
 enqueued in that cycle), the history is repaired to the block's checkpoint
@@ -195,6 +198,9 @@ Register            Bits   Meaning
 ``commit_base_q``   5      base of the committed stack
 ``commit_depth_q``  6      committed depth, 0 to 32
 ``full_q``          1      32 entries are live
+``differs_new_q``,  2      the top differs from the guessed successor of the
+``differs_held_q``         block that entered P3 at the last edge, or of the
+                           block that stayed there
 ``commit_*_q``      51     registered commit record (valid, operation, return
                            address)
 ``restart_*_q``     113    registered restart record and its valid bit
@@ -216,8 +222,9 @@ address at depth 0 is zero.
 Commit applies the committed call or return to the committed stack. A committed
 call also advances ``free_q`` by one, since the oldest live entry is always the
 one that call allocated. The commit record is registered on arrival and applied
-in the next cycle, because the FTQ forms it late in its cycle from the training
-handshake, the entry read and a 48-bit add. A call whose record arrives in
+in the next cycle, because the FTQ forms the return address late in its
+cycle from the entry read and a 48-bit add. The valid and the operation
+leave the FTQ from a flop through the training handshake. A call whose record arrives in
 cycle ``C`` therefore still counts as live in ``C + 1``, and its entry is free
 from ``C + 2``. ``full_o`` is high when 32 entries are live, and the predictor
 then holds a pushing block in P3. It comes straight from a flop (``full_q``),
@@ -243,6 +250,38 @@ So a restart in the cycle of a commit record or in the cycle after it, and a
 pop below the uncommitted pushes in either cycle, see the same stack as if
 the commit had been applied at once. The assertions ``CommitWaitsInStore``
 and ``RestartBaseSettled`` check the first and third points.
+
+Return target compare
+~~~~~~~~~~~~~~~~~~~~~
+
+P3 needs to know whether a return's guessed successor equals the top of the
+stack. Comparing 48 bits of ``top_addr_o`` in P3 would put the compare in
+front of the override and of the P2 enqueue valid, and from there into the
+FTQ's steer stage and the micro-op cache's tag read. The stack therefore
+compares its next top (``top_addr_d``) with two addresses in every cycle and
+registers both answers:
+
+=======================  ==========================  =============================
+Input                    Driven by the predictor     Answer, after the edge
+=======================  ==========================  =============================
+``cmp_new_addr_i``       ``p2_guess_q.target``       ``top_differs_new_o``
+``cmp_held_addr_i``      ``p3_guess_q.target``       ``top_differs_held_o``
+=======================  ==========================  =============================
+
+After the edge P3 holds either the block that P2 handed over or the block it
+already had, so one of the two answers is the compare of the block P3 now
+holds. The predictor keeps ``p3_new_q``, set when P2 fired at the last edge,
+and picks with it. Because the stack's top changes only at an edge and the
+answers are taken from the value loaded at that edge, this is exact in every
+cycle, including a P3 stall and the cycle after a restart was applied. The
+assertions ``DiffersNewExact``, ``DiffersHeldExact`` and ``RetDiffersExact``
+check it.
+
+For example, block A in P3 calls with return address ``0x2008`` while block B,
+a return guessed to go to ``0x2008``, waits in P2. In that cycle ``top_addr_d``
+is ``0x2008`` and ``cmp_new_addr_i`` is ``0x2008``, so ``top_differs_new_o`` is
+low in the next cycle. B moves to P3 at the same edge, ``p3_new_q`` is set, and
+B is not overridden.
 
 Checkpoint and restart
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -114,6 +114,10 @@ module cu_ifu
   ras_ckpt_t                                            ras_ckpt;
   logic                                                 ras_full;
   logic                                                 ras_hold;
+  logic            [      VaddrWidth-1:0]               ras_cmp_new_addr;
+  logic            [      VaddrWidth-1:0]               ras_cmp_held_addr;
+  logic                                                 ras_differs_new;
+  logic                                                 ras_differs_held;
   logic                                                 ras_commit_valid;
   ras_op_e                                              ras_commit_op;
   logic            [      VaddrWidth-1:0]               ras_commit_addr;
@@ -286,6 +290,10 @@ module cu_ifu
       .ras_ckpt_i         (ras_ckpt),
       .ras_full_i         (ras_full),
       .ras_hold_i         (ras_hold),
+      .ras_cmp_new_addr_o (ras_cmp_new_addr),
+      .ras_cmp_held_addr_o(ras_cmp_held_addr),
+      .ras_differs_new_i  (ras_differs_new),
+      .ras_differs_held_i (ras_differs_held),
       .ftq_enq_valid_o    (ftq_enq_valid),
       .ftq_enq_o          (ftq_enq),
       .ftq_enq_ready_i    (ftq_enq_ready),
@@ -339,6 +347,10 @@ module cu_ifu
       .ckpt_o             (ras_ckpt),
       .full_o             (ras_full),
       .hold_o             (ras_hold),
+      .cmp_new_addr_i     (ras_cmp_new_addr),
+      .cmp_held_addr_i    (ras_cmp_held_addr),
+      .top_differs_new_o  (ras_differs_new),
+      .top_differs_held_o (ras_differs_held),
       .restart_valid_i    (restart_valid),
       .restart_ckpt_i     (restart.ras),
       .restart_op_i       (restart.ras_op),

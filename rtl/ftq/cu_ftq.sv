@@ -112,6 +112,7 @@ module cu_ftq
   logic       [AgeWidth-1:0] commit_age;
   logic       [AgeWidth-1:0] steer_age;
   logic                      full;
+  logic                      full_q;
   logic                      enq_fire;
   logic                      final_fire;
   logic                      steer_fire;
@@ -170,7 +171,8 @@ module cu_ftq
   assign occupancy = ptr_age(tail_ptr_q, train_ptr_q);
   assign commit_age = ptr_age(commit_ptr_q, train_ptr_q);
   assign steer_age = ptr_age(steer_ptr_q, train_ptr_q);
-  assign full = (occupancy == AgeWidth'(FtqDepth));
+  // P2 reads the ready late in its cycle to move P1, so full leaves a flop
+  assign full = full_q;
 
   assign enq_ready_o = !full;
   assign enq_ptr_o = tail_ptr_q;
@@ -421,38 +423,37 @@ module cu_ftq
   // steer_fire, as that would close a loop through the cache's hit outputs
   // into its own tag address.
   logic                  lookup_next;
+  logic                  tags_move;
+  logic                  after_is_tail;
   logic                  next_valid;
   logic [VaddrWidth-1:0] next_start;
   logic                  wait_valid;
   logic [VaddrWidth-1:0] wait_start;
 
-  assign lookup_next = steer_valid && (uc_tags_ready_i || force_slow);
+  assign tags_move = uc_tags_ready_i || force_slow;
+  assign lookup_next = steer_valid && tags_move;
+  assign after_is_tail = (after_ptr == tail_ptr_q);
 
-  // block after the offered one
+  // The tag ready comes back from the cache behind the P2 valid, so it picks
+  // last and the P2 valid only chooses between P2's and P1's start. Without a
+  // head, a P2 block that the full queue refuses is named whatever the tags
+  // say, as nothing is offered then.
   always_comb begin
-    next_valid = 1'b1;
-    next_start = after_body.start;
     if (!head_valid_q) begin
-      next_valid = p1_valid_i;
-      next_start = p1_start_i;
-    end else if (after_ptr == tail_ptr_q) begin
-      next_valid = enq_valid_i || p1_valid_i;
-      next_start = enq_valid_i ? enq_i.start : p1_start_i;
-    end
-  end
-
-  // block offered next if nothing fires
-  always_comb begin
-    wait_valid = 1'b1;
-    wait_start = sp_block_o.start;
-    if (!steer_valid) begin
+      next_valid = p1_valid_i || (enq_valid_i && full);
+      next_start = (enq_valid_i && full) ? enq_i.start : p1_start_i;
       wait_valid = enq_valid_i || p1_valid_i;
       wait_start = enq_valid_i ? enq_i.start : p1_start_i;
+    end else begin
+      next_valid = !after_is_tail || enq_valid_i || p1_valid_i;
+      next_start = !after_is_tail ? after_body.start : enq_valid_i ? enq_i.start : p1_start_i;
+      wait_valid = 1'b1;
+      wait_start = head_q.start;
     end
   end
 
-  assign uc_lookup_valid_o = lookup_next ? next_valid : wait_valid;
-  assign uc_lookup_start_o = lookup_next ? next_start : wait_start;
+  assign uc_lookup_valid_o = tags_move ? next_valid : wait_valid;
+  assign uc_lookup_start_o = tags_move ? next_start : wait_start;
 
   // Redirect read port
   always_comb begin
@@ -486,43 +487,109 @@ module cu_ftq
   assign train_o.entry = entry_of(entries_q[train_ptr_q.idx], meta_q[train_ptr_q.idx]);
   assign train_fire = train_valid_o && train_ready_i;
 
+  // Return-stack operation of a committed block. A resolve record decides,
+  // and a resolved return has left the block whatever its taken bit says.
+  // The fields a record or an enqueue writes in this cycle are merged first.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ras_op_e exit_op(body_t body, logic enq_here, logic final_here,
+                                      logic resolve_here, ftq_enq_t enq, ftq_final_t fin,
+                                      resolve_t res);
+    br_slot_t slot;
+    br_type_e exit_type;
+    logic     exit_taken;
+
+    if (enq_here) begin
+      body.slots      = enq.slots;
+      body.taken      = enq.taken;
+      body.taken_slot = enq.taken_slot;
+      body.resolve    = '0;
+    end
+    if (final_here) begin
+      body.slots      = fin.slots;
+      body.taken      = fin.taken;
+      body.taken_slot = fin.taken_slot;
+    end
+    if (resolve_here) begin
+      body.resolve = res;
+    end
+
+    slot = body.slots[body.taken_slot];
+    if (body.resolve.valid) begin
+      exit_type  = body.resolve.br_type;
+      exit_taken = body.resolve.taken || (body.resolve.br_type == BrRet);
+    end else begin
+      exit_type  = slot.valid ? slot.br_type : BrNone;
+      exit_taken = body.taken;
+    end
+
+    exit_op = RasNop;
+    if (exit_taken) begin
+      unique case (exit_type)
+        BrCall, BrIndCall: exit_op = RasPush;
+        BrRet:             exit_op = RasPop;
+        default:           exit_op = RasNop;
+      endcase
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The operation of the entry at the train pointer is kept in a flop, so the
+  // commit valid toward the return stack does not pass the entry select. Both
+  // entries the pointer can name next are read, and the handshake picks.
+  ras_op_e  train_op_q;
+  ras_op_e  stay_op;
+  ras_op_e  move_op;
+  ftq_ptr_t train_after;
+
+  assign train_after = ftq_inc(train_ptr_q);
+  assign stay_op = exit_op(
+      entries_q[train_ptr_q.idx],
+      enq_we[train_ptr_q.idx],
+      final_we[train_ptr_q.idx],
+      resolve_we[train_ptr_q.idx],
+      enq_i,
+      final_i,
+      resolve_i
+  );
+  assign move_op = exit_op(
+      entries_q[train_after.idx],
+      enq_we[train_after.idx],
+      final_we[train_after.idx],
+      resolve_we[train_after.idx],
+      enq_i,
+      final_i,
+      resolve_i
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_op_q <= RasNop;
+    end else begin
+      train_op_q <= train_fire ? move_op : stay_op;
+    end
+  end
+
   // Committed exit for the return stack
   always_comb begin
-    br_slot_t                         slot;
-    br_type_e                         exit_type;
-    logic                             exit_taken;
-    logic     [ BlockOffsetWidth-1:0] exit_offset;
-    logic                             exit_rvc;
-    logic     [ReturnOffsetWidth-1:0] return_offset;
+    logic [ BlockOffsetWidth-1:0] exit_offset;
+    logic                         exit_rvc;
+    logic [ReturnOffsetWidth-1:0] return_offset;
 
-    slot = train_o.entry.slots[train_o.entry.taken_slot];
     if (train_o.entry.resolve.valid) begin
-      exit_type   = train_o.entry.resolve.br_type;
       exit_offset = train_o.entry.resolve.offset;
       exit_rvc    = train_o.entry.resolve.rvc;
-      // a resolved return has left the block whatever its taken bit says
-      exit_taken  = train_o.entry.resolve.taken || (train_o.entry.resolve.br_type == BrRet);
     end else begin
-      exit_type   = slot.valid ? slot.br_type : BrNone;
-      exit_offset = slot.offset;
-      exit_rvc    = slot.rvc;
-      exit_taken  = train_o.entry.taken;
+      exit_offset = train_o.entry.slots[train_o.entry.taken_slot].offset;
+      exit_rvc    = train_o.entry.slots[train_o.entry.taken_slot].rvc;
     end
 
     return_offset = ReturnOffsetWidth'({exit_offset, 1'b0})
         + (exit_rvc ? ReturnOffsetWidth'(ParcelBytes) : ReturnOffsetWidth'(InsnBytes));
     ras_commit_addr_o = train_o.entry.start + VaddrWidth'(return_offset);
-
-    ras_commit_op_o = RasNop;
-    if (exit_taken) begin
-      unique case (exit_type)
-        BrCall, BrIndCall: ras_commit_op_o = RasPush;
-        BrRet:             ras_commit_op_o = RasPop;
-        default:           ras_commit_op_o = RasNop;
-      endcase
-    end
-    ras_commit_valid_o = train_fire && (ras_commit_op_o != RasNop);
   end
+
+  assign ras_commit_op_o = train_op_q;
+  assign ras_commit_valid_o = train_fire && (train_op_q != RasNop);
 
   // Pointer updates
   always_comb begin
@@ -550,12 +617,14 @@ module cu_ftq
       steer_ptr_q  <= '0;
       tail_ptr_q   <= '0;
       final_seen_q <= '0;
+      full_q       <= 1'b0;
     end else begin
       train_ptr_q  <= train_ptr_d;
       commit_ptr_q <= commit_ptr_d;
       steer_ptr_q  <= steer_ptr_d;
       tail_ptr_q   <= tail_ptr_d;
       final_seen_q <= final_seen_d;
+      full_q       <= (ptr_age(tail_ptr_d, train_ptr_d) == AgeWidth'(FtqDepth));
     end
   end
 
@@ -563,8 +632,13 @@ module cu_ftq
   logic unused_squash;
   assign unused_squash = squash_i.all;
 
+  // the train entry after the pointer is read by index only
+  logic unused_train_wrap;
+  assign unused_train_wrap = train_after.wrap;
+
   // Assertions
   `CU_ASSERT(OccupancyBound, occupancy <= AgeWidth'(FtqDepth))
+  `CU_ASSERT(FullMatchesOccupancy, full_q == (occupancy == AgeWidth'(FtqDepth)))
   `CU_ASSERT(NoEnqWhenFull, enq_fire |-> !full)
   `CU_ASSERT(PtrOrder, (commit_age <= steer_age) && (steer_age <= occupancy))
   `CU_ASSERT(FinalNotThisCycle, final_valid_i |-> (final_i.ptr != tail_ptr_q))
@@ -589,6 +663,9 @@ module cu_ftq
       (sp_valid_o && !sp_ready_i && !squash_i.valid && !dual) |=> (squash_i.valid || (sp_valid_o && $stable
       (sp_block_o.ptr) && $stable(sp_block_o.start))))
   `CU_ASSERT_STABLE_HS(TrainStable, train_valid_o, train_ready_i, train_o)
+  `CU_ASSERT(TrainOpIsEntry, train_valid_o |-> (train_op_q == exit_op(entries_q[train_ptr_q.idx],
+                                                                      1'b0, 1'b0, 1'b0, enq_i,
+                                                                      final_i, resolve_i)))
   `CU_ASSERT_KNOWN(SpValidKnown, sp_valid_o)
   `CU_ASSERT_KNOWN(SpMayValidKnown, sp_may_valid_o)
   `CU_ASSERT_KNOWN(EnqReadyKnown, enq_ready_o)
@@ -636,7 +713,7 @@ module cu_ftq
   `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
   `CU_COVER(CoverLateFinal, steer_fire && head_final_now)
   `CU_COVER(CoverHeadFinalWaits, head_final_now && !steer_fire)
-  `CU_COVER(CoverHeadFromEnq, steer_fire && head_valid_q && (after_ptr == tail_ptr_q) && enq_fire)
+  `CU_COVER(CoverHeadFromEnq, steer_fire && head_valid_q && after_is_tail && enq_fire)
   `CU_COVER(CoverSquashWrap, squash_i.valid && (squash_i.keep_ptr.wrap != tail_ptr_q.wrap))
   `CU_COVER(CoverRasCommitPush, ras_commit_valid_o && (ras_commit_op_o == RasPush))
   `CU_COVER(CoverRasCommitPop, ras_commit_valid_o && (ras_commit_op_o == RasPop))

@@ -22,6 +22,12 @@ module cu_ras
     output logic                       full_o,
     output logic                       hold_o,
 
+    // guessed return targets of the block entering P3 and of the one staying
+    input  logic [VaddrWidth-1:0] cmp_new_addr_i,
+    input  logic [VaddrWidth-1:0] cmp_held_addr_i,
+    output logic                  top_differs_new_o,
+    output logic                  top_differs_held_o,
+
     input logic                       restart_valid_i,
     input ras_ckpt_t                  restart_ckpt_i,
     input ras_op_e                    restart_op_i,
@@ -267,9 +273,18 @@ module cu_ras
   assign commit_pos = commit_base_d + PosWidth'(commit_depth_d);
   assign oldest_idx = free_q[SpecIdxWidth-1:0];
 
+  // P3 compares a return's guessed target with the top. We compare both
+  // candidate guesses with the next top here and register the results, so
+  // the predictor's override and enqueue valid never wait for an address
+  // compare.
+  logic differs_new_q;
+  logic differs_held_q;
+
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      differs_new_q  <= 1'b0;
+      differs_held_q <= 1'b0;
       alloc_q        <= '0;
       free_q         <= '0;
       base_q         <= '0;
@@ -279,6 +294,8 @@ module cu_ras
       commit_depth_q <= '0;
       full_q         <= 1'b0;
     end else begin
+      differs_new_q  <= (top_addr_d != cmp_new_addr_i);
+      differs_held_q <= (top_addr_d != cmp_held_addr_i);
       alloc_q        <= alloc_d;
       free_q         <= free_d;
       base_q         <= base_d;
@@ -303,13 +320,15 @@ module cu_ras
   end
 
   // Outputs
-  assign top_addr_o      = top_addr_q;
-  assign ckpt_o.top_ptr  = alloc_q - 1'b1;
-  assign ckpt_o.depth    = depth_q;
-  assign ckpt_o.top_addr = top_addr_q;
+  assign top_addr_o         = top_addr_q;
+  assign ckpt_o.top_ptr     = alloc_q - 1'b1;
+  assign ckpt_o.depth       = depth_q;
+  assign ckpt_o.top_addr    = top_addr_q;
   // The predictor's P2 enqueue waits on the full flag, so it leaves a flop.
-  assign full_o          = full_q;
-  assign hold_o          = restart_valid_q;
+  assign full_o             = full_q;
+  assign hold_o             = restart_valid_q;
+  assign top_differs_new_o  = differs_new_q;
+  assign top_differs_held_o = differs_held_q;
 
   // Assertions
   `CU_ASSERT_KNOWN(P3ValidKnown, p3_valid_i)
@@ -346,6 +365,8 @@ module cu_ras
              (restart_push_addr_q)) && (alloc_q == $past(restart_alloc + 1'b1))))
   `CU_ASSERT(WaitHoldsState, (restart_valid_q && !restart_room) |=> $stable({alloc_q, depth_q,
                                                                              top_addr_q}))
+  `CU_ASSERT(DiffersNewExact, 1'b1 |=> (differs_new_q == (top_addr_q != $past(cmp_new_addr_i))))
+  `CU_ASSERT(DiffersHeldExact, 1'b1 |=> (differs_held_q == (top_addr_q != $past(cmp_held_addr_i))))
   `CU_COVER(CoverPushAtDepthMax, push && (src_depth == DepthMax))
   `CU_COVER(CoverPopFromCommitted, (src_op == RasPop) && (src_depth > 1) && !pop_found)
   `CU_COVER(CoverRestartWaits, restart_valid_q && !restart_room)

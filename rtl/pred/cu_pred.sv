@@ -60,6 +60,10 @@ module cu_pred
     input  ras_ckpt_t                  ras_ckpt_i,
     input  logic                       ras_full_i,
     input  logic                       ras_hold_i,
+    output logic      [VaddrWidth-1:0] ras_cmp_new_addr_o,
+    output logic      [VaddrWidth-1:0] ras_cmp_held_addr_o,
+    input  logic                       ras_differs_new_i,
+    input  logic                       ras_differs_held_i,
 
     output logic       ftq_enq_valid_o,
     output ftq_enq_t   ftq_enq_o,
@@ -544,10 +548,23 @@ module cu_pred
         block_hist(final_pred.slots, final_pred.taken, final_pred.taken_slot, p3_branch_pc_q);
   end
 
-  // override from the outcome compares of P2
+  // Override from the outcome compares of P2. The return stack compares its
+  // next top with both guesses that P3 may hold after the edge, and p3_new_q
+  // picks the answer for the block that P3 did take.
+  logic p3_new_q;
   logic ret_target_differs;
 
-  assign ret_target_differs = (ras_top_addr_i != p3_guess_q.target);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_new_q <= 1'b0;
+    end else begin
+      p3_new_q <= p2_fire;
+    end
+  end
+
+  assign ras_cmp_new_addr_o  = p2_guess_q.target;
+  assign ras_cmp_held_addr_o = p3_guess_q.target;
+  assign ret_target_differs  = p3_new_q ? ras_differs_new_i : ras_differs_held_i;
 
   always_comb begin
     differs = p3_differs_q[NumSlots];
@@ -693,6 +710,8 @@ module cu_pred
   `CU_ASSERT(BlockCoversStall, p3_valid_q && p3_stall |-> p3_block)
   `CU_ASSERT(PushNeedsCallSlot, p3_valid_q && (final_ras_op == RasPush) |-> p3_may_push_q)
   `CU_ASSERT(EnqNotDuringFlush, ftq_enq_valid_o |-> !flush)
+  `CU_ASSERT(RetDiffersExact,
+             p3_valid_q |-> (ret_target_differs == (ras_top_addr_i != p3_guess_q.target)))
   `CU_ASSERT(DiffersMatchesFinal, p3_valid_q |-> differs == (final_pred != p3_guess_q))
   `CU_COVER(OverrideSeen, p3_override)
   `CU_COVER(UbtbChain, p1_fire && ubtb_hit && p1_guess.taken)

@@ -19,6 +19,10 @@ module cu_tb_ras;
   ras_ckpt_t ckpt_o;
   logic full_o;
   logic hold_o;
+  addr_t cmp_new_addr_i;
+  addr_t cmp_held_addr_i;
+  logic top_differs_new_o;
+  logic top_differs_held_o;
   logic restart_valid_i;
   ras_ckpt_t restart_ckpt_i;
   ras_op_e restart_op_i;
@@ -28,6 +32,11 @@ module cu_tb_ras;
   addr_t commit_push_addr_i;
 
   cu_ras dut (.*);
+
+  // The compare ports see a push's own address and the current top, so both
+  // matches and misses occur. The stack's assertions check the answers.
+  assign cmp_new_addr_i  = p3_push_addr_i;
+  assign cmp_held_addr_i = top_addr_o;
 
   // Model blocks and stack
   class cu_ras_block;

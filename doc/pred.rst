@@ -88,9 +88,11 @@ each outcome would give (slot 0 taken, slot 1 taken, none taken) and registers
 the three results. P3 picks one of them with the directions. When the taken
 slot is a return, the guessed successor must also equal the return stack's
 top, and that compare is registered too (see "Return target compare" below).
-The override and the enqueue valid therefore follow the directions through a
-few gates and never wait for an address compare. The block's start never
-changes.
+P3 forms the override and the return-stack operation from its flops for each
+of the four pairs of directions, and the directions from TAGE pick one of
+them in the last mux. The override, the enqueue valid and the P1 fire
+therefore follow the directions through a few gates and never wait for an
+address compare. The block's start never changes.
 Its final record carries ``override`` and is written into the entry it
 already holds, the blocks in P1 and P2 are dropped (the P2 block is not
 enqueued in that cycle), the history is repaired to the block's checkpoint

@@ -507,16 +507,25 @@ module cu_pred
   ras_op_e                          final_ras_op;
   hist_upd_t                        final_hist;
 
-  always_comb begin
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NumSlots-1:0] slots_taken(logic [NumSlots-1:0] dir, btb_data_t btb,
+                                                      logic [NumSlots-1:0] target_ok);
+    logic [NumSlots-1:0] taken;
     for (int s = 0; s < NumSlots; s++) begin
-      unique case (p3_btb_q.slots[s].br_type)
-        BrCond:  slot_taken[s] = tage_p3_taken_i[s] && (p3_btb_q.slots[s].carry != CarryNone);
-        BrRet:   slot_taken[s] = 1'b1;
-        BrNone:  slot_taken[s] = 1'b0;
-        default: slot_taken[s] = p3_target_ok_q[s];
+      unique case (btb.slots[s].br_type)
+        BrCond:  taken[s] = dir[s] && (btb.slots[s].carry != CarryNone);
+        BrRet:   taken[s] = 1'b1;
+        BrNone:  taken[s] = 1'b0;
+        default: taken[s] = target_ok[s];
       endcase
-      slot_taken[s] = slot_taken[s] && p3_btb_q.slots[s].valid;
+      taken[s] = taken[s] && btb.slots[s].valid;
     end
+    return taken;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    slot_taken            = slots_taken(tage_p3_taken_i, p3_btb_q, p3_target_ok_q);
 
     final_slot            = !slot_taken[0];
     taken_type            = p3_btb_q.slots[final_slot].br_type;
@@ -533,15 +542,6 @@ module cu_pred
     end else begin
       final_pred.len    = p3_btb_q.fall_len;
       final_pred.target = p3_fall_pc_q;
-    end
-
-    final_ras_op = RasNop;
-    if (final_pred.taken) begin
-      unique case (taken_type)
-        BrCall, BrIndCall: final_ras_op = RasPush;
-        BrRet:             final_ras_op = RasPop;
-        default:           final_ras_op = RasNop;
-      endcase
     end
 
     final_hist =
@@ -566,14 +566,42 @@ module cu_pred
   assign ras_cmp_held_addr_o = p3_guess_q.target;
   assign ret_target_differs  = p3_new_q ? ras_differs_new_i : ras_differs_held_i;
 
+  // The directions come late from TAGE. The override and the return-stack
+  // operation are formed from P3's flops for every pair of directions, and
+  // the directions only pick one at the end.
+  localparam int unsigned NumDirs = 2 ** NumSlots;
+
+  logic    [NumDirs-1:0] differs_by_dir;
+  ras_op_e               ras_op_by_dir  [NumDirs];
+
   always_comb begin
-    differs = p3_differs_q[NumSlots];
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (slot_taken[s]) begin
-        differs = p3_differs_q[s] || (p3_ret_slot_q[s] && ret_target_differs);
+    for (int d = 0; d < NumDirs; d++) begin
+      logic [NumSlots-1:0] taken;
+      logic                exit_slot;
+
+      taken = slots_taken(NumSlots'(d), p3_btb_q, p3_target_ok_q);
+      exit_slot = !taken[0];
+
+      differs_by_dir[d] = p3_differs_q[NumSlots];
+      for (int s = NumSlots - 1; s >= 0; s--) begin
+        if (taken[s]) begin
+          differs_by_dir[d] = p3_differs_q[s] || (p3_ret_slot_q[s] && ret_target_differs);
+        end
+      end
+
+      ras_op_by_dir[d] = RasNop;
+      if (|taken) begin
+        unique case (p3_btb_q.slots[exit_slot].br_type)
+          BrCall, BrIndCall: ras_op_by_dir[d] = RasPush;
+          BrRet:             ras_op_by_dir[d] = RasPop;
+          default:           ras_op_by_dir[d] = RasNop;
+        endcase
       end
     end
   end
+
+  assign differs = differs_by_dir[tage_p3_taken_i];
+  assign final_ras_op = ras_op_by_dir[tage_p3_taken_i];
 
   // P3 waits while the return stack applies a restart, and a push also waits
   // for a free entry
@@ -712,6 +740,9 @@ module cu_pred
   `CU_ASSERT(EnqNotDuringFlush, ftq_enq_valid_o |-> !flush)
   `CU_ASSERT(RetDiffersExact,
              p3_valid_q |-> (ret_target_differs == (ras_top_addr_i != p3_guess_q.target)))
+  `CU_ASSERT(
+      RasOpMatchesFinal,
+      p3_valid_q |-> (final_ras_op == (!final_pred.taken ? RasNop : (taken_type inside {BrCall, BrIndCall}) ? RasPush : (taken_type == BrRet) ? RasPop : RasNop)))
   `CU_ASSERT(DiffersMatchesFinal, p3_valid_q |-> differs == (final_pred != p3_guess_q))
   `CU_COVER(OverrideSeen, p3_override)
   `CU_COVER(UbtbChain, p1_fire && ubtb_hit && p1_guess.taken)

@@ -398,7 +398,9 @@ enqueued while full, that resolve and redirect read pointers name live
 entries, that no final record names the block being enqueued, that a squash
 keeps every committed entry, that commits move forward and only past steered
 blocks, and that the steer and training outputs hold while they wait. It also
-checks that a block waiting without its tags is the block the lookup names.
+checks that a block waiting without its tags is the block the lookup names,
+and that ``full_q`` and ``train_op_q`` agree with the pointers and the entry
+they stand for.
 
 The head must equal the entry at the steer pointer whenever one is queued,
 and its valid bit may change only with its load enable. A block that a path

@@ -90,9 +90,8 @@ slot is a return, the guessed successor must also equal the return stack's
 top, and that compare is registered too (see "Return target compare" below).
 P3 forms the override and the return-stack operation from its flops for each
 of the four pairs of directions, and the directions from TAGE pick one of
-them in the last mux. The override, the enqueue valid and the P1 fire
-therefore follow the directions through a few gates and never wait for an
-address compare. The block's start never changes.
+them in the last mux. The override and the enqueue valid therefore never
+wait for an address compare. The block's start never changes.
 Its final record carries ``override`` and is written into the entry it
 already holds, the blocks in P1 and P2 are dropped (the P2 block is not
 enqueued in that cycle), the history is repaired to the block's checkpoint
@@ -225,10 +224,10 @@ Commit applies the committed call or return to the committed stack. A committed
 call also advances ``free_q`` by one, since the oldest live entry is always the
 one that call allocated. The commit record is registered on arrival and applied
 in the next cycle, because the FTQ forms the return address late in its
-cycle from the entry read and a 48-bit add. The valid and the operation
-leave the FTQ from a flop through the training handshake. A call whose record arrives in
-cycle ``C`` therefore still counts as live in ``C + 1``, and its entry is free
-from ``C + 2``. ``full_o`` is high when 32 entries are live, and the predictor
+cycle from the entry read and a 48-bit add (the valid and the operation leave
+the FTQ from a flop through the training handshake). A call whose record
+arrives in cycle ``C`` therefore still counts as live in ``C + 1``, and its
+entry is free from ``C + 2``. ``full_o`` is high when 32 entries are live, and the predictor
 then holds a pushing block in P3. It comes straight from a flop (``full_q``),
 which is loaded from the next values of ``alloc_q`` and ``free_q``, because
 the predictor's P2 enqueue waits on it.

@@ -332,6 +332,13 @@ have a filled bit. Delivery takes up to eight filled entries from the head in
 order and stops at the first unfilled one. After a fault micro-op nothing is
 delivered until the next squash with ``all`` set.
 
+A fast block writes all its micro-ops at allocation, except the
+``pred_taken`` and ``block_end`` flags, which come out of the fast path's
+prediction check too late in the cycle. The queue registers the 17 flag pairs
+with the block's placeholders and writes them into its flag array one cycle
+later. In that cycle delivery reads the flags of those entries from the
+register, so the block can still leave in the cycle after its allocation.
+
 At allocation the queue compares the block's first instruction address with
 the exit of the previously allocated block, when that block fell through.
 A mismatch refuses the allocation and raises the continuity redirect.

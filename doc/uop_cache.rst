@@ -215,11 +215,25 @@ exactly as for a block steered to it alone.
 F1 handshake
 ------------
 
-F1's ready (``fast_ready_o``) comes from F1's and F2's valid bits, F1's
-provisional bit with the final record of the cycle, the micro-op queue's
-ready and a fill write steal. F1 is ready when it is empty, or when its block
-has a final range and F2 is empty or allocating. A provisional block whose
-record bounces it also empties F1, so the ready leaves out the coverage.
+F1's ready (``fast_ready_o``) comes from the read stages' own registers
+(F1's valid and provisional bits and the valid bit of a skid entry), the
+final record of the cycle and a fill write steal. It never reads the
+micro-op queue's ready. F1 is ready when it is empty, or when its block has a
+final range and the skid entry is empty. A provisional block whose record
+bounces it also empties F1, so the ready leaves out the coverage.
+
+The skid entry sits between F1 and F2 and holds what F1 hands to F2 (the
+block, the entry parcel, the 17 lanes and the rebuilt parcels). A block
+leaving F1 goes straight into F2 when F2 empties in that cycle (it was empty,
+allocates or is squashed), and into the skid entry otherwise. F2 takes the
+skid entry before anything from F1, and F1 does not move while the skid entry
+is full. For example, when the queue refuses F2's block in cycle ``c``, the
+F1 block moves into the skid entry and F1 takes the next offered block. In
+``c + 1`` F1 is not ready. When F2 allocates in ``c + 1``, the skid block
+moves into F2, and from ``c + 2`` F1 moves every cycle again. In steady
+streaming the skid entry stays empty and F1 moves straight into F2, so the
+rate stays at one block a cycle and no cycle is added to a redirect or a
+path switch.
 
 F1's data registers (the block, the entry parcel, the slot valid bits, ways,
 counts and bases, the cover and the starts) load from the offered block in
@@ -475,7 +489,9 @@ other and the lookup, that a line write granted with a fast dispatch goes to
 a bank the dispatch does not read, that a write goes into a free way, that
 fill requests hold while they wait, and that fence.i and the enable bit leave
 every valid bit clear. The read stages check that only final blocks move to
-F2, that F1 empties whenever it is ready, that no final record names the
+F2, that F1 empties whenever it is ready, that the skid entry holds a final
+block between F2's and F1's in FTQ order and keeps it while F2 waits, that F1
+never moves while the skid entry is full, that no final record names the
 block in its dispatch cycle, that every lane below the count is filled, and
 that an early redirect names the F2 block. The FTQ checks that a block handed
 to both paths is taken by both in the same cycle, and the micro-op queue that
@@ -490,7 +506,8 @@ rather than handed over by the steer stage, and a wrong guess costs a
 continuity redirect. A provisional fast-path block waits for the slow path to
 have room, and a block steered while F1 is full waits for F1.
 
-F1's ready still reads the micro-op queue's ready of the same cycle. Taking
-it from F1's and F2's registers alone would need a second F2 entry, or would
-halve the rate while F2 waits on every block. The translation of a block
-offered at P2 also reaches the compare from outside the unit.
+F1's data registers load on the offer, but the slot bases are computed in
+the steer cycle from the hit lines' starts and cracks, so the compare still
+reaches them. Moving that count into F1 needs the slot's first parcel and the
+crack mask at the read stages' inputs. The translation of a block offered at
+P2 also reaches the compare from outside the unit.

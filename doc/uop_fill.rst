@@ -47,7 +47,7 @@ for its record by FTQ pointer among the four oldest records. The record gives
 the lane's physical window (the block's first window when the micro-op's
 address bit 5 equals the block start's, else the second) and the owner way.
 A lane is usable when it has a record, the record is still cacheable, the
-micro-op has no fault and is not squashed, and the ring has room. The lanes
+micro-op has no fault, and the ring has room. The lanes
 are then scanned in order. A usable lane continues the open window when:
 
 * it is the second half of a cracked AMO whose first half was the previous
@@ -170,20 +170,32 @@ assertion (``MicroOpsAfterRecordCheck``) holds the unit to it.
 Fence.i and ``enable_i`` at 0 drop every record, the open window, the queue
 and the writer's windows. A write already requested is withdrawn in the next
 cycle, and one granted in the same cycle is cleared by the cache with
-everything else.
+everything else. The lanes of the flush cycle are still scanned, but the
+flush clears the open window, the queue and the records after the scan, so
+nothing they built survives, and the decoder writes of that cycle are not
+registered.
 
-Any other squash drops the records and registered lanes of blocks younger
-than ``keep_ptr``. A back-end redirect (``squash_i.all``) also drops the
-records of older blocks, because the decoders are emptied and those records
-will never see another micro-op. Windows already collected stay, and so does
-the open window, since every instruction in them is a correct decode of bytes
-that are still in the instruction cache (a kill drops them otherwise). This is
-what lets a loop whose back edge mispredicts on every pass become resident: a
-window is collected a few cycles before the redirect of its pass, and the
-write takes longer than that. For example, the 17-micro-op block of 15
-compressed instructions and an AMO is decoded about three cycles before the
-back-end redirect of its loop, and its three lines are written while the next
-pass runs.
+Any other squash drops the records of blocks younger than ``keep_ptr``, and
+the decoder writes of those blocks in the squash cycle are not registered. A
+back-end redirect (``squash_i.all``) also drops the records of older blocks,
+because the decoders are emptied and those records will never see another
+micro-op. Windows already collected stay, and so does the open window, since
+every instruction in them is a correct decode of bytes that are still in the
+instruction cache (a kill drops them otherwise). This is what lets a loop
+whose back edge mispredicts on every pass become resident: a window is
+collected a few cycles before the redirect of its pass, and the write takes
+longer than that. For example, the 17-micro-op block of 15 compressed
+instructions and an AMO is decoded about three cycles before the back-end
+redirect of its loop, and its three lines are written while the next pass
+runs.
+
+The lanes registered before the squash are scanned as usual, even when they
+belong to squashed blocks. The squash comes late in the cycle from
+recovery's arbitration and the scan behind the lanes takes the whole cycle,
+so we apply it to the decoder writes as they are registered instead. The
+lanes of the squash cycle were decoded before the squash took effect and
+their records are still there, so they too are correct decodes of cached
+bytes.
 
 A tag read that has been requested is never withdrawn. When its window was
 dropped meanwhile, the response is ignored.
@@ -197,6 +209,7 @@ Cycle       Work
 ``t``       decoder writes arrive (the block's record came at least a cycle
             earlier, and its late kill check is done in this cycle)
 ``t + 1``   registered lanes: record match, scan, ring write, window close
+            (writes squashed in ``t`` are not registered)
 ``t + 2``   window at the head of the queue moves into the request register
 ``t + 3``   tag read requested
 ``g``       tag read granted

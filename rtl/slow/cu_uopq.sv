@@ -143,6 +143,41 @@ module cu_uopq
   end
 
   // ---------------------------------------------------------------------------
+  // Late flags of a fast block
+  // ---------------------------------------------------------------------------
+  // A fast block's predicted-taken and block-end flags come out of the cache's
+  // prediction check at the end of the cycle, so they are registered here with
+  // the block's placeholders and written into the flag array one cycle after
+  // the allocation. In that cycle delivery takes them from the register, so a
+  // fast block still leaves in the cycle after its allocation.
+  typedef struct packed {
+    logic pred_taken;
+    logic block_end;
+  } uop_flags_t;
+
+  uop_flags_t [   UopqDepth-1:0]                       flags_q;
+  uop_flags_t [MaxBlockUops-1:0]                       late_flags_q;
+  logic       [   UopqDepth-1:0]                       late_mask_q;
+  logic       [UopqIdxWidth-1:0]                       late_tail_q;
+  logic       [   UopqDepth-1:0][BlockUopCntWidth-1:0] late_lane;
+
+  function automatic uop_flags_t pick_flags(uop_flags_t [MaxBlockUops-1:0] flags,
+                                            logic [BlockUopCntWidth-1:0] lane);
+    uop_flags_t picked;
+    picked = '0;
+    for (int l = 0; l < MaxBlockUops; l++) begin
+      if (lane == BlockUopCntWidth'(l)) picked = flags[l];
+    end
+    return picked;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < UopqDepth; i++) begin
+      late_lane[i] = BlockUopCntWidth'(UopqIdxWidth'(i) - late_tail_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Delivery
   // ---------------------------------------------------------------------------
   logic [DeliverWidth-1:0][UopqIdxWidth-1:0] lane_idx;
@@ -155,8 +190,13 @@ module cu_uopq
     deliver_count = '0;
     deliver_fault = 1'b0;
     for (int n = 0; n < DeliverWidth; n++) begin
+      uop_flags_t flags;
       lane_idx[n] = head_q.idx + UopqIdxWidth'(n);
+      flags = late_mask_q[lane_idx[n]] ? pick_flags(late_flags_q, late_lane[lane_idx[n]]) :
+          flags_q[lane_idx[n]];
       deliver_uop_o[n] = mem_q[lane_idx[n]];
+      deliver_uop_o[n].pred_taken = flags.pred_taken;
+      deliver_uop_o[n].block_end = flags.block_end;
       deliver_valid_o[n] = open && (PtrWidth'(n) < used) && filled_q[lane_idx[n]];
       open = deliver_valid_o[n] && (mem_q[lane_idx[n]].uclass != UcFault);
       if (deliver_valid_o[n]) begin
@@ -217,10 +257,12 @@ module cu_uopq
       last_ptr_q    <= '0;
       next_ptr_q    <= '0;
       table_write_q <= 1'b0;
+      late_mask_q   <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
       table_write_q <= alloc_fire;
+      late_mask_q <= fast_mask;
 
       for (int i = 0; i < UopqDepth; i++) begin
         if (fast_mask[i]) begin
@@ -281,6 +323,28 @@ module cu_uopq
         mem_q[i] <= fast_uops_i[fast_lane[i]];
       end
     end
+
+    // flags, the late ones first so that a decoder write wins
+    for (int i = 0; i < UopqDepth; i++) begin
+      if (late_mask_q[i]) begin
+        flags_q[i] <= pick_flags(late_flags_q, late_lane[i]);
+      end
+    end
+    for (int w = 0; w < DecodeWriteWidth; w++) begin
+      if (wr_valid_i[w]) begin
+        flags_q[wr_i[w].slot.idx] <= '{
+            pred_taken: wr_i[w].uop.pred_taken,
+            block_end: wr_i[w].uop.block_end
+        };
+      end
+    end
+    for (int l = 0; l < MaxBlockUops; l++) begin
+      late_flags_q[l] <= '{
+          pred_taken: fast_uops_i[l].pred_taken,
+          block_end: fast_uops_i[l].block_end
+      };
+    end
+    late_tail_q <= tail_q.idx;
     if (alloc_fire) begin
       table_idx_q <= alloc.ptr.idx;
     end
@@ -308,6 +372,11 @@ module cu_uopq
   `CU_ASSERT(AllocTakesFree, alloc_fire |-> used + PtrWidth'(BlockRoom) <= PtrWidth'(UopqDepth))
   `CU_ASSERT(DeliverContiguous, $onehot0(deliver_valid_o + 1'b1))
   `CU_ASSERT(DeliverWithinQueue, PtrWidth'(deliver_count) <= used)
+  // the late flags land on entries that no decoder writes in the same cycle
+  for (genvar w = 0; w < DecodeWriteWidth; w++) begin : g_late_check
+    `CU_ASSERT(LateFlagsAlone, wr_valid_i[w] |-> !late_mask_q[wr_i[w].slot.idx])
+  end
+  `CU_ASSERT_KNOWN(LateMaskKnown, late_mask_q)
   `CU_ASSERT(RestoreWithinQueue, restore |-> (ptr_bits(tail_after_q[squash_i.keep_ptr.idx]
                                  ) - ptr_bits(head_d)) <= used)
 

@@ -144,11 +144,22 @@ module cu_uc_fill_collect
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The squash is applied to the writes as they are registered, not to the
+  // lanes, because it comes late from recovery and the scan behind the lanes
+  // fills the cycle. Lanes registered before the squash are still collected.
+  logic [Lanes-1:0] wr_squashed;
+
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      wr_squashed[i] = squash_i.valid && ftq_younger(uop_wr_i[i].uop.ftq, squash_i.keep_ptr);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_valid_q <= '0;
     end else begin
-      lane_valid_q <= flush_i ? '0 : uop_wr_valid_i;
+      lane_valid_q <= flush_i ? '0 : uop_wr_valid_i & ~wr_squashed;
     end
   end
 
@@ -193,7 +204,6 @@ module cu_uc_fill_collect
   // Lanes against their records
   // ---------------------------------------------------------------------------
   logic         [Lanes-1:0]                     lane_ok;
-  logic         [Lanes-1:0]                     lane_gone;
   logic         [Lanes-1:0][  FillRecReach-1:0] lane_hit;
   window_addr_t [Lanes-1:0]                     lane_addr;
   logic         [Lanes-1:0][IcacheWayWidth-1:0] lane_owner;
@@ -212,7 +222,6 @@ module cu_uc_fill_collect
         lane_hit[i][k] = rec_valid_q[k] && rec_q[k].ptr == lane_q[i].ptr;
         if (lane_hit[i][k]) rec = rec_q[k];
       end
-      lane_gone[i] = squash_i.valid && ftq_younger(lane_q[i].ptr, squash_i.keep_ptr);
       second = lane_q[i].odd != rec.w0[0];
       lane_addr[i] = second ? rec.w1 : rec.w0;
       lane_owner[i] = second ? rec.way_hi : rec.way_lo;
@@ -221,9 +230,10 @@ module cu_uc_fill_collect
       lane_next_valid[i] = straddle && lane_addr[i][0];
       lane_next_way[i] = rec.way_hi;
       // Only the first window's last instruction can straddle, and into the
-      // next line only with the second half-line read.
+      // next line only with the second half-line read. A flush is left to the
+      // window and queue updates, which drop whatever these lanes build.
       lane_ok[i] = lane_valid_q[i] && (|lane_hit[i]) && rec.cacheable &&
-          lane_q[i].fault == FaultNone && !lane_gone[i] && !flush_i && room &&
+          lane_q[i].fault == FaultNone && room &&
           !(straddle && (second || (lane_addr[i][0] && !rec.hi_used)));
     end
   end
@@ -418,7 +428,7 @@ module cu_uc_fill_collect
       matched = '0;
       younger = 1'b0;
       for (int i = 0; i < Lanes; i++) begin
-        if (lane_valid_q[i] && !lane_gone[i]) begin
+        if (lane_valid_q[i]) begin
           matched = matched + LaneCntWidth'(lane_hit[i][k]);
           younger = younger || ftq_younger(lane_q[i].ptr, rec_q[k].ptr);
         end

@@ -135,7 +135,7 @@ module cu_uc_read
   logic bounce;
 
   logic f2_valid_q;
-  logic f2_free;
+  logic skid_valid_q;
 
   assign f1_final_now = f1_valid_q && final_valid_i && (final_i.ptr == f1_block_q.ptr);
   assign f1_block = f1_final_now ? apply_final(f1_block_q, final_i) : f1_block_q;
@@ -159,14 +159,15 @@ module cu_uc_read
   assign cancel_valid_o = f1_valid_q && f1_block_q.provisional && f1_final_now && f1_covered &&
       !f1_drop;
   assign cancel_ptr_o = f1_block_q.ptr;
-  assign f1_move = f1_valid_q && !f1_drop && !bounce && !f1_block.provisional && f2_free;
+  assign f1_move = f1_valid_q && !f1_drop && !bounce && !f1_block.provisional && !skid_valid_q;
 
-  // F1 is free next cycle when its block has a final range and F2 can take it, or
-  // when the final record bounces it. The ready leaves out the coverage and the
-  // squash, so that it comes from our own state, the final record and the queue's
-  // ready. It is low in a few cycles where F1 would empty anyway (a bounce with
-  // F2 full), which only costs the offered block a cycle.
-  assign f1_leaves = (!f1_block_q.provisional || f1_final_now) && (!f2_valid_q || alloc_ready_i);
+  // F1 is free next cycle when its block has a final range and the skid entry
+  // behind it is empty, or when the final record bounces it. F1 moves into F2
+  // when F2 empties this cycle and into the skid entry otherwise, so the ready
+  // never reads the queue's ready. It leaves out the coverage and the squash
+  // too, and it is low in a few cycles where F1 would empty anyway (a bounce
+  // with the skid entry full), which only costs the offered block a cycle.
+  assign f1_leaves = (!f1_block_q.provisional || f1_final_now) && !skid_valid_q;
   assign ready_o = !f1_valid_q || f1_leaves;
   assign hold_o = !ready_o;
 
@@ -268,33 +269,66 @@ module cu_uc_read
   end
 
   // ---------------------------------------------------------------------------
-  // F2 register
+  // Skid entry and F2 register
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    fetch_block_t                          block;
+    logic                                  entry;
+    logic [Lanes-1:0]                      lane_valid;
+    uc_uop_t [Lanes-1:0]                   lane_uop;
+    logic [Lanes-1:0][UcPosWidth-1:0]      lane_pos;
+    logic [BlockParcels:0][ParcelBits-1:0] parcels;
+  } f2_stage_t;
+
+  f2_stage_t                                     f1_out;
+  f2_stage_t                                     skid_q;
+  f2_stage_t                                     f2_in;
   fetch_block_t                                  f2_block_q;
   logic                                          f2_entry_q;
   logic         [     Lanes-1:0]                 f2_lane_valid_q;
   uc_uop_t      [     Lanes-1:0]                 f2_lane_uop_q;
   logic         [     Lanes-1:0][UcPosWidth-1:0] f2_lane_pos_q;
   logic         [BlockParcels:0][ParcelBits-1:0] f2_parcels_q;
+  logic                                          skid_drop;
   logic                                          f2_early_done_q;
   logic                                          f2_drop;
   logic                                          f2_fire;
+  logic                                          f2_empties;
+  logic                                          f2_load;
+  logic                                          skid_load;
   logic                                          early_taken;
+
+  assign f1_out.block = f1_block;
+  assign f1_out.entry = f1_entry_q;
+  assign f1_out.lane_valid = lane_valid;
+  assign f1_out.lane_uop = lane_uop;
+  assign f1_out.lane_pos = lane_pos;
+  assign f1_out.parcels = parcels;
 
   assign f2_drop = squash_i.valid && (squash_i.all || ftq_younger(
       f2_block_q.ptr, squash_i.keep_ptr
   ));
+  assign skid_drop = squash_i.valid && (squash_i.all || ftq_younger(
+      skid_q.block.ptr, squash_i.keep_ptr
+  ));
   assign f2_fire = f2_valid_q && alloc_ready_i && !f2_drop;
-  assign f2_free = !f2_valid_q || f2_fire || f2_drop;
+  assign f2_empties = !f2_valid_q || f2_fire || f2_drop;
   assign early_taken = early_valid_o && squash_i.valid && !squash_i.all &&
       (squash_i.keep_ptr == f2_block_q.ptr);
+
+  // F2 takes the skid entry first. F1 only moves while the skid entry is
+  // empty, so the two never compete.
+  assign f2_in = skid_valid_q ? skid_q : f1_out;
+  assign f2_load = f2_empties && ((skid_valid_q && !skid_drop) || f1_move);
+  assign skid_load = f1_move && !f2_empties;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q      <= 1'b0;
       f2_early_done_q <= 1'b0;
+      skid_valid_q    <= 1'b0;
     end else begin
-      if (f1_move) begin
+      if (f2_load) begin
         f2_valid_q      <= 1'b1;
         f2_early_done_q <= 1'b0;
       end else begin
@@ -305,17 +339,26 @@ module cu_uc_read
           f2_early_done_q <= 1'b1;
         end
       end
+
+      if (skid_load) begin
+        skid_valid_q <= 1'b1;
+      end else if (f2_empties || skid_drop) begin
+        skid_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (f1_move) begin
-      f2_block_q      <= f1_block;
-      f2_entry_q      <= f1_entry_q;
-      f2_lane_valid_q <= lane_valid;
-      f2_lane_uop_q   <= lane_uop;
-      f2_lane_pos_q   <= lane_pos;
-      f2_parcels_q    <= parcels;
+    if (skid_load) begin
+      skid_q <= f1_out;
+    end
+    if (f2_load) begin
+      f2_block_q      <= f2_in.block;
+      f2_entry_q      <= f2_in.entry;
+      f2_lane_valid_q <= f2_in.lane_valid;
+      f2_lane_uop_q   <= f2_in.lane_uop;
+      f2_lane_pos_q   <= f2_in.lane_pos;
+      f2_parcels_q    <= f2_in.parcels;
     end
   end
 
@@ -442,6 +485,14 @@ module cu_uc_read
   `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid)
   `CU_ASSERT(F2OlderThanF1, f1_valid_q && f2_valid_q |-> ftq_younger(f1_block_q.ptr, f2_block_q.ptr
                             ))
+  `CU_ASSERT(SkidBehindF2, skid_valid_q |-> f2_valid_q && ftq_younger(skid_q.block.ptr,
+                                                                      f2_block_q.ptr))
+  `CU_ASSERT(SkidOlderThanF1, f1_valid_q && skid_valid_q |-> ftq_younger(f1_block_q.ptr,
+                                                                         skid_q.block.ptr))
+  `CU_ASSERT(SkidFinal, skid_valid_q |-> !skid_q.block.provisional)
+  `CU_ASSERT(SkidHeld, skid_valid_q && !f2_empties && !skid_drop |=> skid_valid_q && $stable
+                       (skid_q.block.ptr))
+  `CU_ASSERT(OneLoadFromF1, !(f1_move && skid_valid_q))
   `CU_ASSERT(CancelOrBounce, !(cancel_valid_o && bounce))
   `CU_ASSERT(MoveOnlyFinal, f1_move |-> !f1_block.provisional)
   `CU_ASSERT(F2Final, f2_valid_q |-> !f2_block_q.provisional)
@@ -456,5 +507,7 @@ module cu_uc_read
   `CU_COVER(CoverFullBlock, f2_fire && (pd_count == BlockUopCntWidth'(MaxBlockUops)))
   `CU_COVER(CoverFastEarly, early_valid_o)
   `CU_COVER(CoverF2Wait, f2_valid_q && !alloc_ready_i)
+  `CU_COVER(CoverSkidUsed, skid_load)
+  `CU_COVER(CoverSkidToF2, f2_load && skid_valid_q)
 
 endmodule

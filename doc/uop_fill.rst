@@ -323,8 +323,15 @@ covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
 window and ten windows in one row.
 
 Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1.
-Other seeds, the top-level tests with the real predecode and decoders, and
-synthesis of the unit have not been run.
+Other seeds and the top-level tests with the real predecode and decoders
+have not been run on this testbench.
+
+Timed alone with the constraint file's port delays
+(``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_uc_fill``), the unit
+maps to 150,313 cells and meets the clock at +105.7 ps WC and +1,452.9 ps BC,
+with hold slack of +66.9 ps and +24.6 ps. Its worst path runs from the
+registered lanes through the scan into the closed-window queue. The squash
+and the flush no longer enter that path.
 
 Open points
 -----------

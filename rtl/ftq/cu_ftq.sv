@@ -237,8 +237,8 @@ module cu_ftq
   ftq_ptr_t     after_ptr;
   body_t        after_body;
 
-  // The checkpoints, the resolve record and the record's training fields stay
-  // in the entry, so these two functions leave them unread.
+  // The checkpoints and the resolve record stay in the entry, so the function
+  // leaves them unread.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic fetch_block_t block_of(body_t body, ftq_ptr_t ptr, logic final_seen);
     fetch_block_t block;
@@ -254,17 +254,6 @@ module cu_ftq
     return block;
   endfunction
 
-  function automatic fetch_block_t block_final(fetch_block_t block, ftq_final_t fin);
-    fetch_block_t result;
-    result             = block;
-    result.provisional = 1'b0;
-    result.len         = fin.len;
-    result.slots       = fin.slots;
-    result.taken       = fin.taken;
-    result.taken_slot  = fin.taken_slot;
-    result.target      = fin.target;
-    return result;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin

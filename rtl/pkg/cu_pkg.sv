@@ -413,6 +413,23 @@ package cu_pkg;
     trans_t                   trans;
   } fetch_block_t;
 
+  // A block with its final range, as the FTQ and the fast path apply a final
+  // record. The record's pointer, override flag, metadata and return-stack
+  // checkpoint only matter to the FTQ's entry, so they are left unread here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fetch_block_t block_final(fetch_block_t block, ftq_final_t fin);
+    fetch_block_t result;
+    result             = block;
+    result.provisional = 1'b0;
+    result.len         = fin.len;
+    result.slots       = fin.slots;
+    result.taken       = fin.taken;
+    result.taken_slot  = fin.taken_slot;
+    result.target      = fin.target;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Compare fields of the block the steer stage offers in the next cycle, which
   // the micro-op cache copies at the edge that loads the FTQ's steer head. With
   // queued low that block is the P2 enqueue, and the cache ignores the other

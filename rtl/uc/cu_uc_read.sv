@@ -56,22 +56,6 @@ module cu_uc_read
   localparam int unsigned Lanes = MaxBlockUops;
   localparam int unsigned LowWidth = LineOffsetWidth;
 
-  // The record's pointer, override flag, metadata and return-stack checkpoint only
-  // matter to the FTQ, so the function leaves them unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic fetch_block_t apply_final(fetch_block_t block, ftq_final_t fin);
-    fetch_block_t result;
-    result             = block;
-    result.provisional = 1'b0;
-    result.len         = fin.len;
-    result.slots       = fin.slots;
-    result.taken       = fin.taken;
-    result.taken_slot  = fin.taken_slot;
-    result.target      = fin.target;
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
 
   // The stored micro-op of a compressed instruction holds its expansion, not the
   // fetched parcel. For the prediction check we only need the parcel's size, its
@@ -138,7 +122,7 @@ module cu_uc_read
   logic skid_valid_q;
 
   assign f1_final_now = f1_valid_q && final_valid_i && (final_i.ptr == f1_block_q.ptr);
-  assign f1_block = f1_final_now ? apply_final(f1_block_q, final_i) : f1_block_q;
+  assign f1_block = f1_final_now ? block_final(f1_block_q, final_i) : f1_block_q;
   assign f1_covered = uc_covers(
       f1_cover_q,
       f1_starts_q,

@@ -170,15 +170,17 @@ module cu_icache
   logic [IcacheWays-1:0][NumHalves-1:0][HalfLineBits-1:0] bank_rdata;
 
   // Bank half b serves whichever requested half-line has address bit 5 equal to b.
+  // The banks are read on every request that may come, because the handshake
+  // waits on the micro-op cache's hit. Fills already yield to such a request.
   always_comb begin
     for (int b = 0; b < NumHalves; b++) begin
       bank_read[b]     = 1'b0;
       bank_read_set[b] = req_set[HalfHi];
       if (req_need[HalfHi] && (32'(req_upper[HalfHi]) == b)) begin
-        bank_read[b] = fetch_accept;
+        bank_read[b] = fetch_may_accept;
       end
       if (req_need[HalfLo] && (32'(req_upper[HalfLo]) == b)) begin
-        bank_read[b]     = fetch_accept;
+        bank_read[b]     = fetch_may_accept;
         bank_read_set[b] = req_set[HalfLo];
       end
     end
@@ -476,16 +478,26 @@ module cu_icache
     end
   end
 
+  // Only the two valid bits wait for the handshake. The rest of the demand
+  // register loads on every request that may come, because the handshake
+  // waits on the micro-op cache's hit, and the register is free whenever the
+  // cache is ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      demand_valid_q     <= 1'b0;
-      demand_first_q     <= 1'b0;
-      demand_same_line_q <= 1'b0;
-      demand_q           <= '0;
+      demand_valid_q <= 1'b0;
+      demand_first_q <= 1'b0;
     end else begin
       demand_valid_q <= fetch_accept || (demand_valid_q && !fetch_resp_valid_o && !fetch_flush_i);
       demand_first_q <= fetch_accept;
-      if (fetch_accept) begin
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_same_line_q <= 1'b0;
+      demand_q           <= '0;
+    end else begin
+      if (fetch_may_accept) begin
         demand_same_line_q <= req_line[HalfLo] == req_line[HalfHi];
         for (int h = 0; h < NumHalves; h++) begin
           demand_q[h].need    <= req_need[h];

@@ -250,6 +250,7 @@ module cu_align
   ic_req_t reissue_req;
   logic    req_fire;
   logic    blk_fire;
+  logic    blk_load;
   logic    reissue_fire;
   logic    resp_take;
 
@@ -296,6 +297,10 @@ module cu_align
   assign req_fire = ic_req_valid_o && ic_req_ready_i;
   assign reissue_fire = req_fire && reissue_any;
   assign blk_fire = blk_valid_i && blk_ready_o;
+
+  // The free entry takes the offered block whether or not it comes here, so
+  // only the valid and pending bits wait for the path choice.
+  assign blk_load = blk_may_valid_i && blk_ready_o;
   assign resp_take = ic_resp_valid_i && pending_q;
 
   assign ic_flush_o = pending_q && ent_drop[pending_idx_q] && !ic_resp_valid_i;
@@ -377,8 +382,7 @@ module cu_align
       pending_d                  = 1'b1;
       pending_idx_d              = reissue_idx;
     end
-    if (blk_fire) begin
-      ent_valid_d[tail_idx] = 1'b1;
+    if (blk_load) begin
       ent_wait_d[tail_idx] = blk_i.provisional;
       ent_req_hi_d[tail_idx] = blk_req.need_hi;
       ent_data_d[tail_idx] = !blk_need_any;
@@ -388,6 +392,9 @@ module cu_align
       ent_fault_lo_d[tail_idx] = trans_lo_fault(blk_i.trans);
       ent_fault_hi_d[tail_idx] =
           trans_hi_fault(blk_i.start[PageOffsetWidth-1:HalfOffsetWidth], blk_i.trans);
+    end
+    if (blk_fire) begin
+      ent_valid_d[tail_idx] = 1'b1;
       if (blk_need_any) begin
         pending_d     = 1'b1;
         pending_idx_d = tail_idx;
@@ -501,6 +508,8 @@ module cu_align
   `CU_ASSERT(IcOneOutstanding, req_fire |-> (!pending_q || ic_resp_valid_i))
   `CU_ASSERT(NoFlushWithRequest, !(ic_flush_o && ic_req_valid_o))
   `CU_ASSERT(DispatchIntoFree, blk_fire |-> !ent_valid_q[tail_idx])
+  `CU_ASSERT(LoadIntoFree, blk_load |-> !ent_valid_q[tail_idx])
+  `CU_ASSERT(FireLoads, blk_fire |-> blk_load)
   `CU_ASSERT(PendingEntryValid, pending_q |-> ent_valid_q[pending_idx_q])
   `CU_ASSERT(HeadValidWhenAny, |ent_valid_q |-> ent_valid_q[head_q])
   `CU_ASSERT(OneFinalMore, $onehot0(final_more))

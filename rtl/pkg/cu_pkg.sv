@@ -547,6 +547,35 @@ package cu_pkg;
     uopq_ptr_t                   slot;
   } pd_insn_t;
 
+  // prediction check of a block for one entry parcel, lanes in instruction order
+  typedef struct packed {
+    logic [BlockUopCntWidth-1:0]                    count;
+    logic [BlockLenWidth-1:0]                       exit_len;
+    logic [BlockLenWidth-1:0]                       end_len;
+    logic                                           fell_through;
+    logic                                           straddle;
+    logic                                           early;
+    logic [BlockOffsetWidth-1:0]                    point_offset;
+    br_type_e                                       point_type;
+    logic                                           point_rvc;
+    logic                                           point_taken;
+    logic [VaddrWidth-1:0]                          point_target;
+    logic [NumSlots-1:0]                            false_slot;
+    logic [MaxBlockInsns-1:0]                       lane_valid;
+    logic [MaxBlockInsns-1:0]                       lane_taken;
+    logic [MaxBlockInsns-1:0]                       lane_end;
+    logic [MaxBlockInsns-1:0][BlockOffsetWidth-1:0] lane_offset;
+    logic [MaxBlockInsns-1:0][BlockUopCntWidth-1:0] lane_uops;
+  } pd_outcome_t;
+
+  // check results that predecode carries from S1 into S2, for entry parcel 0
+  // and 1, and the fault of an instruction starting at each parcel
+  typedef struct packed {
+    pd_outcome_t [1:0]         outcome;
+    fault_e [BlockParcels-1:0] fault;
+    logic [BlockParcels-1:0]   fault_second;
+  } pd_check_t;
+
   // placeholder allocation request of one block
   typedef struct packed {
     ftq_ptr_t                    ptr;

@@ -1,17 +1,26 @@
 `include "cu_assert.svh"
 
-// Predecode and prediction check of the block held in S2. We mark instruction starts
-// from the entry parcel, decode every start in parallel for its size, control
+// Predecode and prediction check of a block. We mark instruction starts from both
+// possible entry parcels, decode every start in parallel for its size, control
 // transfer, target and fault, and cut the block at the first instruction that faults
-// or disagrees with the prediction. The instructions that survive are packed into
-// decoder lanes in order, each carrying its first placeholder.
+// or disagrees with the prediction. With CheckInS1 set the check runs on the block
+// entering S2 and is registered with it, so that S2 only picks the result of its
+// entry parcel and packs the surviving instructions into decoder lanes.
 module cu_pdcheck
   import cu_pkg::*;
 #(
+    parameter bit CheckInS1 = 1'b0,
     localparam int unsigned ParcelBits = ParcelBytes * 8
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // block loaded into S2 this cycle, used when CheckInS1 is set
+    input logic                                          s1_load_i,
+    input fetch_block_t                                  s1_blk_i,
+    input logic         [BlockParcels:0][ParcelBits-1:0] s1_parcels_i,
+    input fault_e                                        s1_fault_lo_i,
+    input fault_e                                        s1_fault_hi_i,
 
     input logic                                          valid_i,
     input fetch_block_t                                  blk_i,
@@ -69,9 +78,6 @@ module cu_pdcheck
 
   // Offsets reach at most 17 parcels past a parcel-aligned start, so the low six bits
   // carry into the upper part at most once and one shared incrementer serves every pc.
-  logic [VaddrWidth-1:LowWidth] start_up_inc;
-  assign start_up_inc = blk_i.start[VaddrWidth-1:LowWidth] + 1'b1;
-
   function automatic logic [VaddrWidth-1:0] pc_at(logic [VaddrWidth-1:0] base,
                                                   logic [VaddrWidth-1:LowWidth] up_inc,
                                                   logic [BlockLenWidth-1:0] off);
@@ -79,6 +85,48 @@ module cu_pdcheck
     low = {1'b0, base[LowWidth-1:0]} + (LowWidth + 1)'({off, 1'b0});
     return {(low[LowWidth] ? up_inc : base[VaddrWidth-1:LowWidth]), low[LowWidth-1:0]};
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Block under check
+  // ---------------------------------------------------------------------------
+  fetch_block_t                                  chk_blk;
+  logic         [BlockParcels:0][ParcelBits-1:0] chk_parcels;
+  fault_e                                        chk_fault_lo;
+  fault_e                                        chk_fault_hi;
+  pd_check_t                                     check;
+  pd_check_t                                     held;
+
+  if (CheckInS1) begin : gen_check_s1
+    pd_check_t check_q;
+
+    assign chk_blk      = s1_blk_i;
+    assign chk_parcels  = s1_parcels_i;
+    assign chk_fault_lo = s1_fault_lo_i;
+    assign chk_fault_hi = s1_fault_hi_i;
+
+    always_ff @(posedge clk_i) begin
+      if (s1_load_i) begin
+        check_q <= check;
+      end
+    end
+    assign held = check_q;
+
+    // the faults of the S2 block travel in the check record
+    logic unused_s2_faults;
+    assign unused_s2_faults = ^{fault_lo_i, fault_hi_i};
+  end else begin : gen_check_s2
+    assign chk_blk      = blk_i;
+    assign chk_parcels  = parcels_i;
+    assign chk_fault_lo = fault_lo_i;
+    assign chk_fault_hi = fault_hi_i;
+    assign held         = check;
+
+    logic unused_s1;
+    assign unused_s1 = ^{s1_load_i, s1_blk_i, s1_parcels_i, s1_fault_lo_i, s1_fault_hi_i};
+  end
+
+  logic [VaddrWidth-1:LowWidth] start_up_inc;
+  assign start_up_inc = chk_blk.start[VaddrWidth-1:LowWidth] + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Per-parcel decode
@@ -96,12 +144,12 @@ module cu_pdcheck
 
   always_comb begin
     for (int k = 0; k < PcOffsets; k++) begin
-      pc[k] = pc_at(blk_i.start, start_up_inc, BlockLenWidth'(k));
+      pc[k] = pc_at(chk_blk.start, start_up_inc, BlockLenWidth'(k));
     end
 
     for (int j = 0; j <= BlockParcels; j++) begin
-      parcel_fault[j] = (BlockLenWidth'(blk_i.start[ShiftWidth:1]) + BlockLenWidth'(j) >=
-                         BlockLenWidth'(HalfParcels)) ? fault_hi_i : fault_lo_i;
+      parcel_fault[j] = (BlockLenWidth'(chk_blk.start[ShiftWidth:1]) + BlockLenWidth'(j) >=
+                         BlockLenWidth'(HalfParcels)) ? chk_fault_hi : chk_fault_lo;
     end
 
     for (int k = 0; k < BlockParcels; k++) begin
@@ -116,8 +164,8 @@ module cu_pdcheck
       logic                  cjr;
       logic                  cjalr;
 
-      lo = parcels_i[k];
-      word = {parcels_i[k+1], lo};
+      lo = chk_parcels[k];
+      word = {chk_parcels[k+1], lo};
       is32[k] = (lo[1:0] == 2'b11);
 
       jal32 = is32[k] && (word[6:0] == OpJal);
@@ -180,21 +228,20 @@ module cu_pdcheck
   // ---------------------------------------------------------------------------
   // Instruction starts and slots
   // ---------------------------------------------------------------------------
-  logic [    BlockParcels-1:0] start_mark;
-  logic [    BlockParcels-1:0] owned;
-  logic [    BlockParcels-1:0] slot_here;
-  logic [    BlockParcels-1:0] slot_match;
-  logic [    BlockParcels-1:0] taken_here;
-  logic                        taken_valid;
-  logic [BlockOffsetWidth-1:0] taken_off;
+  logic [                 1:0][BlockParcels-1:0] chain_mark;
+  logic [                 1:0][BlockParcels-1:0] owned;
+  logic [    BlockParcels-1:0]                   in_block;
+  logic [    BlockParcels-1:0]                   slot_here;
+  logic [    BlockParcels-1:0]                   slot_match;
+  logic [    BlockParcels-1:0]                   taken_here;
+  logic                                          taken_valid;
+  logic [BlockOffsetWidth-1:0]                   taken_off;
 
-  assign taken_valid = blk_i.taken && blk_i.slots[blk_i.taken_slot].valid;
-  assign taken_off   = blk_i.slots[blk_i.taken_slot].offset;
+  assign taken_valid = chk_blk.taken && chk_blk.slots[chk_blk.taken_slot].valid;
+  assign taken_off   = chk_blk.slots[chk_blk.taken_slot].offset;
 
-  // The starts are chained from both possible entry parcels at once, so the
-  // entry compare of the previous block's end does not delay the chain.
-  logic [1:0][BlockParcels-1:0] chain_mark;
-
+  // Both entry parcels are checked, because the entry compare needs the end of
+  // the block ahead, which is only known in S2.
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       chain_mark[e][0] = (e == 0);
@@ -203,23 +250,23 @@ module cu_pdcheck
         chain_mark[e][k] = (chain_mark[e][k-1] && !is32[k-1]) || (chain_mark[e][k-2] && is32[k-2]);
       end
     end
-    start_mark = chain_mark[entry_i];
 
     for (int k = 0; k < BlockParcels; k++) begin
-      logic in_block;
-      in_block = BlockLenWidth'(k) < blk_i.len;
-      owned[k] = start_mark[k] && in_block;
-      slot_here[k] = 1'b0;
+      in_block[k] = BlockLenWidth'(k) < chk_blk.len;
+      for (int e = 0; e < 2; e++) begin
+        owned[e][k] = chain_mark[e][k] && in_block[k];
+      end
+      slot_here[k]  = 1'b0;
       slot_match[k] = 1'b0;
       for (int s = NumSlots - 1; s >= 0; s--) begin
-        if (blk_i.slots[s].valid && (blk_i.slots[s].offset == BlockOffsetWidth'(k)) &&
-            in_block) begin
+        if (chk_blk.slots[s].valid && (chk_blk.slots[s].offset == BlockOffsetWidth'(k)) &&
+            in_block[k]) begin
           slot_here[k] = 1'b1;
-          slot_match[k] = (real_type[k] != BrNone) && (blk_i.slots[s].br_type == real_type[k]) &&
-              (blk_i.slots[s].rvc == !is32[k]);
+          slot_match[k] = (real_type[k] != BrNone) && (chk_blk.slots[s].br_type == real_type[k]) &&
+              (chk_blk.slots[s].rvc == !is32[k]);
         end
       end
-      taken_here[k] = taken_valid && (taken_off == BlockOffsetWidth'(k)) && in_block;
+      taken_here[k] = taken_valid && (taken_off == BlockOffsetWidth'(k)) && in_block[k];
     end
   end
 
@@ -228,226 +275,264 @@ module cu_pdcheck
   // ---------------------------------------------------------------------------
   // A fault wins over everything else in its instruction, then a missed jump, then a
   // wrong target, then a slot that holds no branch of its type.
-  logic [BlockParcels-1:0] pt_fault;
-  logic [BlockParcels-1:0] pt_jal;
-  logic [BlockParcels-1:0] pt_target;
-  logic [BlockParcels-1:0] pt_false;
-  logic [BlockParcels-1:0] deliver;
-  logic [BlockParcels-1:0] point_sel;
-  logic                    pre_point;
-  logic                    has_point;
+  logic [BlockParcels-1:0]                   pt_fault;
+  logic [BlockParcels-1:0]                   pt_jal;
+  logic [BlockParcels-1:0]                   pt_target;
+  logic [BlockParcels-1:0]                   pt_false;
+  logic [BlockParcels-1:0]                   pt_any;
+  logic [             1:0][BlockParcels-1:0] deliver;
+  logic [             1:0][BlockParcels-1:0] point_sel;
+  logic [             1:0]                   pre_point;
+  logic [             1:0]                   has_point;
 
   always_comb begin
-    logic seen;
     for (int k = 0; k < BlockParcels; k++) begin
       logic second_slot;
       second_slot = (k + 1 < BlockParcels) ? slot_here[(k+1)%BlockParcels] : 1'b0;
       pt_fault[k] = insn_fault[k] != FaultNone;
       pt_jal[k] = !pt_fault[k] && is_jal[k] && !(taken_here[k] && slot_match[k]);
       pt_target[k] = !pt_fault[k] && !pt_jal[k] && taken_here[k] && slot_match[k] &&
-          is_direct[k] && (target[k] != blk_i.target);
+          is_direct[k] && (target[k] != chk_blk.target);
       pt_false[k]  = !pt_fault[k] && !pt_jal[k] && !pt_target[k] &&
           ((slot_here[k] && !slot_match[k]) || (is32[k] && second_slot));
+      pt_any[k] = pt_fault[k] || pt_jal[k] || pt_target[k] || pt_false[k];
     end
 
+    // An owned start is delivered when no owned start before it has a point, so
+    // each start looks at all earlier ones at once rather than down a chain.
     // A slot on parcel 0 after a straddle lies in the previous block's instruction.
-    pre_point = entry_i && slot_here[0];
-    seen = pre_point;
-    for (int k = 0; k < BlockParcels; k++) begin
-      deliver[k]   = owned[k] && !seen;
-      point_sel[k] = deliver[k] && (pt_fault[k] || pt_jal[k] || pt_target[k] || pt_false[k]);
-      seen         = seen || point_sel[k];
-    end
-    has_point = seen;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Block outcome
-  // ---------------------------------------------------------------------------
-  logic     [BlockOffsetWidth-1:0] point_off;
-  logic     [   BlockLenWidth-1:0] point_end;
-  logic                            point_fault;
-  logic                            point_taken;
-  logic                            point_rvc;
-  br_type_e                        point_type;
-  logic     [      VaddrWidth-1:0] point_target;
-  logic                            straddle_last;
-  logic     [   BlockLenWidth-1:0] exit_off;
-  logic     [   BlockLenWidth-1:0] eff_len;
-  logic     [        NumSlots-1:0] slot_false;
-
-  always_comb begin
-    point_off    = '0;
-    point_end    = BlockLenWidth'(1);
-    point_fault  = 1'b0;
-    point_taken  = 1'b0;
-    point_rvc    = 1'b0;
-    point_type   = BrNone;
-    point_target = '0;
-    for (int k = 0; k < BlockParcels; k++) begin
-      if (point_sel[k]) begin
-        point_off = BlockOffsetWidth'(k);
-        point_end = BlockLenWidth'(k) + (is32[k] ? BlockLenWidth'(2) : BlockLenWidth'(1));
-        point_fault = pt_fault[k];
-        point_taken = pt_jal[k] || pt_target[k];
-        point_rvc = !is32[k];
-        point_type = point_taken ? real_type[k] : BrNone;
-        point_target = target[k];
+    for (int e = 0; e < 2; e++) begin
+      logic [BlockParcels-1:0] found;
+      pre_point[e] = (e == 1) && slot_here[0];
+      found = owned[e] & pt_any;
+      for (int k = 0; k < BlockParcels; k++) begin
+        logic [BlockParcels-1:0] below;
+        below = (BlockParcels'(1) << k) - 1'b1;
+        deliver[e][k] = owned[e][k] && !pre_point[e] && !(|(found & below));
+        point_sel[e][k] = deliver[e][k] && pt_any[k];
       end
-    end
-    if (!point_taken) begin
-      point_target = pc_at(blk_i.start, start_up_inc, point_end);
-    end
-
-    straddle_last = 1'b0;
-    for (int k = 0; k < BlockParcels; k++) begin
-      if (owned[k] && is32[k] && (BlockLenWidth'(k + 1) == blk_i.len)) begin
-        straddle_last = 1'b1;
-      end
-    end
-
-    if (has_point) begin
-      exit_off = point_end;
-      eff_len  = (point_end > BlockLenWidth'(BlockParcels)) ? BlockLenWidth'(BlockParcels) :
-          point_end;
-      fell_through_o = !point_fault && !point_taken;
-    end else begin
-      exit_off = blk_i.len + BlockLenWidth'(straddle_last);
-      eff_len = blk_i.len;
-      fell_through_o = !blk_i.taken;
-    end
-
-    for (int s = 0; s < NumSlots; s++) begin
-      logic [BlockOffsetWidth-1:0] off;
-      off = blk_i.slots[s].offset;
-      slot_false[s] = blk_i.slots[s].valid && (BlockLenWidth'(off) < blk_i.len) &&
-          (!start_mark[off] || !slot_match[off]) &&
-          (!has_point || (BlockLenWidth'(off) < point_end));
+      has_point[e] = pre_point[e] || (|found);
     end
   end
-
-  assign first_pc_o         = pc[entry_i];
-  assign exit_pc_o          = pc[exit_off];
-  assign end_pc_o           = pc[eff_len];
-  assign straddle_o         = fell_through_o && (exit_off > eff_len);
-
-  assign early_valid_o      = valid_i && has_point && !point_fault;
-  assign early_o.ptr        = blk_i.ptr;
-  assign early_o.offset     = point_off;
-  assign early_o.len        = eff_len;
-  assign early_o.br_type    = point_type;
-  assign early_o.rvc        = point_rvc;
-  assign early_o.taken      = point_taken;
-  assign early_o.target     = point_target;
-  assign early_o.false_slot = slot_false;
 
   // ---------------------------------------------------------------------------
   // Micro-op count and decoder lanes
   // ---------------------------------------------------------------------------
   // Lanes and placeholders are counted over the owned starts, not the
   // delivered ones. The delivered starts are a prefix of the owned starts, so
-  // both counts agree wherever an instruction is delivered, and the lane data
-  // does not wait for the prediction check. We count along both start chains
-  // and let the entry compare pick one at the end, as for the starts.
-  logic     [             1:0][    BlockParcels-1:0][   MaxBlockInsns-1:0] chain_pick;
-  logic     [             1:0][    BlockParcels-1:0][BlockUopCntWidth-1:0] chain_uops;
-  logic     [BlockParcels-1:0][BlockUopCntWidth-1:0]                       uop_before;
-  logic     [BlockParcels-1:0]                                             last_insn;
-  logic     [BlockParcels-1:0][   MaxBlockInsns-1:0]                       lane_pick;
-  pd_insn_t [BlockParcels-1:0]                                             rec;
+  // both counts agree wherever an instruction is delivered, and the lanes do
+  // not wait for the cut. The block's count is the count before the cut point
+  // plus the point itself, so it does not add up behind the cut either.
+  logic [             1:0][    BlockParcels-1:0][   MaxBlockInsns-1:0] chain_pick;
+  logic [             1:0][    BlockParcels-1:0][BlockUopCntWidth-1:0] chain_uops;
+  logic [             1:0][BlockUopCntWidth-1:0]                       owned_uops;
+  logic [             1:0][    BlockParcels-1:0]                       last_insn;
+  logic [BlockParcels-1:0][BlockUopCntWidth-1:0]                       weight;
 
   always_comb begin
+    for (int k = 0; k < BlockParcels; k++) begin
+      weight[k] = (crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1);
+    end
+
     for (int e = 0; e < 2; e++) begin
       logic [   MaxBlockInsns-1:0] rank_next;
       logic [BlockUopCntWidth-1:0] uops_next;
+      logic                        later;
       rank_next = MaxBlockInsns'(1);
       uops_next = '0;
       for (int k = 0; k < BlockParcels; k++) begin
-        logic owned_here;
-        owned_here = chain_mark[e][k] && (BlockLenWidth'(k) < blk_i.len);
-        chain_pick[e][k] = rank_next & {MaxBlockInsns{owned_here}};
+        chain_pick[e][k] = rank_next & {MaxBlockInsns{owned[e][k]}};
         chain_uops[e][k] = uops_next;
-        if (owned_here) begin
+        if (owned[e][k]) begin
           rank_next = rank_next << 1;
-          uops_next = uops_next +
-              ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
+          uops_next = uops_next + weight[k];
+        end
+      end
+      owned_uops[e] = uops_next;
+
+      // A delivered instruction is the last one when it is the cut point or no
+      // owned start follows it, which keeps the cut chain out of this bit.
+      later = 1'b0;
+      for (int k = BlockParcels - 1; k >= 0; k--) begin
+        last_insn[e][k] = deliver[e][k] && (point_sel[e][k] || !later);
+        later = later || owned[e][k];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block outcome
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      logic                     point_fault;
+      logic                     straddle_last;
+      logic [BlockLenWidth-1:0] point_end;
+      logic [BlockLenWidth-1:0] exit_off;
+      logic [BlockLenWidth-1:0] eff_len;
+      logic                     fell_through;
+
+      point_end = BlockLenWidth'(1);
+      point_fault = 1'b0;
+      check.outcome[e].point_offset = '0;
+      check.outcome[e].point_taken = 1'b0;
+      check.outcome[e].point_rvc = 1'b0;
+      check.outcome[e].point_type = BrNone;
+      check.outcome[e].point_target = '0;
+      for (int k = 0; k < BlockParcels; k++) begin
+        if (point_sel[e][k]) begin
+          point_end = BlockLenWidth'(k) + (is32[k] ? BlockLenWidth'(2) : BlockLenWidth'(1));
+          point_fault = pt_fault[k];
+          check.outcome[e].point_offset = BlockOffsetWidth'(k);
+          check.outcome[e].point_taken = pt_jal[k] || pt_target[k];
+          check.outcome[e].point_rvc = !is32[k];
+          check.outcome[e].point_type = (pt_jal[k] || pt_target[k]) ? real_type[k] : BrNone;
+          check.outcome[e].point_target = target[k];
+        end
+      end
+      if (!check.outcome[e].point_taken) begin
+        check.outcome[e].point_target = pc[point_end];
+      end
+
+      straddle_last = 1'b0;
+      for (int k = 0; k < BlockParcels; k++) begin
+        if (owned[e][k] && is32[k] && (BlockLenWidth'(k + 1) == chk_blk.len)) begin
+          straddle_last = 1'b1;
+        end
+      end
+
+      if (has_point[e]) begin
+        exit_off = point_end;
+        eff_len = (point_end > BlockLenWidth'(BlockParcels)) ? BlockLenWidth'(BlockParcels) :
+            point_end;
+        fell_through = !point_fault && !check.outcome[e].point_taken;
+      end else begin
+        exit_off = chk_blk.len + BlockLenWidth'(straddle_last);
+        eff_len = chk_blk.len;
+        fell_through = !chk_blk.taken;
+      end
+      check.outcome[e].exit_len = exit_off;
+      check.outcome[e].end_len = eff_len;
+      check.outcome[e].fell_through = fell_through;
+      check.outcome[e].straddle = fell_through && (exit_off > eff_len);
+      check.outcome[e].early = has_point[e] && !point_fault;
+
+      for (int s = 0; s < NumSlots; s++) begin
+        logic [BlockOffsetWidth-1:0] off;
+        off = chk_blk.slots[s].offset;
+        check.outcome[e].false_slot[s] = chk_blk.slots[s].valid &&
+            (BlockLenWidth'(off) < chk_blk.len) && (!chain_mark[e][off] || !slot_match[off]) &&
+            (!has_point[e] || (BlockLenWidth'(off) < point_end));
+      end
+
+      check.outcome[e].count = has_point[e] ? '0 : owned_uops[e];
+      for (int k = 0; k < BlockParcels; k++) begin
+        if (point_sel[e][k]) begin
+          check.outcome[e].count = chain_uops[e][k] + weight[k];
+        end
+      end
+
+      // Lane n takes the owned instruction of rank n, and is valid when that
+      // instruction is delivered. Lanes past the delivered ones may carry data.
+      for (int n = 0; n < MaxBlockInsns; n++) begin
+        check.outcome[e].lane_valid[n]  = 1'b0;
+        check.outcome[e].lane_taken[n]  = 1'b0;
+        check.outcome[e].lane_end[n]    = 1'b0;
+        check.outcome[e].lane_offset[n] = '0;
+        check.outcome[e].lane_uops[n]   = '0;
+        for (int k = n; k < BlockParcels; k++) begin
+          if (chain_pick[e][k][n]) begin
+            check.outcome[e].lane_valid[n] = deliver[e][k];
+            check.outcome[e].lane_taken[n] = point_sel[e][k] ? (pt_jal[k] || pt_target[k]) :
+                taken_here[k];
+            check.outcome[e].lane_end[n] = last_insn[e][k];
+            check.outcome[e].lane_offset[n] = BlockOffsetWidth'(k);
+            check.outcome[e].lane_uops[n] = chain_uops[e][k];
+          end
         end
       end
     end
-    lane_pick  = chain_pick[entry_i];
-    uop_before = chain_uops[entry_i];
-  end
-
-  always_comb begin
-    logic [BlockUopCntWidth-1:0] uops;
-    logic                        later;
-    uops = '0;
-    for (int k = 0; k < BlockParcels; k++) begin
-      if (deliver[k]) begin
-        uops = uops + ((crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1));
-      end
-    end
-    count_o = uops;
-
-    // A delivered instruction is the last one when it is the cut point or no
-    // owned start follows it, which keeps the cut chain out of this bit.
-    later   = 1'b0;
-    for (int k = BlockParcels - 1; k >= 0; k--) begin
-      last_insn[k] = deliver[k] && (point_sel[k] || !later);
-      later = later || owned[k];
-    end
 
     for (int k = 0; k < BlockParcels; k++) begin
-      rec[k].pc = pc[k];
-      rec[k].ftq = blk_i.ptr;
-      rec[k].offset = BlockOffsetWidth'(k);
-      rec[k].bits         = is32[k] ? {parcels_i[k+1], parcels_i[k]} :
-          {{(32 - ParcelBits) {1'b0}}, parcels_i[k]};
-      rec[k].rvc = !is32[k];
-      rec[k].fault = insn_fault[k];
-      rec[k].fault_second = insn_second[k];
-      rec[k].pred_taken = point_sel[k] ? (pt_jal[k] || pt_target[k]) : taken_here[k];
-      rec[k].block_end = last_insn[k];
-      rec[k].slot = alloc_slot_i + uopq_ptr_t'(uop_before[k]);
+      check.fault[k] = insn_fault[k];
+      check.fault_second[k] = insn_second[k];
     end
   end
 
-  // Lane n takes the owned instruction of rank n, and is valid when that
-  // instruction is delivered. Lanes past the delivered ones may carry data.
+
+  // ---------------------------------------------------------------------------
+  // Result for the entry parcel
+  // ---------------------------------------------------------------------------
+  pd_outcome_t                         result;
+  logic        [VaddrWidth-1:LowWidth] up_inc;
+
+  assign result = held.outcome[entry_i];
+  assign up_inc = blk_i.start[VaddrWidth-1:LowWidth] + 1'b1;
+
+  assign count_o = result.count;
+  assign first_pc_o = pc_at(blk_i.start, up_inc, BlockLenWidth'(entry_i));
+  assign exit_pc_o = pc_at(blk_i.start, up_inc, result.exit_len);
+  assign fell_through_o = result.fell_through;
+  assign end_pc_o = pc_at(blk_i.start, up_inc, result.end_len);
+  assign straddle_o = result.straddle;
+
+  assign early_valid_o = valid_i && result.early;
+  assign early_o.ptr = blk_i.ptr;
+  assign early_o.offset = result.point_offset;
+  assign early_o.len = result.end_len;
+  assign early_o.br_type = result.point_type;
+  assign early_o.rvc = result.point_rvc;
+  assign early_o.taken = result.point_taken;
+  assign early_o.target = result.point_target;
+  assign early_o.false_slot = result.false_slot;
+
   // Every lane carries the block's pointer straight from the register, so the
   // decoders' squash check does not wait for the lane selection.
   always_comb begin
     for (int n = 0; n < MaxBlockInsns; n++) begin
-      insn_valid_o[n] = 1'b0;
-      insn_o[n] = '0;
-      for (int k = n; k < BlockParcels; k++) begin
-        if (lane_pick[k][n]) begin
-          insn_valid_o[n] = valid_i && deliver[k];
-          insn_o[n] = insn_o[n] | rec[k];
-        end
-      end
+      logic [BlockOffsetWidth-1:0] k;
+      logic [      ParcelBits-1:0] lo;
+      logic                        wide;
+      k = result.lane_offset[n];
+      lo = parcels_i[k];
+      wide = (lo[1:0] == 2'b11);
+      insn_valid_o[n] = valid_i && result.lane_valid[n];
+      insn_o[n].pc = pc_at(blk_i.start, up_inc, BlockLenWidth'(k));
       insn_o[n].ftq = blk_i.ptr;
+      insn_o[n].offset = k;
+      insn_o[n].bits = wide ? {parcels_i[k+1], lo} : {{(32 - ParcelBits) {1'b0}}, lo};
+      insn_o[n].rvc = !wide;
+      insn_o[n].fault = held.fault[k];
+      insn_o[n].fault_second = held.fault_second[k];
+      insn_o[n].pred_taken = result.lane_taken[n];
+      insn_o[n].block_end = result.lane_end[n];
+      insn_o[n].slot = alloc_slot_i + uopq_ptr_t'(result.lane_uops[n]);
     end
   end
 
-  // lowest owned start that is not delivered
-  logic [BlockParcels-1:0] cut;
-  logic [BlockParcels-1:0] first_cut;
-
-  assign cut = owned & ~deliver;
-  assign first_cut = cut & (~cut + 1'b1);
-
   logic unused_blk;
-  assign unused_blk = ^{blk_i.provisional, blk_i.trans, blk_i.start[0]};
+  assign unused_blk = ^{blk_i.provisional, blk_i.trans, blk_i.len, blk_i.slots, blk_i.taken,
+                        blk_i.taken_slot, blk_i.target, chk_blk.ptr, chk_blk.provisional,
+                        chk_blk.trans, chk_blk.start[0]};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  for (genvar e = 0; e < 2; e++) begin : gen_entry_asserts
+    // lowest owned start that is not delivered
+    logic [BlockParcels-1:0] cut;
+    logic [BlockParcels-1:0] first_cut;
+
+    assign cut = owned[e] & ~deliver[e];
+    assign first_cut = cut & (~cut + 1'b1);
+
+    `CU_ASSERT_ONEHOT0(OnePoint, {pre_point[e], point_sel[e]})
+    `CU_ASSERT(DeliveredOwned, (deliver[e] & ~owned[e]) == '0)
+    `CU_ASSERT(DeliveredArePrefix, (deliver[e] & ~(first_cut - 1'b1)) == '0)
+  end
+
   `CU_ASSERT(CountWithinBlock, valid_i |-> count_o <= BlockUopCntWidth'(MaxBlockUops))
   `CU_ASSERT(LanesContiguous, valid_i |-> $onehot0(insn_valid_o + 1'b1))
-  `CU_ASSERT_ONEHOT0(OnePoint, {pre_point, point_sel})
-  `CU_ASSERT(DeliveredOwned, valid_i |-> (deliver & ~owned) == '0)
-  `CU_ASSERT(DeliveredArePrefix, valid_i |-> (deliver & ~(first_cut - 1'b1)) == '0)
   `CU_ASSERT(ParcelAligned, valid_i |-> !blk_i.start[0])
   `CU_ASSERT(LenNonZero, valid_i |-> blk_i.len != '0 && blk_i.len <= BlockLenWidth'(BlockParcels))
   `CU_COVER(FullBlockUops, valid_i && count_o == BlockUopCntWidth'(MaxBlockUops))

@@ -1,9 +1,10 @@
 `include "cu_assert.svh"
 
 // Slow path after the steer stage. S1 (cu_align) issues the cache request in the
-// dispatch cycle and aligns the returned half-lines; S2 predecodes the block, checks it
-// against its prediction, allocates its placeholders and hands its instructions to
-// the decoders, all in one cycle. We remember whether the last block straddled its end
+// dispatch cycle and aligns the returned half-lines, and the block is predecoded and
+// checked against its prediction on its way into S2, for both entry parcels. S2 picks
+// the result of its entry parcel, allocates the placeholders and hands the
+// instructions to the decoders. We remember whether the last block straddled its end
 // and fell through, so the next block knows its entry parcel.
 module cu_predecode
   import cu_pkg::*;
@@ -214,11 +215,20 @@ module cu_predecode
   end
 
   // ---------------------------------------------------------------------------
-  // S2 predecode and check
+  // Predecode and check
   // ---------------------------------------------------------------------------
-  cu_pdcheck u_pdcheck (
+  // The check runs on the block as it enters S2 and its result is registered
+  // beside s2_blk_q, so the outputs below only pick the entry parcel's result.
+  cu_pdcheck #(
+      .CheckInS1(1'b1)
+  ) u_pdcheck (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .s1_load_i     (s2_load),
+      .s1_blk_i      (s1_blk),
+      .s1_parcels_i  (s1_parcels),
+      .s1_fault_lo_i (s1_fault_lo),
+      .s1_fault_hi_i (s1_fault_hi),
       .valid_i       (s2_valid_q),
       .blk_i         (s2_blk_q),
       .parcels_i     (s2_parcels_q),

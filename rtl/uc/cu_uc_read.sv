@@ -335,6 +335,11 @@ module cu_uc_read
   cu_pdcheck u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .s1_load_i     (1'b0),
+      .s1_blk_i      ('0),
+      .s1_parcels_i  ('0),
+      .s1_fault_lo_i (FaultNone),
+      .s1_fault_hi_i (FaultNone),
       .valid_i       (f2_valid_q),
       .blk_i         (f2_block_q),
       .parcels_i     (f2_parcels_q),

@@ -335,20 +335,26 @@ module cu_pdcheck
     end
 
     for (int e = 0; e < 2; e++) begin
-      logic [   MaxBlockInsns-1:0] rank_next;
-      logic [BlockUopCntWidth-1:0] uops_next;
-      logic                        later;
+      logic [MaxBlockInsns-1:0] rank_next;
+      logic                     later;
       rank_next = MaxBlockInsns'(1);
-      uops_next = '0;
       for (int k = 0; k < BlockParcels; k++) begin
         chain_pick[e][k] = rank_next & {MaxBlockInsns{owned[e][k]}};
-        chain_uops[e][k] = uops_next;
         if (owned[e][k]) begin
           rank_next = rank_next << 1;
-          uops_next = uops_next + weight[k];
         end
       end
-      owned_uops[e] = uops_next;
+
+      // Each parcel sums the weights before it on its own rather than taking the
+      // running sum, so the sums map to adder trees instead of one long chain.
+      for (int k = 0; k < BlockParcels; k++) begin
+        chain_uops[e][k] = '0;
+        for (int j = 0; j < k; j++) begin
+          chain_uops[e][k] = chain_uops[e][k] + (owned[e][j] ? weight[j] : '0);
+        end
+      end
+      owned_uops[e] = chain_uops[e][BlockParcels-1] +
+          (owned[e][BlockParcels-1] ? weight[BlockParcels-1] : '0);
 
       // A delivered instruction is the last one when it is the cut point or no
       // owned start follows it, which keeps the cut chain out of this bit.

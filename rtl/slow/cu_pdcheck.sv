@@ -137,6 +137,7 @@ module cu_pdcheck
   logic     [BlockParcels-1:0]                 is_direct;
   logic     [BlockParcels-1:0]                 crack;
   logic     [BlockParcels-1:0][VaddrWidth-1:0] target;
+  logic     [BlockParcels-1:0]                 target_hit;
   br_type_e                                    real_type   [  BlockParcels];
   fault_e                                      parcel_fault[BlockParcels+1];
   fault_e                                      insn_fault  [  BlockParcels];
@@ -210,6 +211,10 @@ module cu_pdcheck
         imm = {{24{lo[12]}}, lo[6:5], lo[2], lo[11:10], lo[4:3], 1'b0};
       end
       target[k] = pc[k] + {{(VaddrWidth - 32) {imm[31]}}, imm};
+
+      // We compare the offset with the predicted target minus the pc, which is
+      // ready long before the bytes, rather than waiting for the adder.
+      target_hit[k] = ({{(VaddrWidth - 32) {imm[31]}}, imm} == chk_blk.target - pc[k]);
 
       crack[k] = is32[k] && (word[6:0] == OpAmo) &&
           ((word[14:12] == Funct3Word) || (word[14:12] == Funct3Double)) &&
@@ -292,7 +297,7 @@ module cu_pdcheck
       pt_fault[k] = insn_fault[k] != FaultNone;
       pt_jal[k] = !pt_fault[k] && is_jal[k] && !(taken_here[k] && slot_match[k]);
       pt_target[k] = !pt_fault[k] && !pt_jal[k] && taken_here[k] && slot_match[k] &&
-          is_direct[k] && (target[k] != chk_blk.target);
+          is_direct[k] && !target_hit[k];
       pt_false[k]  = !pt_fault[k] && !pt_jal[k] && !pt_target[k] &&
           ((slot_here[k] && !slot_match[k]) || (is32[k] && second_slot));
       pt_any[k] = pt_fault[k] || pt_jal[k] || pt_target[k] || pt_false[k];
@@ -328,10 +333,12 @@ module cu_pdcheck
   logic [             1:0][BlockUopCntWidth-1:0]                       owned_uops;
   logic [             1:0][    BlockParcels-1:0]                       last_insn;
   logic [BlockParcels-1:0][BlockUopCntWidth-1:0]                       weight;
+  logic [BlockParcels-1:0][      VaddrWidth-1:0]                       redirect_pc;
 
   always_comb begin
     for (int k = 0; k < BlockParcels; k++) begin
       weight[k] = (crack[k] && !pt_fault[k]) ? BlockUopCntWidth'(2) : BlockUopCntWidth'(1);
+      redirect_pc[k] = (pt_jal[k] || pt_target[k]) ? target[k] : (is32[k] ? pc[k+2] : pc[k+1]);
     end
 
     for (int e = 0; e < 2; e++) begin
@@ -384,7 +391,7 @@ module cu_pdcheck
       check.outcome[e].point_taken = 1'b0;
       check.outcome[e].point_rvc = 1'b0;
       check.outcome[e].point_type = BrNone;
-      check.outcome[e].point_target = '0;
+      check.outcome[e].point_target = (|point_sel[e]) ? '0 : pc[1];
       for (int k = 0; k < BlockParcels; k++) begin
         if (point_sel[e][k]) begin
           point_end = BlockLenWidth'(k) + (is32[k] ? BlockLenWidth'(2) : BlockLenWidth'(1));
@@ -393,11 +400,8 @@ module cu_pdcheck
           check.outcome[e].point_taken = pt_jal[k] || pt_target[k];
           check.outcome[e].point_rvc = !is32[k];
           check.outcome[e].point_type = (pt_jal[k] || pt_target[k]) ? real_type[k] : BrNone;
-          check.outcome[e].point_target = target[k];
+          check.outcome[e].point_target = redirect_pc[k];
         end
-      end
-      if (!check.outcome[e].point_taken) begin
-        check.outcome[e].point_target = pc[point_end];
       end
 
       straddle_last = 1'b0;

@@ -3,10 +3,11 @@ Slow path and micro-op queue
 
 The slow path turns fetch blocks into instructions for the decoders. It has two
 stages after the steer stage. S1 (``cu_align``) issues the instruction cache
-request and aligns the returned bytes, and S2 (``cu_pdcheck`` inside
-``cu_predecode``) finds the instructions, checks the block against its
-prediction and allocates its placeholders in the micro-op queue
-(``cu_uopq``). Blocks move through both stages in FTQ order, one per cycle.
+request and aligns the returned bytes. On its way from S1 into S2 the block
+is predecoded and checked against its prediction (``cu_pdcheck`` inside
+``cu_predecode``), and S2 allocates its placeholders in the micro-op queue
+(``cu_uopq``) and hands its instructions to the decoders. Blocks move
+through both stages in FTQ order, one per cycle.
 
 Timing
 ------
@@ -18,9 +19,10 @@ Cycle  Stage     Work
 =====  ========  ===========================================================
 d      dispatch  block handshake, cache request issued combinationally
 d+1    S1        cache response, rotation, final record of a provisional
-                 block
-d+2    S2        instruction starts, micro-op count, prediction check,
-                 early redirect, allocation, instruction buffer write
+                 block, instruction starts, micro-op count and prediction
+                 check for both entry parcels
+d+2    S2        entry parcel, early redirect, allocation, instruction
+                 buffer write
 d+3    decode    buffer read, decoders write micro-ops into their
                  placeholders
 d+4    deliver   first micro-op leaves the queue
@@ -36,6 +38,13 @@ needs no request and is accepted without the cache. S1 has two entries, so
 fires. At one block per cycle S1 holds one block, and the second entry
 absorbs a stall of S2 while the next response arrives. The cache answers one
 request at a time, and its response is written into the entry that issued it.
+
+The free entry loads the offered block in every cycle in which
+``blk_may_valid_i`` and ``blk_ready_o`` are both high, whether or not the
+block comes to the slow path. Only the entry's valid bit and the pending
+request wait for ``blk_valid_i``, which follows the micro-op cache's hit.
+Before this, the hit reached the entry records in the joined netlist
+(``make synth-units``) and missed the clock by 240.4 ps at WC.
 
 S2 fires when the queue takes the block (``alloc_ready_i``, see "Micro-op
 queue") and the decoders are ready (``insn_ready_i``). Allocation and the
@@ -147,6 +156,8 @@ parcel is 1 when the previous block handed to S2 fell through, its last
 instruction straddled its end, and this block starts at that end. Otherwise
 it is 0. S2 keeps the end address and the straddle flag of the last block it
 allocated for this comparison, and clears the flag on a squash with ``all``.
+The comparison is made in S2, but the block is checked in S1 (see Check
+ahead of S2), so the check runs for both entry parcels and S2 picks one.
 
 From the entry parcel, parcel ``k + 1`` starts an instruction when parcel
 ``k`` starts a 16-bit one, and parcel ``k + 2`` does when parcel ``k``
@@ -264,14 +275,11 @@ address order. Each carries its first placeholder (``slot``), which is
 ``alloc_slot_i`` plus the micro-ops of the instructions before it.
 
 We pick each lane's data by the rank of its instruction among the owned
-starts, and not among the surviving ones, so the lane data and the write
-into the decoders' ring do not wait for the prediction check. The surviving
-instructions are always the first owned ones, so both ranks agree wherever
-a lane is valid, and ``insn_valid_o`` alone says where the cut is. A lane
-past the cut may therefore carry the data of an owned instruction that was
-cut off. The starts, the ranks and the placeholder counts are also chained
-from both entry parcels at once, and the entry compare only picks one chain
-at the end. For example, a block
+starts, and not among the surviving ones. The surviving instructions are
+always the first owned ones, so both ranks agree wherever a lane is valid,
+and ``insn_valid_o`` alone says where the cut is. A lane past the cut may
+therefore carry the data of an owned instruction that was cut off, and a
+lane past the last owned instruction carries that of parcel 0. For example, a block
 whose third instruction is a ``jal`` that was not predicted taken has its
 first three owned instructions in lanes 0 to 2 with valid bits set, and its
 fourth owned instruction in lane 3 with the valid bit clear. An AMO
@@ -294,6 +302,106 @@ Allocation field          Value
                           slot
 ``from_fast``             0
 ========================  ====================================================
+
+Check ahead of S2
+-----------------
+
+S2 used to predecode and check the block itself and drive the allocation,
+the lanes, the early redirect and the fill record straight from that logic.
+Its layout missed the clock by 514 ps at WC (see :doc:`layout`, "Failed
+runs"), because every output also carries the 833 ps output delay. We now
+run ``cu_pdcheck`` with ``CheckInS1`` set on the aligned block that S2 loads
+(``s2_load``), from the cache response, and register the result
+(``pd_check_t``) beside ``s2_blk_q``. No stage is added, because the check
+only moves into the second half of S1, which before held the rotation alone.
+
+The entry parcel of a block depends on the block ahead of it, which may
+still be in S2 or in the fast path's F2 in the same cycle. We therefore
+check every block for both entry parcels, and the record holds one outcome
+(``pd_outcome_t``) for each. The per-parcel decode is shared, and only the
+starts, the cut, the count and the lane ranks are built twice.
+
+==================  ==========================================================
+Outcome field       Meaning
+==================  ==========================================================
+``count``           micro-ops up to and including the cut point
+``exit_len``        exit in parcels from the start
+``end_len``         length after the cut, used for the early redirect and the
+                    end that the next block compares with
+``fell_through``    as in the allocation record
+``straddle``        the last surviving instruction straddles the end
+``early``           a point other than a fault was found
+``point_*``         offset, type, size, taken and target of the redirect
+``false_slot``      false slots at or before the point
+``lane_valid``      the lane's instruction survives the cut
+``lane_taken``      ``pred_taken`` of the lane
+``lane_end``        ``block_end`` of the lane
+``lane_offset``     parcel of the lane's instruction
+``lane_uops``       micro-ops before the lane's instruction
+==================  ==========================================================
+
+The fault and the second-half flag of an instruction at each parcel do not
+depend on the entry parcel and are held once. S2 compares the entry, picks
+the outcome, forms the addresses from ``s2_blk_q.start`` and selects the
+lane bits from ``s2_parcels_q`` by ``lane_offset``. Apart from the
+handshake gates, the only input that reaches an S2 output is
+``alloc_slot_i``, through one add into ``insn_o.slot``. The block's count
+is the count before the cut point plus the point itself, and each parcel's
+count before it is summed on its own, so nothing adds up the delivered
+instructions one after another behind the cut. The micro-op cache's F2
+instantiates ``cu_pdcheck`` without ``CheckInS1``, and there the check and
+the pick still run in one cycle.
+
+The per-parcel target compare is made against the predicted target minus
+the parcel's pc, which is ready long before the bytes arrive, so the 48-bit
+target adders only feed the redirect target and stay off the path into the
+cut.
+
+``cu_predecode`` was synthesized alone with the constraint file's port
+delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh
+cu_predecode``). Its timing log (``1_3_timing.log``) gives a worst setup
+slack of +119.8 ps at WC and +655.4 ps at BC, and a worst hold slack of
++63.9 ps at WC and +19.5 ps at BC. The netlist has 60,843 cells and 2,017
+flops, against 43,189 cells and 1,532 flops before the change. The log
+groups the endpoints by the path's route as follows (WC, ps).
+
+==============================  =========  ==================================
+Route                           Slack      Worst path
+==============================  =========  ==================================
+input to register               +119.8     ``ic_resp_i`` through the rotation
+                                           and the check into the redirect
+                                           target of the record
+input to output                 +223.1     ``final_i`` into ``ic_req_o``
+register to output              +833.8     S2 register into ``insn_o``
+==============================  =========  ==================================
+
+The worst slack of each output group was read from the same netlist with
+OpenSTA (``find_timing_paths -to`` on each group, in the flow's ``run``
+target on ``1_synth.odb``).
+
+======================  ========
+Output group            WC slack
+======================  ========
+``alloc_o``             +876.2
+``alloc_valid_o``       +1,015.3
+``insn_o``              +683.0
+``insn_valid_o``        +928.6
+``early_o``             +999.3
+``early_valid_o``       +1,098.2
+``fill_o``              +953.7
+``fill_valid_o``        +589.3
+``ic_req_o``            +223.1
+``ic_req_valid_o``      +391.2
+``ic_req_may_valid_o``  +391.2
+``ic_flush_o``          +562.0
+``blk_ready_o``         +412.5
+======================  ========
+
+A first version that still compared the added target with the predicted
+one missed the clock by 245.4 ps at WC on 152 bits of the record, all
+behind the cut. The outputs met the clock in that run as well. The unit was
+not laid out again. At 60,843 cells it is now above the size up to which
+we lay out a unit (about 45,000 cells, see :doc:`layout`).
 
 Decoders
 --------

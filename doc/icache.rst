@@ -81,8 +81,9 @@ from fetch, and in reset. Hits can therefore be accepted every cycle.
 Misses
 ------
 
-The accepted request sits in the demand register. Every half has a ``done``
-bit, set at the handshake when the half hit or is not needed. In t+1 we copy
+The accepted request sits in the demand register (see Fill choice for the
+cycles in which it loads). Every half has a ``done`` bit, set at the
+handshake when the half hit or is not needed. In t+1 we copy
 the hit halves from the banks into the demand's own 512-bit buffer, before a
 fill can overwrite the bank's read data. A half that is not done then looks
 at the MSHRs every cycle:
@@ -184,8 +185,19 @@ cache's tag compare and hit, because only a block that misses there is
 offered to the slow path. When the fill watched the handshake, that hit
 reached the fill, the kills, the LRU state, the valid bits and the MSHR's
 release in one cycle, and the joined netlist missed 360 MHz on that path by
-up to 1,577 ps. Now none of these depends on the hit. The request, the data
-bank reads and the demand register still do.
+up to 1,577 ps. Now none of these depends on the hit.
+
+The data banks and the demand register follow the same rule. The banks are
+read, and the register's fields (line, hit ways, ``done`` and the other
+per-half bits) load, in every cycle in which ``fetch_may_valid_i`` and
+``fetch_req_ready_o`` are both high. Only ``demand_valid_q`` and
+``demand_first_q`` wait for ``fetch_req_valid_i``. The register is free
+whenever the cache is ready, so a load for a block that goes to the fast
+path overwrites nothing that is still needed, and every use of the fields is
+gated by one of the two valid bits. The cost is a bank read for blocks that
+go to the fast path. Before this change the joined netlist (``make
+synth-units``) missed the clock by 310.5 ps at WC on 129 endpoints from the
+hit into the demand register.
 
 Two other cuts were looked at and not taken. Issuing the read of every
 steered block whatever its path, and cancelling it for fast blocks, frees the

@@ -199,6 +199,30 @@ go to the fast path. Before this change the joined netlist (``make
 synth-units``) missed the clock by 310.5 ps at WC on 129 endpoints from the
 hit into the demand register.
 
+``cu_icache`` was then synthesized alone with the constraint file's port
+delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh
+cu_icache``). Its timing log (``1_3_timing.log``) gives a worst setup slack
+of +129.1 ps at WC and +621.9 ps at BC, and a worst hold slack of +60.4 ps
+at WC and +18.0 ps at BC, with 217,630 cells, 29,067 flops and 16 macros.
+The worst path runs straight through the unit, from ``pf_line_i`` through
+the probe compare to ``kill_valid_o``. The slacks into the registers that
+changed were read from the same netlist with OpenSTA (``find_timing_paths
+-to`` on their inputs, in the flow's ``run`` target on ``1_synth.odb``).
+
+==================================  ========
+Endpoint                            WC slack
+==================================  ========
+``demand_q``                        +858.2
+``demand_same_line_q``              +964.4
+``demand_valid_q``                  +1,797.2
+``demand_first_q``                  +1,830.1
+data bank addresses and enables     +816.9
+==================================  ========
+
+These figures hold the unit's inputs at the port delay, so they do not show
+the joined path from the micro-op cache's compare. The joined netlist was
+not timed again.
+
 Two other cuts were looked at and not taken. Issuing the read of every
 steered block whatever its path, and cancelling it for fast blocks, frees the
 request from the hit too. But at a fast-to-slow switch the slow block would

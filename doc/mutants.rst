@@ -37,8 +37,8 @@ outcome, the test, the seconds taken and the method or reason. Then it prints
 the count of each outcome (killed, proved, survived (waived), survived, not
 proved, not built, not run, line gone) and the waived rows of the table. It
 fails on any outcome other than killed, proved and survived (waived), and when
-the table holds more than two waived rows. M58 is the one waived row today
-(see the end of this page). In the last run (``make mutants`` by hand on this
+the table holds more than two waived rows. No row is waived today (see the
+end of this page). In the last run (``make mutants`` by hand on this
 landing's RTL) the table's 48 rows ended as 42 killed, 5 proved (M15, M17,
 M36, M50 and M59) and M58 survived, in about 25 minutes on eight cores.
 
@@ -168,7 +168,7 @@ M55  M19  icache   the valid bit of a new MSHR entry (realigned only)           
 M56  M23  icache   the clear of a new MSHR entry (realigned only)                random_mixed_1
 M57  M29  decode   the decode buffer write enable, which no longer tests the     random_mixed_1
                    instruction valid
-M58  M32  uc       the row compare of the offered block, now in the function     uc_k_copy
+M58  M32  uc       the row compare of the offered block, now in the function     uc_k_rows
                    ``is_row``, which the lookup and the hold copies share
 M59  M40  uc_fill  the empty test of the trimmed fill, now written as            proof
                    ``trm_empty``
@@ -344,10 +344,23 @@ table. Its fault came back as M60 on the line that now does the same job,
 with the same test (``unit_tage``). M04's old text occurs twice in
 ``cu_pred.sv`` and its row was moved by hand to the same statement.
 
+The timing work on the predictor, the FTQ, the fast path's read stage and
+the slow path's front moved the lines of M03, M05, M10, M12, M14, M22, M24,
+M25, M26, M27, M35, M36, M37, M43, M44, M53 and M54, and ``relocate``
+followed them. No line was rewritten. M04's old text again occurs twice in
+``cu_pred.sv`` and its row was moved by hand to the same statement.
+
 M58 survived ``uc_k_copy`` in the run after the steer stage was restructured.
 Its line, the row compare in ``is_row``, now only decides whether the
 lookahead skips a read of a row already held, because the offered block's
-own row match compares the cache's registered copy of its rows directly. The
-cause of the survival was not analysed before this landing, so the row is
-waived and listed in the README's known issues until a test that shows it, or
-a proof, settles it.
+own row match compares the cache's registered copy of its rows directly.
+``uc_k_copy`` keeps its loop in row 0 of both banks, so the compare always
+agrees with the held row and the fault only costs a repeated read. With the
+fault, a block that needs a new row in bank 1 while another row is held
+never has its tags read, and the FTQ offers it again every cycle.
+``uc_k_rows`` was written for this: 16 blocks that each start in the middle
+of a window and jump five blocks on, so every block needs new rows in both
+banks. Against M58 it stops at the first jump, where the testbench's
+watchdog sees nothing delivered for 5,000 cycles
+(``python3 scripts/mutants.py run --test uc_k_rows M58``), and the row now
+names it and runs in CI. No row of the table is waived today.

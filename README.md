@@ -142,7 +142,7 @@ queue's order, squash and delivery properties to a depth of 4 cycles at 32
 entries and 5 cycles at 8 entries (`doc/verification.rst`). `make mutants` settles every row of
 `dv/mutants/table.tsv` (`doc/mutants.rst`): it runs each row's test on its own
 mutated copy, repeats the equivalence proof of each `proof` row, prints one
-line per row and the count of each outcome, and fails on any survivor that is not waived. M58 is waived. In the last run
+line per row and the count of each outcome, and fails on any survivor that is not waived. No row is waived. In the last run
 (`make mutants`, by hand after the test stage) its 48 rows ended as 42
 killed, 5 proved and M58 survived.
 
@@ -162,9 +162,6 @@ Every failing test and missed cover point is listed in
   the P2 hold on a registered possible push that the exact return-stack
   stall would not have needed. No program fills the speculative store with
   a call at P3 in that way.
-- Mutant M58 (the row compare of the micro-op cache's lookahead) survived
-  `uc_k_copy` after the steer stage was restructured and is waived
-  (`doc/mutants.rst`) until a test or a proof settles it.
 - Loops whose every block needs new tag rows can keep some windows out of
   the micro-op cache for good. `uc_k_long` (2 KiB of straight compressed
   code, 110 passes) takes the window at `0x8000_06a0` from the slow path on

@@ -107,9 +107,11 @@ without a clash holds exactly the micro-ops the fill would write there.
    fill's first parcel, the fill starts at that line's end instead. While a
    kept line holds the fill's last parcel, the fill ends at that line's first
    parcel instead.
-3. If nothing is left, nothing is written, and removed chains stay. If a kept
-   line still overlaps what is left, the fill is dropped too. This happens
-   only when an older chain sits strictly inside the fill.
+3. If nothing is left, nothing is written, and removed chains stay. A kept
+   chain that still lies inside what is left is removed too and written again
+   as part of the fill. It agrees with the fill on every start, so nothing is
+   lost. Dropping the fill instead would keep a window whose block always
+   fetches the whole range out of the cache for good.
 4. What is left is cut into lines of at most eight micro-ops. A line ends
    before the first instruction that would take it past eight, so the two
    halves of a cracked AMO are never split and a line may hold seven.
@@ -122,6 +124,12 @@ one line of five micro-ops and joins the chain. A later fill ``[2, 10)``
 overlaps without a clash and is covered, so nothing is written. A fill
 entering at parcel 1 (``[1, 9)``, starts 1, 3, 5, 7) clashes, so the whole
 chain goes and ``[1, 9)`` is written alone.
+
+A window can also be left with a gap, for example compressed instructions in
+the lines ``[0, 4)`` and ``[6, 14)``. A fill ``[0, 16)`` is cut to
+``[4, 16)``, the line ``[6, 14)`` inside it is removed, and ``[4, 16)`` is
+written as the lines ``[4, 12)`` and ``[12, 16)``, which join ``[0, 4)`` into
+one chain over the whole window.
 
 The largest window, 15 compressed instructions and an AMO at parcel 15, has
 17 micro-ops and becomes three lines of 8, 7 and 2. Its last line ends at
@@ -323,5 +331,3 @@ Open points
   parcel is found beside the trim, and eviction and way choice are separate
   steps. Way choice uses the ages read for the eviction a cycle earlier. The
   unit has not been through ``make synth`` since.
-* A fill that surrounds a kept chain is dropped rather than written in two
-  pieces.

@@ -248,6 +248,7 @@ module cu_uc_fill_write
   logic      [UcEndWidth-1:0] trm_lo;
   logic      [UcEndWidth-1:0] trm_hi;
   logic                       trm_empty;
+  way_mask_t                  trm_inside;
 
   // The kept lines are disjoint and their chains hold at most three lines, so
   // the head and the tail are trimmed to the far end of the one chain that
@@ -255,7 +256,6 @@ module cu_uc_fill_write
   always_comb begin
     logic      [UcEndWidth-1:0]                 lo;
     logic      [UcEndWidth-1:0]                 hi;
-    logic                                       middle;
     way_mask_t [    UcWays-1:0]                 next;
     way_mask_t [    UcWays-1:0]                 prev;
     logic      [    UcWays-1:0][UcEndWidth-1:0] end_one;
@@ -323,12 +323,13 @@ module cu_uc_fill_write
       if (holds_hi[w]) trm_hi = trm_hi | chain_start[w];
     end
 
-    // a kept chain strictly inside what is left drops the fill
-    middle = 1'b0;
+    // A kept chain that sits inside what is left agrees with the fill there, so
+    // we remove it and write its parcels again with the fill. Dropping the fill
+    // instead would lose the window on every pass, because the chain stays.
     for (int w = 0; w < UcWays; w++) begin
-      if (trm_keep[w] && check_lo_q[w] < trm_hi && trm_lo < check_hi_q[w]) middle = 1'b1;
+      trm_inside[w] = trm_keep[w] && check_lo_q[w] < trm_hi && trm_lo < check_hi_q[w];
     end
-    trm_empty = !(trm_lo < trm_hi) || middle;
+    trm_empty = !(trm_lo < trm_hi);
   end
 
   // A line ends before the first instruction that would take it past eight
@@ -633,8 +634,8 @@ module cu_uc_fill_write
     if (check_adv) begin
       pack_window_q <= check_window_q;
       pack_ways_q   <= check_ways_q;
-      pack_keep_q   <= trm_keep;
-      pack_remove_q <= trm_remove;
+      pack_keep_q   <= trm_keep & ~trm_inside;
+      pack_remove_q <= trm_remove | trm_inside;
       pack_conn_q   <= trm_conn;
       pack_lo_q     <= trm_lo;
       pack_hi_q     <= trm_hi;
@@ -679,6 +680,7 @@ module cu_uc_fill_write
   `CU_ASSERT(AtMostThreeLines, !read_valid_q || $countones(chk_lines) <= Lines)
   `CU_ASSERT(ReadLinesDisjoint, !read_valid_q || !chk_overlap)
   `CU_ASSERT(LinesFit, !write_busy_q || write_lines_q != '0)
+  `CU_ASSERT(SkipOnlyWhenHeld, !pack_valid_q || !pack_empty_q || !(pack_lo_q < pack_hi_q))
   `CU_ASSERT(LineUopsFit, !write_busy_q || $countones(write_line.starts) + $countones
              (write_line.cracks) <= UcLineUops)
 

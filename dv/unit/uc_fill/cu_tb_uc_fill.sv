@@ -579,9 +579,11 @@ module cu_tb_uc_fill;
       end
     end
     if (lo >= hi) return prior;
+    // a chain inside what is left is written again with the fill
     for (int w = 0; w < UcWays; w++) begin
-      if (line[w] && !gone[w] && prior.tag[w].first < hi && lo < prior.tag[w].last_end)
-        return prior;
+      if (line[w] && !gone[w] && prior.tag[w].first < hi && lo < prior.tag[w].last_end) begin
+        for (int c = 0; c < UcWays; c++) if (line[c] && group[c] == group[w]) gone[c] = 1;
+      end
     end
     // lines of up to eight micro-ops, cut between instructions
     begin

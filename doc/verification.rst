@@ -1048,7 +1048,7 @@ Test                            Checks
                                 100 of 130
 ``uc_k_long``                   2 KiB of straight compressed code over every row
                                 of both banks; 6.0 and resident from pass 100 of
-                                110 (a known issue)
+                                110
 ``uc_redirect_latency``         20 random branches over more blocks than the
                                 micro-BTB holds, so redirects meet micro-BTB
                                 misses; latency by path
@@ -1091,7 +1091,8 @@ Test                            Checks
 ``steer_set_fill``              eight hot windows of one micro-op cache set
                                 behind a ninth that runs from the slow path, so
                                 its fill replaces a hot way close to the cycle
-                                that window is due; ``uc_replaced``
+                                that window is due; ``uc_replaced`` (a known
+                                issue)
 ``steer_set_fill_burst``        the same with stalls of 1 to 8 cycles
 ``steer_kill_inval_held``       ``uc_kill`` with invalidations and 50 % stalls;
                                 inclusion, ``kill_both``, ``kill_stalled``

@@ -86,6 +86,20 @@ keeps the ring position of its first micro-op. A cycle's writes are taken
 only when all eight fit. Ring entries are freed when the oldest window that
 still needs them has been written or dropped.
 
+When a cycle's writes are refused for room, we drop the open window instead
+of closing it if the first refused write would have continued it. The records
+of the refused writes' blocks are also marked not cacheable, so the rest of
+their micro-ops starts no window. A window cut short this way would never be read,
+because a block only hits when the lines cover its whole range, but its lines
+would still evict those of other windows. For example, take a window of 16
+micro-ops that is decoded in two cycles of writes, in a busy ring that takes
+only the first cycle. Closing it would write lines for its first eight
+micro-ops, and the second cycle would open a window in the middle of the
+block. Neither is ever read, and in a loop with several such windows in one
+set they push each other's lines out on every pass, so the loop stays on the
+slow path. Dropped, the window costs nothing and is collected again on a
+later pass once the ring has drained.
+
 Placement
 ---------
 
@@ -237,7 +251,9 @@ but never correctness. A window is lost when:
 * its block's record found the record queue (8) full, or its micro-ops arrive
   in a cycle whose lanes reach more than the four oldest records,
 * it would be the third window started in one cycle of decoder writes,
-* the ring (32 micro-ops) has no room for a cycle's eight lanes,
+* the ring (32 micro-ops) has no room for a cycle's eight lanes. The window
+  those lanes would have continued is lost as well, and so is the rest of
+  each of their blocks,
 * the closed-window queue (4) is full when it closes.
 
 Ports
@@ -318,8 +334,14 @@ covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
 window and ten windows in one row.
 
 Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1.
-Other seeds, the top-level tests with the real predecode and decoders, and
-synthesis of the unit have not been run.
+Other seeds of this testbench have not been run.
+
+Two assertions hold the collector to the rule for a window cut short by the
+ring: ``CutWindowDropped`` (the window is neither queued nor kept open) and
+``RefusedBlockStaysOut`` (no micro-op of a refused block goes into the ring in
+the next cycle). The random part of this testbench fills the ring often
+enough to reach the rule with seed 1, and so does the top-level test
+``steer_set_fill`` on its own seed.
 
 Open points
 -----------

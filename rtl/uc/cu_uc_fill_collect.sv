@@ -279,6 +279,37 @@ module cu_uc_fill_collect
 
   assign lane_any = lane_valid_q;
 
+  // Lanes refused for room drop the open window they would have continued and
+  // take their blocks out of the cache. A window cut short is never read, as
+  // a block needs its whole range, but its lines would still evict others.
+  logic [Lanes-1:0] lane_refused;
+  logic             cut_short;
+
+  always_comb begin
+    logic first;
+    first = 1'b1;
+    cut_short = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      lane_refused[i] = 1'b0;
+      for (int k = 0; k < FillRecReach; k++) begin
+        if (lane_hit[i][k] && rec_q[k].cacheable) lane_refused[i] = 1'b1;
+      end
+      lane_refused[i] = lane_refused[i] && lane_valid_q[i] && !room && !flush_i &&
+          lane_q[i].fault == FaultNone;
+      if (lane_valid_q[i] && first) begin
+        first = 1'b0;
+        if (lane_q[i].uop.crack_idx) begin
+          cut_short = scan_q.half && lane_q[i].uop.parcel == scan_q.parcel;
+        end else begin
+          cut_short = !scan_q.half && lane_owner[i] == scan_q.owner_way &&
+              {1'b0, lane_q[i].uop.parcel} == scan_q.end_parcel;
+        end
+        cut_short = cut_short && lane_refused[i] && open_valid_q && scan_q.live &&
+            lane_addr[i] == scan_q.addr;
+      end
+    end
+  end
+
   // Ring positions of the live lanes
   logic [Lanes-1:0][FillRingPtrWidth-1:0] lane_pos;
 
@@ -345,7 +376,7 @@ module cu_uc_fill_collect
         !window_killed(window[stay_window], kill_valid_i, kill_set_i, kill_way_i);
     for (int w = 0; w < Windows; w++) begin
       window_close[w] = window_exists[w] && !(stay_open && stay_window == FillWindowSelWidth'(w))
-          && window[w].count != '0 && !flush_i &&
+          && !(cut_short && w == 0) && window[w].count != '0 && !flush_i &&
           !window_killed(window[w], kill_valid_i, kill_set_i, kill_way_i);
     end
   end
@@ -437,6 +468,11 @@ module cu_uc_fill_collect
       killed_now  = rec_killed(rec_q[k], kill_valid_i, kill_set_i, kill_way_i);
       killed_last = rec_killed(rec_q[k], kill_valid_q, kill_set_q, kill_way_q);
       if (killed_now || killed_last) rec_d[k].cacheable = 1'b0;
+    end
+    for (int k = 0; k < FillRecReach; k++) begin
+      for (int i = 0; i < Lanes; i++) begin
+        if (lane_refused[i] && lane_hit[i][k]) rec_d[k].cacheable = 1'b0;
+      end
     end
     for (int k = 0; k < FillRecords; k++) begin
       if (k + pops < FillRecords) begin
@@ -531,6 +567,7 @@ module cu_uc_fill_collect
   `CU_ASSERT(
       QueuedWindowsFit,
       !window_valid_o || (window_o.count != '0 && window_o.count <= WindowUopCntWidth'(MaxBlockUops)))
+  `CU_ASSERT(CutWindowDropped, cut_short |-> !window_close[0] && !open_valid_d)
   `CU_ASSERT(QueueInOrder, !queue_valid_q[1] || queue_valid_q[0])
   `CU_ASSERT(RecordsInOrder, !rec_valid_q[1] || rec_valid_q[0])
 
@@ -557,6 +594,37 @@ module cu_uc_fill_collect
     end
   end
 
+  // no block refused for room goes on in the next cycle
+  logic     [Lanes-1:0] refused_q;
+  ftq_ptr_t [Lanes-1:0] refused_ptr_q;
+  logic     [Lanes-1:0] lane_after_refusal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else begin
+      refused_q <= lane_refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Lanes; i++) begin
+      refused_ptr_q[i] <= lane_q[i].ptr;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      lane_after_refusal[i] = 1'b0;
+      for (int j = 0; j < Lanes; j++) begin
+        if (lane_live[i] && refused_q[j] && refused_ptr_q[j] == lane_q[i].ptr) begin
+          lane_after_refusal[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `CU_ASSERT(RefusedBlockStaysOut, !(|lane_after_refusal))
   `CU_ASSERT(MicroOpsAfterRecordCheck, offered_q |-> !(|lane_on_offered))
   `CU_ASSERT(NothingAfterFlush, flush_i |=> !window_valid_o && !open_valid_q)
 

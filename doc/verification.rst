@@ -1091,8 +1091,7 @@ Test                            Checks
 ``steer_set_fill``              eight hot windows of one micro-op cache set
                                 behind a ninth that runs from the slow path, so
                                 its fill replaces a hot way close to the cycle
-                                that window is due; ``uc_replaced`` (a known
-                                issue)
+                                that window is due; ``uc_replaced``
 ``steer_set_fill_burst``        the same with stalls of 1 to 8 cycles
 ``steer_kill_inval_held``       ``uc_kill`` with invalidations and 50 % stalls;
                                 inclusion, ``kill_both``, ``kill_stalled``

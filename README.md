@@ -164,18 +164,6 @@ Every failing test and missed cover point is listed in
 - Mutant M58 (the row compare of the micro-op cache's lookahead) survived
   `uc_k_copy` after the steer stage was restructured and is waived
   (`doc/mutants.rst`) until a test or a proof settles it.
-- `steer_set_fill` fails its count of hot starts refetched after a fill
-  replaced their lines (43 against at least 50) and is listed in
-  `dv/tests/known_issues.txt`. The count depends on the seed. Over seeds
-  1000 to 1019 it ranges from 17 to 153, and seeds 1002, 1006 and 1014 fail
-  it both with the current placement rules and with the earlier rule that
-  dropped a fill around a kept chain. In the failing run, from about cycle
-  3,000 on, the windows of `hot0`, `hot5` and `hot7` are collected cut short
-  on every pass, because the fill unit's ring has no room for their second
-  cycle of decoder writes. They stay on the slow path, and their partial
-  lines, which are never read, evict each other. This is the ring's
-  documented loss (`doc/uop_fill.rst`, "Throughput and losses"), but here it
-  lasts for good. It has not been fixed.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
 - Timing closure at 360 MHz is not shown. Before the steer stage was restructured,

@@ -333,8 +333,9 @@ append, a covered fill, trims at the head and the tail, separate chains, a
 covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
 window and ten windows in one row.
 
-Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1.
-Other seeds of this testbench have not been run.
+Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1 and
+with seeds 1000 to 1003 (``SEEDS=4 SEED_BASE=1000``). Other seeds have not
+been run.
 
 Two assertions hold the collector to the rule for a window cut short by the
 ring: ``CutWindowDropped`` (the window is neither queued nor kept open) and

@@ -86,6 +86,20 @@ keeps the ring position of its first micro-op. A cycle's writes are taken
 only when all eight fit. Ring entries are freed when the oldest window that
 still needs them has been written or dropped.
 
+When a cycle's writes are refused for room, we drop the open window instead
+of closing it if the first refused write would have continued it. The records
+of the refused writes' blocks are also marked not cacheable, so the rest of
+their micro-ops starts no window. A window cut short this way would never be read,
+because a block only hits when the lines cover its whole range, but its lines
+would still evict those of other windows. For example, take a window of 16
+micro-ops that is decoded in two cycles of writes, in a busy ring that takes
+only the first cycle. Closing it would write lines for its first eight
+micro-ops, and the second cycle would open a window in the middle of the
+block. Neither is ever read, and in a loop with several such windows in one
+set they push each other's lines out on every pass, so the loop stays on the
+slow path. Dropped, the window costs nothing and is collected again on a
+later pass once the ring has drained.
+
 Placement
 ---------
 
@@ -107,9 +121,11 @@ without a clash holds exactly the micro-ops the fill would write there.
    fill's first parcel, the fill starts at that line's end instead. While a
    kept line holds the fill's last parcel, the fill ends at that line's first
    parcel instead.
-3. If nothing is left, nothing is written, and removed chains stay. If a kept
-   line still overlaps what is left, the fill is dropped too. This happens
-   only when an older chain sits strictly inside the fill.
+3. If nothing is left, nothing is written, and removed chains stay. A kept
+   chain that still lies inside what is left is removed too and written again
+   as part of the fill. It agrees with the fill on every start, so nothing is
+   lost. Dropping the fill instead would keep a window whose block always
+   fetches the whole range out of the cache for good.
 4. What is left is cut into lines of at most eight micro-ops. A line ends
    before the first instruction that would take it past eight, so the two
    halves of a cracked AMO are never split and a line may hold seven.
@@ -122,6 +138,12 @@ one line of five micro-ops and joins the chain. A later fill ``[2, 10)``
 overlaps without a clash and is covered, so nothing is written. A fill
 entering at parcel 1 (``[1, 9)``, starts 1, 3, 5, 7) clashes, so the whole
 chain goes and ``[1, 9)`` is written alone.
+
+A window can also be left with a gap, for example compressed instructions in
+the lines ``[0, 4)`` and ``[6, 14)``. A fill ``[0, 16)`` is cut to
+``[4, 16)``, the line ``[6, 14)`` inside it is removed, and ``[4, 16)`` is
+written as the lines ``[4, 12)`` and ``[12, 16)``, which join ``[0, 4)`` into
+one chain over the whole window.
 
 The largest window, 15 compressed instructions and an AMO at parcel 15, has
 17 micro-ops and becomes three lines of 8, 7 and 2. Its last line ends at
@@ -242,7 +264,9 @@ but never correctness. A window is lost when:
 * its block's record found the record queue (8) full, or its micro-ops arrive
   in a cycle whose lanes reach more than the four oldest records,
 * it would be the third window started in one cycle of decoder writes,
-* the ring (32 micro-ops) has no room for a cycle's eight lanes,
+* the ring (32 micro-ops) has no room for a cycle's eight lanes. The window
+  those lanes would have continued is lost as well, and so is the rest of
+  each of their blocks,
 * the closed-window queue (4) is full when it closes.
 
 Ports
@@ -322,16 +346,16 @@ append, a covered fill, trims at the head and the tail, separate chains, a
 covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
 window and ten windows in one row.
 
-Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1.
-Other seeds and the top-level tests with the real predecode and decoders
-have not been run on this testbench.
+Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1 and
+with seeds 1000 to 1003 (``SEEDS=4 SEED_BASE=1000``). Other seeds have not
+been run.
 
-Timed alone with the constraint file's port delays
-(``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_uc_fill``), the unit
-maps to 150,313 cells and meets the clock at +105.7 ps WC and +1,452.9 ps BC,
-with hold slack of +66.9 ps and +24.6 ps. Its worst path runs from the
-registered lanes through the scan into the closed-window queue. The squash
-and the flush no longer enter that path.
+Two assertions hold the collector to the rule for a window cut short by the
+ring: ``CutWindowDropped`` (the window is neither queued nor kept open) and
+``RefusedBlockStaysOut`` (no micro-op of a refused block goes into the ring in
+the next cycle). The random part of this testbench fills the ring often
+enough to reach the rule with seed 1, and so does the top-level test
+``steer_set_fill`` on its own seed.
 
 Open points
 -----------
@@ -343,5 +367,3 @@ Open points
   parcel is found beside the trim, and eviction and way choice are separate
   steps. Way choice uses the ages read for the eviction a cycle earlier. The
   unit has not been through ``make synth`` since.
-* A fill that surrounds a kept chain is dropped rather than written in two
-  pieces.

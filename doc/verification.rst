@@ -1048,7 +1048,7 @@ Test                            Checks
                                 100 of 130
 ``uc_k_long``                   2 KiB of straight compressed code over every row
                                 of both banks; 6.0 and resident from pass 100 of
-                                110 (a known issue)
+                                110
 ``uc_redirect_latency``         20 random branches over more blocks than the
                                 micro-BTB holds, so redirects meet micro-BTB
                                 misses; latency by path

@@ -47,7 +47,7 @@ Proofs
 
 ``scripts/mutants.py prove ID`` proves one row in one of three ways. A row
 with a harness of its own under ``dv/formal/mutants/<id>`` runs that harness
-(M59). The rows named in the script's table of sequential proofs (M15, M17
+(M61). The rows named in the script's table of sequential proofs (M15, M17
 and M50) get a sequential miter that the script writes. Every other row goes
 to Yosys' equivalence passes and then to eqy, as described for M36 below. The
 sequential proofs are needed where the copies hold different register values
@@ -111,11 +111,13 @@ copy alone (``ev_drop_o``). In ``cu_ifu`` the cache never takes a probe in an
 invalidation cycle, so the two rows agree there. The earlier waiver's argument
 (a turned ring holds the same lines) was therefore true only under this rule.
 
-M59 changes the test that decides whether anything of a fill is left after
-the trim, from ``trm_lo < trm_hi`` to ``trm_lo <= trm_hi``. The two differ
+M61 changes the test that decides whether anything of a fill is left after
+the trim, from ``trm_lo < trm_hi`` to ``trm_lo <= trm_hi``. It is the fault
+of M59, whose line also dropped a fill that still surrounded a kept chain
+and is gone (see below). The two differ
 only when the ends of the trimmed fill meet with no kept line across them,
 and the rules on the writer's inputs never allow that. Its harness
-(``dv/formal/mutants/m59/run.sh``) applies the row to a copy of
+(``dv/formal/mutants/m61/run.sh``) applies the row to a copy of
 ``cu_uc_fill_write`` and runs SymbiYosys on the writer and the copy side by
 side with the same inputs, reset in the first cycle and the same power-up
 value in every register. Every output must match in every cycle, and the line
@@ -174,6 +176,8 @@ M59  M40  uc_fill  the empty test of the trimmed fill, now written as           
                    ``trm_empty``
 M60  M42  hist     the decrement of a useful counter, now applied a cycle late   unit_tage
                    from the table's pending change
+M61  M59  uc_fill  the empty test of the trimmed fill, which no longer drops a    proof
+                   fill around a kept chain
 ===  ===  =======  ============================================================  ==============
 
 M07 and M08 (the return stack's rewind and its pre-freed operations) and M52
@@ -349,6 +353,12 @@ the slow path's front moved the lines of M03, M05, M10, M12, M14, M22, M24,
 M25, M26, M27, M35, M36, M37, M43, M44, M53 and M54, and ``relocate``
 followed them. No line was rewritten. M04's old text again occurs twice in
 ``cu_pred.sv`` and its row was moved by hand to the same statement.
+
+The fill writer now writes a kept chain that lies inside the trimmed fill
+again with the fill, where it used to drop the whole fill, so the line of M59
+(``trm_empty = !(trm_lo < trm_hi) || middle;``) is gone and the row left the
+table. Its fault came back as M61 on the line that now makes the same test,
+and its harness moved with it.
 
 M58 survived ``uc_k_copy`` in the run after the steer stage was restructured.
 Its line, the row compare in ``is_row``, now only decides whether the

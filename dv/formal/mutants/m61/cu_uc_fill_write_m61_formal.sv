@@ -1,4 +1,4 @@
-// Equivalence harness of mutant M59 of the fill writer
+// Equivalence harness of mutant M61 of the fill writer
 
 // The writer (gold) and its mutated copy (gate) power up with the same
 // register values, take the same inputs with reset in the first cycle, and
@@ -6,7 +6,7 @@
 // the rules the writer asserts about them and the contracts of the windows
 // and tags it reads (Micro-op cache fill unit, "The scan" and "Lines of the
 // window"; Micro-op cache and fast path, "Organization").
-module cu_uc_fill_write_m59_formal
+module cu_uc_fill_write_m61_formal
   import cu_pkg::*;
   import cu_uc_pkg::*;
   import cu_uc_fill_pkg::*;
@@ -81,7 +81,7 @@ module cu_uc_fill_write_m59_formal
       .lru_write_valid_o(gold_out.lru_write_valid)
   );
 
-  cu_uc_fill_write_m59 gate (
+  cu_uc_fill_write_m61 gate (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (flush_i),
@@ -176,66 +176,66 @@ module cu_uc_fill_write_m59_formal
 
   // The copies power up with the same register values, data registers
   // included, and then hold the same values in every cycle.
-  `define M59_SAME(__reg) \
+  `define M61_SAME(__reg) \
     if (init_q) assume (gold.__reg == gate.__reg); \
     assert (gold.__reg == gate.__reg);
 
   always_comb begin
-    `M59_SAME(req_valid_q)
-    `M59_SAME(req_dead_q)
-    `M59_SAME(req_window_q)
-    `M59_SAME(wait_valid_q)
-    `M59_SAME(wait_window_q)
-    `M59_SAME(rsp_expect_q)
-    `M59_SAME(read_valid_q)
-    `M59_SAME(read_window_q)
-    `M59_SAME(read_rsp_q)
-    `M59_SAME(check_valid_q)
-    `M59_SAME(check_window_q)
-    `M59_SAME(check_ways_q)
-    `M59_SAME(check_lines_q)
-    `M59_SAME(check_clash_q)
-    `M59_SAME(check_adj_q)
-    `M59_SAME(check_lo_q)
-    `M59_SAME(check_hi_q)
-    `M59_SAME(check_cum_q)
-    `M59_SAME(pack_valid_q)
-    `M59_SAME(pack_window_q)
-    `M59_SAME(pack_ways_q)
-    `M59_SAME(pack_keep_q)
-    `M59_SAME(pack_remove_q)
-    `M59_SAME(pack_conn_q)
-    `M59_SAME(pack_lo_q)
-    `M59_SAME(pack_hi_q)
-    `M59_SAME(pack_empty_q)
-    `M59_SAME(pack_cum_q)
-    `M59_SAME(pack_next_cut_q)
-    `M59_SAME(plan_valid_q)
-    `M59_SAME(plan_window_q)
-    `M59_SAME(plan_ways_q)
-    `M59_SAME(plan_keep_q)
-    `M59_SAME(plan_remove_q)
-    `M59_SAME(plan_conn_q)
-    `M59_SAME(plan_lines_q)
-    `M59_SAME(plan_line_q)
-    `M59_SAME(pick_valid_q)
-    `M59_SAME(pick_window_q)
-    `M59_SAME(pick_ways_q)
-    `M59_SAME(pick_kept_q)
-    `M59_SAME(pick_freed_q)
-    `M59_SAME(pick_age_q)
-    `M59_SAME(pick_lines_q)
-    `M59_SAME(pick_line_q)
-    `M59_SAME(write_busy_q)
-    `M59_SAME(write_inv_q)
-    `M59_SAME(write_window_q)
-    `M59_SAME(write_kill_ways_q)
-    `M59_SAME(write_lines_q)
-    `M59_SAME(write_idx_q)
-    `M59_SAME(write_line_q)
+    `M61_SAME(req_valid_q)
+    `M61_SAME(req_dead_q)
+    `M61_SAME(req_window_q)
+    `M61_SAME(wait_valid_q)
+    `M61_SAME(wait_window_q)
+    `M61_SAME(rsp_expect_q)
+    `M61_SAME(read_valid_q)
+    `M61_SAME(read_window_q)
+    `M61_SAME(read_rsp_q)
+    `M61_SAME(check_valid_q)
+    `M61_SAME(check_window_q)
+    `M61_SAME(check_ways_q)
+    `M61_SAME(check_lines_q)
+    `M61_SAME(check_clash_q)
+    `M61_SAME(check_adj_q)
+    `M61_SAME(check_lo_q)
+    `M61_SAME(check_hi_q)
+    `M61_SAME(check_cum_q)
+    `M61_SAME(pack_valid_q)
+    `M61_SAME(pack_window_q)
+    `M61_SAME(pack_ways_q)
+    `M61_SAME(pack_keep_q)
+    `M61_SAME(pack_remove_q)
+    `M61_SAME(pack_conn_q)
+    `M61_SAME(pack_lo_q)
+    `M61_SAME(pack_hi_q)
+    `M61_SAME(pack_empty_q)
+    `M61_SAME(pack_cum_q)
+    `M61_SAME(pack_next_cut_q)
+    `M61_SAME(plan_valid_q)
+    `M61_SAME(plan_window_q)
+    `M61_SAME(plan_ways_q)
+    `M61_SAME(plan_keep_q)
+    `M61_SAME(plan_remove_q)
+    `M61_SAME(plan_conn_q)
+    `M61_SAME(plan_lines_q)
+    `M61_SAME(plan_line_q)
+    `M61_SAME(pick_valid_q)
+    `M61_SAME(pick_window_q)
+    `M61_SAME(pick_ways_q)
+    `M61_SAME(pick_kept_q)
+    `M61_SAME(pick_freed_q)
+    `M61_SAME(pick_age_q)
+    `M61_SAME(pick_lines_q)
+    `M61_SAME(pick_line_q)
+    `M61_SAME(write_busy_q)
+    `M61_SAME(write_inv_q)
+    `M61_SAME(write_window_q)
+    `M61_SAME(write_kill_ways_q)
+    `M61_SAME(write_lines_q)
+    `M61_SAME(write_idx_q)
+    `M61_SAME(write_line_q)
   end
 
-  `undef M59_SAME
+  `undef M61_SAME
 
   // Every stage of the gold copy keeps what the input rules said of its window
   // and lines. With these the trim never leaves a fill whose two ends meet,

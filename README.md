@@ -240,7 +240,7 @@ Every failing test and missed cover point is listed in
 - The known-value assertions (`CU_ASSERT_KNOWN`) cannot fire in Verilator,
   which simulates two states, and Icarus does not run concurrent assertions,
   so their planted-violation check is reported as not run.
-- Mutants M15, M50 and M59 are proved equivalent only under rules of their
+- Mutants M15, M50 and M61 are proved equivalent only under rules of their
   module's environment that the specification states (the walker's response
   rule, the cache's probe rule, and the fill writer's input rules), not for
   any input (`doc/mutants.rst`, "Proofs").

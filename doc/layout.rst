@@ -244,8 +244,11 @@ the cut point. After placement the failing endpoints were bits of
 ``fill_o`` (12), ``insn_valid_o`` (10) and ``early_valid_o``. The worst was
 ``fill_o.cacheable`` (-341 ps), because its page check waits for the exit
 of the cut. The ``ic_req_o`` bits come from the aligner in S1 and missed by
-at most 16 ps. Closing the unit needs a change to S2 in the RTL, which has
-not been made.
+at most 16 ps. Predecode now runs its checks in S1 and registers them
+(:doc:`slow_path`). Timed alone with its port delays it meets the clock,
+with every output at +223 ps or more at WC (:doc:`synthesis`, "Second round
+of unit timing"), but it maps to 60,843 cells, above the size a layout can
+have here, so it was not laid out again.
 
 ``cu_itlb`` was laid out in the reduced build with ``CU_BUILD=reduced make pnr
 CU_UNIT=cu_itlb``, and its 1,899 flops are those that the Yosys read of the
@@ -372,6 +375,7 @@ Unit              Full     Reduced    Flops   Macros
 ``cu_uopq``       354,213  (same)
 ``cu_uc``         504,750  not known
 ``cu_decode``     55,061   not run
+``cu_predecode``  60,843   not run
 ================  =======  =========  ======  ======
 
 Flops and macros are those of the reduced netlist. None of these units was
@@ -380,6 +384,7 @@ laid out. Every one that was synthesized in the reduced build stays above
 synthesized again. The reduced synthesis of ``cu_uc`` was stopped in abc after
 26 minutes to free memory for a layout, so its size is not known. None of the
 reduced counts is that of ``cu_decode``, which was not synthesized in the
-reduced build and is over the limit at full size. Only ``cu_itlb`` (60,320
+reduced build and is over the limit at full size. ``cu_predecode`` grew over the limit
+when its checks moved into S1, and none of the reduced counts is its own. Only ``cu_itlb`` (60,320
 cells at full size, 28,112 reduced) comes below the limit in the reduced build
 (see Failed runs).

@@ -269,6 +269,8 @@ back end            named     1             ``target``
 continuity check    named-1   0             the named block's start, checkpoints
                                             unchanged
 predecode           named     0             the corrected target or fallthrough
+fast path (F2)      named     0             the corrected target or fallthrough, as
+                                            for predecode
 ==================  ========  ============  ========================================
 
 A back-end redirect names a delivered micro-op, so it is older than any block

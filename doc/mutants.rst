@@ -38,9 +38,9 @@ the count of each outcome (killed, proved, survived (waived), survived, not
 proved, not built, not run, line gone) and the waived rows of the table. It
 fails on any outcome other than killed, proved and survived (waived), and when
 the table holds more than two waived rows. No row is waived today (see the
-end of this page). In the last run (``make mutants`` by hand on this
-landing's RTL) the table's 48 rows ended as 42 killed, 5 proved (M15, M17,
-M36, M50 and M59) and M58 survived, in about 25 minutes on eight cores.
+end of this page). In the last run (``make mutants`` within ``.ci/run`` on
+this landing's RTL) the table's 48 rows ended as 43 killed and 5 proved (M15,
+M17, M36, M50 and M61).
 
 Proofs
 ------

@@ -848,8 +848,8 @@ either figure is missing, either test failed, ``B`` is zero or the reduction
 is below 40 %.
 
 A figure below its target fails the test. The last full run of the tests
-(``dv/run_tests.sh``, as ``make test`` runs them) measured 7.64 instructions
-per cycle and a worst redirect latency of 6 cycles, mean 6.00, over 177
+(``dv/run_tests.sh``, as ``make test`` runs them) measured 7.80 instructions
+per cycle and a worst redirect latency of 6 cycles, mean 6.00, over 188
 redirects.
 
 Fast path and prediction

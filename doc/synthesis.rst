@@ -263,8 +263,72 @@ edge, which was not done. The early redirect into the fill unit and the
 predecode outputs (the fourth to sixth rows) were not changed either.
 The units were not timed alone with their port delays in this run.
 
-Bottom-up run of the current RTL
---------------------------------
+Second round of unit timing
+---------------------------
+
+After the joined run above, the paths it found were cut in the RTL unit by
+unit, and each changed unit was mapped again on its own with its port delays
+(``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh <unit>``).
+Each run was made once, on the RTL of its own change before the changes were
+merged, on a machine shared with other synthesis runs and simulator builds.
+Slack is in ps.
+
+================  =======  ======  ========  ========  =======  =======  ===================================================
+Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst path (WC)
+================  =======  ======  ========  ========  =======  =======  ===================================================
+``cu_tage``       156,461  20,307  +712.8    +1,333.0  +55.6    +15.5    ``chk_i`` into the registered training answer
+``cu_pred``       141,787  20,557  +181.6    +653.4    +55.3    +15.1    ``ras_top_addr_i`` to ``tage_p1_fire_o`` (with the
+                                                                         TAGE change only)
+``cu_pred``       136,289  n/a     +217.5    +668.7    +54.0    +14.2    the update buffer's head into ``tage_wr_o`` (with
+                                                                         the return-target change only)
+``cu_ftq``        243,848  n/a     +140.4    +617.7    +62.1    +17.7    ``final_i`` to ``steer_next_o``, straight through
+``cu_ras``        23,816   n/a     +808.2    +1,373.2  +63.8    +19.0    ``p3_valid_i`` into the full flag
+``cu_recovery``   1,181    8       +380.4    +726.6    +97.4    +41.8    ``ftq_rd_entry_i`` to ``restart_o``, straight
+                                                                         through (RTL unchanged)
+``cu_uc_fill``    150,313  9,885   +105.7    +1,452.9  +66.9    +24.6    collector lanes through the scan into the window
+                                                                         queue
+``cu_uopq``       371,476  13,261  +639.2    +857.2    +59.0    +16.4    ``fast_i`` to ``fast_ready_o``, straight through
+``cu_predecode``  60,843   2,017   +119.8    +655.4    +63.9    +19.5    ``ic_resp_i`` into the check register of S1
+``cu_icache``     217,630  n/a     +129.1    +621.9    +60.4    +18.0    ``pf_line_i`` to ``kill_valid_o``, straight through
+================  =======  ======  ========  ========  =======  =======  ===================================================
+
+Flops marked n/a were not read from those runs. The changes behind these
+figures are the following. TAGE checks a committed block one cycle before
+the update buffer decides on it and registers the answer, and the buffer
+drives TAGE's write record from a head register (:doc:`pred`). The return
+stack compares its next top with both guessed return targets and registers
+the answers, so no address compare lies between the stack and the P2
+enqueue, and the FTQ's enqueue ready and commit valid come from flops
+(:doc:`ftq`). The fill collector applies an early redirect's squash to the
+decoder writes as it registers them, the micro-op queue writes the late
+flags of a fast block a cycle after its entries, and a skid entry between
+F1 and F2 lets F1's ready come from its own registers (:doc:`uop_fill`,
+:doc:`uop_cache`). Predecode runs its checks on the aligned block in S1 and
+registers the result, and the instruction cache's demand register, its bank
+reads and the aligner's entries load on the offer whatever the steer choice
+(:doc:`slow_path`, :doc:`icache`). The two ``cu_pred`` runs each hold one of
+the two changes to that unit, and the merged unit was not timed alone.
+Predecode grew from 43,189 to 60,843 cells, because it checks the block for
+both possible entry parcels in S1.
+
+A second attempt at the block offered in its P2 cycle registered every term
+of the micro-op cache's compare that P1 knows (the rows, the tag bits below
+the page, each way's range, micro-op count and order) and let only the PPNs,
+the length and the fault enter at the end. ``cu_uc`` alone with its port
+delays then missed by 760.0 ps at WC. The worst 203 endpoints were the fast
+path's prediction check in F2 into ``alloc_o``, which the change did not
+touch (see below). Of the compare, 21 endpoints ran from ``p2_trans_i`` into
+F1's slot bases (-504.9 ps, a chain of about 16 adders after the hit), 2,776
+from the lookahead's row register into the data macros' enables (-254.9 ps),
+and the registered copy of the offset reached the hit outputs
+(``hit_full_o`` -646.9 ps, ``hit_first_o`` -487.0 ps), because choosing each
+window's tags before the compare drives over a thousand multiplexer inputs
+from one register. The change made the paths inside the unit worse, so it
+was not merged, and the cache keeps the compare described in
+:doc:`uop_cache`.
+
+Bottom-up run before the steer restructuring
+--------------------------------------------
 
 This run follows the bottom-up run below and maps again only the three
 units whose RTL changed after it: the micro-op cache (the span parcel 16 fix
@@ -311,8 +375,8 @@ predecode's S2 advance, the fill unit's records and the decoders) missed by
 214 ps. The slow path's ready then lost the count too, which is the queue of
 the table above.
 
-Joined netlist of the current RTL
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Joined netlist before the steer restructuring
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ==============================  ===================================
 Figure (joined, default build)  Value

@@ -287,6 +287,8 @@ Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst p
                                                                          through (RTL unchanged)
 ``cu_uc_fill``    150,313  9,885   +105.7    +1,452.9  +66.9    +24.6    collector lanes through the scan into the window
                                                                          queue
+``cu_uc_fill``    147,989  9,885   +45.5     +1,394.6  +66.9    +22.6    a collector record through the scan into the window
+                                                                         queue (merged, with the ring rule)
 ``cu_uopq``       371,476  13,261  +639.2    +857.2    +59.0    +16.4    ``fast_i`` to ``fast_ready_o``, straight through
 ``cu_predecode``  60,843   2,017   +119.8    +655.4    +63.9    +19.5    ``ic_resp_i`` into the check register of S1
 ``cu_icache``     217,630  n/a     +129.1    +621.9    +60.4    +18.0    ``pf_line_i`` to ``kill_valid_o``, straight through
@@ -307,7 +309,9 @@ F1 and F2 lets F1's ready come from its own registers (:doc:`uop_fill`,
 registers the result, and the instruction cache's demand register, its bank
 reads and the aligner's entries load on the offer whatever the steer choice
 (:doc:`slow_path`, :doc:`icache`). The two ``cu_pred`` runs each hold one of
-the two changes to that unit, and the merged unit was not timed alone.
+the two changes to that unit, and the merged unit was not timed alone. The
+second ``cu_uc_fill`` row is the merged fill unit, with the placement and
+ring fixes of :doc:`uop_fill` on top of the squash change.
 Predecode grew from 43,189 to 60,843 cells, because it checks the block for
 both possible entry parcels in S1.
 

@@ -357,6 +357,13 @@ the next cycle). The random part of this testbench fills the ring often
 enough to reach the rule with seed 1, and so does the top-level test
 ``steer_set_fill`` on its own seed.
 
+Timed alone with the constraint file's port delays
+(``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_uc_fill``), the unit
+maps to 147,989 cells and meets the clock at +45.5 ps WC and +1,394.6 ps BC,
+with hold slack of +66.9 ps and +22.6 ps. Its worst path runs from a
+collector record through the scan into the closed-window queue. The squash
+and the flush no longer enter that path.
+
 Open points
 -----------
 

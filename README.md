@@ -164,43 +164,26 @@ Every failing test and missed cover point is listed in
   a call at P3 in that way.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing closure at 360 MHz is not shown. Before the steer stage was restructured,
-  the joined timing (`make synth-units`; `doc/synthesis.rst`, "Bottom-up run
-  of the current RTL") showed this: every unit met the
-  clock inside at both corners, and the joined netlist met it at BC
-  (+1,001 ps) but missed it at WC by 912 ps on 57,112 endpoints, 50,309 of
-  them on the steer chain (the FTQ's steer pointer selected the offered
-  block out of the 48 entries in front of the micro-op cache's tag compare;
-  best figures -912 ps into the steer pointer, -764 ps into the cache's F1
-  slot bases and -648 ps into the instruction cache's demand register). The
-  steer stage now offers blocks from a head register, and the micro-op
-  cache compares against its own registered copy of the block
-  (`doc/ftq.rst`). `cu_ftq` alone with the constraint file's port delays
-  (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_ftq`) meets the
-  clock at +129.8 ps WC and +622.8 ps BC. The joined timing of the new steer stage
+- Timing closure at 360 MHz is not shown. The last joined timing
   (`make synth-units`; `doc/synthesis.rst`, "Joined timing of the
-  restructured steer stage") misses the clock by 794.5 ps at WC and meets it
-  at BC (+1,025.1 ps), with positive hold slack at both corners. Its worst
-  paths are those of a block offered in its P2 cycle, which still takes its
-  translation and range from the ITLB and the predictor's P2 registers into
-  the cache's compare, so `cu_uc` keeps a path from its inputs to its hit outputs, which
-  the port delays leave about 1,062 ps for. The micro-op cache's F1 ready
-  still reads the micro-op queue's ready of the same cycle. Timed alone with
-  the port delays (`doc/synthesis.rst`, "Units timed with their port
-  delays"), `cu_pred`, `cu_ras` and `cu_early_arb` meet the clock, and
-  `cu_tage` misses by 363.7 ps at WC on its training check, which runs
-  straight through the unit (about 1,430 ps). The three smaller
-  chains of that run (the predictor's update buffer into the TAGE useful
-  bits, -139 ps, the cache's F2 early redirect through the early arbiter,
-  -44 ps, and the return stack's free list into the P2 enqueue, -38 ps) have
-  been cut in the RTL: TAGE's tables register their state change, the
-  arbiter registers each source, and the return stack's full flag is a
-  flop. The chain
-  through the micro-op count and the queue's ready (-1,140 ps before) is
-  gone. abc maps without a delay target, because the flow's abc script
-  ignores the period Yosys passes it, and buffers a high-fanout net as a
-  chain of buffers; placement and the flow's buffering were not run on the
-  joined netlist.
+  restructured steer stage") missed the clock by 794.5 ps at WC and met it at
+  BC (+1,025.1 ps), with positive hold slack at both corners. Its worst paths
+  are those of a block offered in its P2 cycle, whose translation reaches
+  the micro-op cache's compare from the ITLB and the predictor's P2
+  registers. Two attempts have been made at that path: the steer head
+  register (the -794.5 ps above is its best figure), and a compare that
+  takes every term known at P1 from registers, which made the paths inside
+  `cu_uc` worse and was not merged (`doc/synthesis.rst`, "Second round of
+  unit timing"). The other paths of that run were cut in the RTL since: the
+  early redirect into the fill collector, the cache's F2 flags into the
+  micro-op queue, F1's ready (now from a skid entry), the return stack's top
+  address into the P2 enqueue, TAGE's training check (now registered) and
+  the predecode outputs (checks moved into S1). Each changed unit except
+  `cu_uc` met the clock alone with its port delays on the RTL of its change
+  (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <unit>`). abc maps without a delay
+  target, because the flow's abc script ignores the period Yosys passes it,
+  and buffers a high-fanout net as a chain of buffers. Placement and the
+  flow's buffering were not run on the joined netlist.
 - Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
   size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
   `cu_ras`, the first and the last on their RTL before their outputs were

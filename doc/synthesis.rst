@@ -331,6 +331,71 @@ from one register. The change made the paths inside the unit worse, so it
 was not merged, and the cache keeps the compare described in
 :doc:`uop_cache`.
 
+Joined timing after the cut paths
+---------------------------------
+
+``make synth-units`` was run again with ``SYNTH_JOBS=3`` on the RTL of the
+second round above, merged, without the fill unit's placement and ring fixes
+(whose unit figure is the second ``cu_uc_fill`` row above). The micro-op
+cache is the one of :doc:`uop_cache`, not the second attempt. The run took
+93 minutes on a machine shared with a ``.ci/run`` and two single-unit
+syntheses. Slack is in ps.
+
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+cells                           2,030,126, of which 191,021 flops and 140
+                                macros
+area                            401,575 um² (159,600 um² in macros)
+worst setup slack, WC           -780.5 (total -206,538.2)
+worst setup slack, BC           +1,039.2
+worst hold slack, WC and BC     +53.7 and +14.2
+==============================  ==========================================
+
+The failing endpoints at WC group as follows.
+
+=========  ===========  ==========================================  ================================================
+Endpoints  Worst slack  Units passed                                Path
+=========  ===========  ==========================================  ================================================
+108        -780.5       ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the ITLB's answer of a block offered in its P2
+                        ``cu_ftq``, ``cu_uc``                       cycle through the cache's compare and the FTQ's
+                                                                    choice into the cache's row copy (-794.5 before)
+219        -515.4       ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the same compare into the steer pointer (-558.2)
+                        ``cu_ftq``
+49         -466.8       ``cu_itlb``, ``cu_pred``, ``cu_uc``         the same compare into F1's slot bases (-490.4)
+135        -306.5       ``cu_ras``, ``cu_pred``, ``cu_ftq``,        the return stack's restart flag through the P2
+                        ``cu_uc``, ``cu_predecode``, ``cu_icache``  enqueue and the steer choice into the
+                                                                    instruction cache's demand register (-310.5)
+65         -233.6       ``cu_uc``, ``cu_uopq``                      F2's block into the queue's allocation slot
+                                                                    (-171.5 into the entries before)
+410        -222.0       as the fourth row, then ``cu_uc_fill``      the same chain into the fill collector's window
+                                                                    queue (-463.2 from the early redirect before)
+4          -98.3        ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the compare into the aligner's entry valid bits
+                        ``cu_ftq``, ``cu_predecode``                (-240.4 into its records before)
+2          -85.0        as the row above, then ``cu_icache``        the compare into the demand valid
+1,689      -8.9         ``cu_ras``, ``cu_pred``, ``cu_ftq``,        the P2 enqueue into the data macros' enables
+                        ``cu_uc``, ``cu_ftq``, ``cu_uc``            (-146.0 into their addresses before)
+65         -5.2         as the fourth row, then ``cu_prefetch``     the same chain into the event counters
+                        and ``cu_csr``
+=========  ===========  ==========================================  ================================================
+
+The cuts did what they were meant to: the early redirect no longer reaches
+the fill unit, the aligner's and the demand register's data no longer wait
+for the compare, TAGE's training check and the return stack's compare are
+gone from the list, and the total negative slack fell from -722,220.8 ps to
+-206,538.2 ps. What fails is still the steer choice of a block offered in its
+P2 cycle and everything that its valid reaches in the same cycle (the demand
+and aligner valid bits, the fill collector's records, the data macro enables
+and the event counters), plus F2's block into the queue's allocation.
+
+``cu_uc`` of the same RTL, timed alone with its port delays
+(``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh cu_uc``),
+maps to 525,879 cells with 51,149 flops and 64 macros. It misses by 865.8 ps
+at WC and meets at BC (+127.6 ps), with hold slack of +53.7 ps and +14.9 ps.
+Its failing groups are ``p2_trans_i`` straight through to ``hit_full_o``
+(4 endpoints, -865.8 ps), the prediction check of F2 into ``alloc_o`` (198,
+-700.3 ps) and ``p2_trans_i`` into F1's slot bases (2,798, -697.8 ps).
+
 Bottom-up run before the steer restructuring
 --------------------------------------------
 

@@ -164,26 +164,29 @@ Every failing test and missed cover point is listed in
   a call at P3 in that way.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing closure at 360 MHz is not shown. The last joined timing
-  (`make synth-units`; `doc/synthesis.rst`, "Joined timing of the
-  restructured steer stage") missed the clock by 794.5 ps at WC and met it at
-  BC (+1,025.1 ps), with positive hold slack at both corners. Its worst paths
-  are those of a block offered in its P2 cycle, whose translation reaches
-  the micro-op cache's compare from the ITLB and the predictor's P2
-  registers. Two attempts have been made at that path: the steer head
-  register (the -794.5 ps above is its best figure), and a compare that
-  takes every term known at P1 from registers, which made the paths inside
-  `cu_uc` worse and was not merged (`doc/synthesis.rst`, "Second round of
-  unit timing"). The other paths of that run were cut in the RTL since: the
-  early redirect into the fill collector, the cache's F2 flags into the
-  micro-op queue, F1's ready (now from a skid entry), the return stack's top
-  address into the P2 enqueue, TAGE's training check (now registered) and
-  the predecode outputs (checks moved into S1). Each changed unit except
-  `cu_uc` met the clock alone with its port delays on the RTL of its change
-  (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <unit>`). abc maps without a delay
-  target, because the flow's abc script ignores the period Yosys passes it,
-  and buffers a high-fanout net as a chain of buffers. Placement and the
-  flow's buffering were not run on the joined netlist.
+- Timing closure at 360 MHz is not reached. The joined timing
+  (`make synth-units`; `doc/synthesis.rst`, "Joined timing after the cut
+  paths") misses the clock by 780.5 ps at WC (total -206,538.2 ps) and meets
+  it at BC (+1,039.2 ps), with positive hold slack at both corners. These
+  misses are listed with their best figures, after two or more attempts
+  each. The steer choice of a block offered in its P2 cycle, whose
+  translation reaches the micro-op cache's compare from the ITLB and the
+  predictor's P2 registers: -780.5 ps into the cache's row copy, -515.4 ps
+  into the steer pointer and -466.8 ps into F1's slot bases. The attempts
+  were the steer head register and a compare that takes every term known at
+  P1 from registers, which made the paths inside `cu_uc` worse and was not
+  merged. The valids that this choice drives in the same cycle: -306.5 ps
+  into the instruction cache's demand register, -222.0 ps into the fill
+  collector, -98.3 ps and -85.0 ps into the aligner's and the demand valid
+  bits, -8.9 ps into the data macros' enables and -5.2 ps into the event
+  counters. F2's block into the micro-op queue's allocation slot: -233.6 ps.
+  Every other changed unit meets the clock alone with its port delays
+  (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <unit>`), and `cu_uc`
+  alone misses by 865.8 ps (`doc/synthesis.rst`, "Second round of unit
+  timing"). abc maps without a delay target, because the flow's abc script
+  ignores the period Yosys passes it, and buffers a high-fanout net as a
+  chain of buffers. Placement and the flow's buffering were not run on the
+  joined netlist.
 - Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
   size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
   `cu_ras`, the first and the last on their RTL before their outputs were

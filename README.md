@@ -167,9 +167,9 @@ Every failing test and missed cover point is listed in
 - Timing closure at 360 MHz is not reached. The joined timing
   (`make synth-units`; `doc/synthesis.rst`, "Joined timing after the cut
   paths") misses the clock by 780.5 ps at WC (total -206,538.2 ps) and meets
-  it at BC (+1,039.2 ps), with positive hold slack at both corners. These
-  misses are listed with their best figures, after two or more attempts
-  each. The steer choice of a block offered in its P2 cycle, whose
+  it at BC (+1,039.2 ps), with positive hold slack at both corners. The
+  misses below are listed with their best figures after two or more RTL
+  attempts each. The steer choice of a block offered in its P2 cycle, whose
   translation reaches the micro-op cache's compare from the ITLB and the
   predictor's P2 registers: -780.5 ps into the cache's row copy, -515.4 ps
   into the steer pointer and -466.8 ps into F1's slot bases. The attempts
@@ -179,11 +179,14 @@ Every failing test and missed cover point is listed in
   into the instruction cache's demand register, -222.0 ps into the fill
   collector, -98.3 ps and -85.0 ps into the aligner's and the demand valid
   bits, -8.9 ps into the data macros' enables and -5.2 ps into the event
-  counters. F2's block into the micro-op queue's allocation slot: -233.6 ps.
+  counters. F2's block into the micro-op queue's allocation slot: -233.6 ps,
+  after the queue's ready lost the block's count and the queue took the
+  fast path's late flags a cycle later, which moved the miss from the
+  entries to the allocation slot.
   Every other changed unit meets the clock alone with its port delays
   (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <unit>`), and `cu_uc`
-  alone misses by 865.8 ps (`doc/synthesis.rst`, "Second round of unit
-  timing"). abc maps without a delay target, because the flow's abc script
+  alone misses by 865.8 ps on the same P2 compare and on F2's check into
+  its allocation output. abc maps without a delay target, because the flow's abc script
   ignores the period Yosys passes it, and buffers a high-fanout net as a
   chain of buffers. Placement and the flow's buffering were not run on the
   joined netlist.

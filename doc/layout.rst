@@ -360,21 +360,21 @@ memory of a layout grows with its size. The detailed router peaked near 7.9 GB
 for ``cu_ras`` (22,636 cells mapped) and at 9.3 GB for the reduced ``cu_itlb``
 (28,112 cells). A 60,000-cell layout needs about 18 GB, which one run cannot
 have on our 24 GiB machines beside other work. The mapped size of each larger
-unit is given below, at full size from the bottom-up run (see
-:doc:`synthesis`) and in the reduced build from the synthesis step of the
+unit is given below, at full size from the last bottom-up run (see
+:doc:`synthesis`, "Joined timing after the cut paths") and in the reduced build from the synthesis step of the
 layout flow, run on its own with ``CU_BUILD=reduced``.
 
 ================  =======  =========  ======  ======
 Unit              Full     Reduced    Flops   Macros
 ================  =======  =========  ======  ======
-``cu_tage``       202,219  61,551     6,195   22
-``cu_pred``       137,059  68,329     10,537  8
-``cu_ftq``        251,207  80,892     9,339   0
-``cu_icache``     216,877  115,808    15,121  16
-``cu_uc_fill``    155,710  137,712    8,523   0
-``cu_uopq``       354,213  (same)
-``cu_uc``         504,750  not known
-``cu_decode``     55,061   not run
+``cu_tage``       156,461  61,551     6,195   22
+``cu_pred``       141,568  68,329     10,537  8
+``cu_ftq``        243,848  80,892     9,339   0
+``cu_icache``     217,630  115,808    15,121  16
+``cu_uc_fill``    150,313  137,712    8,523   0
+``cu_uopq``       371,476  (same)
+``cu_uc``         525,879  not known
+``cu_decode``     52,115   not run
 ``cu_predecode``  60,843   not run
 ================  =======  =========  ======  ======
 

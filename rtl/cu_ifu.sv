@@ -129,6 +129,8 @@ module cu_ifu
   logic                                                 ftq_enq_ready;
   ftq_ptr_t                                             ftq_enq_ptr;
   logic                                                 ftq_final_valid;
+  logic                                                 p3_choice_valid;
+  end_choice_t                                          p3_choice;
   ftq_final_t                                           ftq_final;
   logic                                                 path_final_valid;
   ftq_final_t                                           path_final;
@@ -308,6 +310,8 @@ module cu_ifu
       .trace_valid_o      (trace_valid_o),
       .trace_o            (trace_o),
       .ev_block_o         (ev_block),
+      .p3_choice_valid_o  (p3_choice_valid),
+      .p3_choice_o        (p3_choice),
       .ev_override_o      (ev_override)
   );
 
@@ -879,6 +883,10 @@ module cu_ifu
   `CU_COVER(CoverTwoPathSwitches, path_switches > 4'd1)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
+
+  // P3's end choice has no reader yet
+  logic unused_choice;
+  assign unused_choice = ^{p3_choice_valid, p3_choice};
 
   // the build options for units not yet present are accepted and have no effect
   logic unused_build;

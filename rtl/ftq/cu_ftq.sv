@@ -244,6 +244,7 @@ module cu_ftq
     fetch_block_t block;
     block.ptr         = ptr;
     block.provisional = !final_seen;
+    block.p2_offer    = 1'b0;
     block.start       = body.start;
     block.len         = body.len;
     block.slots       = body.slots;
@@ -259,6 +260,7 @@ module cu_ftq
   always_comb begin
     enq_block.ptr         = tail_ptr_q;
     enq_block.provisional = 1'b1;
+    enq_block.p2_offer    = 1'b1;
     enq_block.start       = enq_i.start;
     enq_block.len         = enq_i.len;
     enq_block.slots       = enq_i.slots;
@@ -293,6 +295,7 @@ module cu_ftq
     end else begin
       head_d = head_q;
     end
+    head_d.p2_offer = 1'b0;
   end
 
   assign head_valid_d = (steer_ptr_d != tail_ptr_d);

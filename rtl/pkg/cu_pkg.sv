@@ -404,6 +404,8 @@ package cu_pkg;
   typedef struct packed {
     ftq_ptr_t                 ptr;
     logic                     provisional;
+    // offered to both paths in its P2 cycle, before its own compare
+    logic                     p2_offer;
     logic [VaddrWidth-1:0]    start;
     logic [BlockLenWidth-1:0] len;
     br_slot_t [NumSlots-1:0]  slots;
@@ -444,6 +446,23 @@ package cu_pkg;
     // any page fault or PMP deny
     logic                       fault;
   } steer_cmp_t;
+
+  // A P2 offer that the FTQ did not keep (an override of the block ahead, a
+  // redirect or restart, or no translation in that cycle). It is sent from a
+  // register in the cycle after the offer, and every path drops the block.
+  typedef struct packed {
+    logic     valid;
+    ftq_ptr_t ptr;
+  } offer_cancel_t;
+
+  // The block in P3 and its BTB entry, from P3's registers. Every end that
+  // the final prediction can choose follows from it (after either slot, or
+  // at the recorded fallthrough, which is start + 32 on a BTB miss).
+  typedef struct packed {
+    ftq_ptr_t                 ptr;
+    br_slot_t [NumSlots-1:0]  slots;
+    logic [BlockLenWidth-1:0] fall_len;
+  } end_choice_t;
 
   // training record of one committed block
   typedef struct packed {

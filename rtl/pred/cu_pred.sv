@@ -73,6 +73,10 @@ module cu_pred
     output logic       ftq_final_valid_o,
     output ftq_final_t ftq_final_o,
 
+    // the block in P3 and its BTB entry, for the fast path's end choice
+    output logic        p3_choice_valid_o,
+    output end_choice_t p3_choice_o,
+
     input  logic   train_valid_i,
     input  train_t train_i,
     output logic   train_ready_o,
@@ -662,6 +666,16 @@ module cu_pred
 
   // trace
   assign trace_valid_o = p3_done;
+  // End choice, from P3's registers only
+  assign p3_choice_valid_o = p3_valid_q;
+  assign p3_choice_o.ptr = p3_ptr_q;
+  assign p3_choice_o.fall_len = p3_btb_q.fall_len;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      p3_choice_o.slots[s] = slot_view(p3_btb_q.slots[s]);
+    end
+  end
+
   assign trace_o.ptr = p3_ptr_q;
   assign trace_o.start = p3_pc_q;
   assign trace_o.len = final_pred.len;

@@ -521,9 +521,9 @@ module cu_pdcheck
   end
 
   logic unused_blk;
-  assign unused_blk = ^{blk_i.provisional, blk_i.trans, blk_i.len, blk_i.slots, blk_i.taken,
-                        blk_i.taken_slot, blk_i.target, chk_blk.ptr, chk_blk.provisional,
-                        chk_blk.trans, chk_blk.start[0]};
+  assign unused_blk = ^{blk_i.provisional, blk_i.p2_offer, blk_i.trans, blk_i.len, blk_i.slots,
+                        blk_i.taken, blk_i.taken_slot, blk_i.target, chk_blk.ptr,
+                        chk_blk.provisional, chk_blk.p2_offer, chk_blk.trans, chk_blk.start[0]};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -511,6 +511,7 @@ module cu_uc_fill_write
     wr_o.tag.last_end = write_line.last_end;
     wr_o.tag.starts = write_line.starts;
     wr_o.tag.cracks = write_line.cracks;
+    wr_o.tag.kinds = '0;
     wr_o.owner_way = write_window_q.owner_way;
     wr_o.next_valid     = write_window_q.next_valid &&
         write_line.last_end > UcEndWidth'(UcWindowParcels);

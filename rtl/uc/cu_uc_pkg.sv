@@ -51,15 +51,21 @@ package cu_uc_pkg;
     logic [UcRowWidth-1:0] row;
   } uc_index_t;
 
+  localparam int unsigned BrTypeWidth = $bits(br_type_e);
+
   // Tag of one line. The line owns the instructions whose first parcel is
   // marked in starts, all within [first, last_end); cracks marks the starts
-  // that became two micro-ops.
+  // that became two micro-ops. kinds holds the control-transfer type of the
+  // instruction at each start (BrNone elsewhere), as predecode classifies it,
+  // so the fast path cuts a block exactly where predecode would without
+  // reading data.
   typedef struct packed {
-    logic [UcTagWidth-1:0]      ptag;
-    logic [UcParcelWidth-1:0]   first;
-    logic [UcEndWidth-1:0]      last_end;
-    logic [UcWindowParcels-1:0] starts;
-    logic [UcWindowParcels-1:0] cracks;
+    logic [UcTagWidth-1:0]                       ptag;
+    logic [UcParcelWidth-1:0]                    first;
+    logic [UcEndWidth-1:0]                       last_end;
+    logic [UcWindowParcels-1:0]                  starts;
+    logic [UcWindowParcels-1:0]                  cracks;
+    logic [UcWindowParcels-1:0][BrTypeWidth-1:0] kinds;
   } uc_tag_t;
 
   // Micro-op as stored. The pc, FTQ index, block offset, prediction bits and
@@ -154,6 +160,25 @@ package cu_uc_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [UcTagWidth-1:0] uc_ptag(logic [PaddrWidth-1:0] addr);
     return addr[PaddrWidth-1:UcTagLow];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // starts of control transfers, and of direct jumps (jal, c.j)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [UcWindowParcels-1:0] uc_cti_mask(uc_tag_t tag);
+    logic [UcWindowParcels-1:0] mask;
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      mask[p] = br_type_e'(tag.kinds[p]) != BrNone;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [UcWindowParcels-1:0] uc_jump_mask(uc_tag_t tag);
+    logic [UcWindowParcels-1:0] mask;
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      mask[p] = (br_type_e'(tag.kinds[p]) == BrJump) || (br_type_e'(tag.kinds[p]) == BrCall);
+    end
+    return mask;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -482,6 +482,7 @@ module cu_tb_ftq;
       want_sp_valid = 1;
       want_sp.ptr = to_ptr(tail_n);
       want_sp.provisional = 1'b1;
+      want_sp.p2_offer = 1'b1;
       want_sp.start = enq_i.start;
       want_sp.len = enq_i.len;
       want_sp.slots = enq_i.slots;

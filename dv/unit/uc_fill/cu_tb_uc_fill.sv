@@ -637,6 +637,7 @@ module cu_tb_uc_fill;
       result.tag[way].last_end = UcEndWidth'(pieces[j].last_end);
       result.tag[way].starts = pieces[j].starts;
       result.tag[way].cracks = pieces[j].cracks;
+      result.tag[way].kinds = '0;
       result.stamp[way] = now + j;
       line[way] = 0;
     end

@@ -131,8 +131,9 @@ these:
 Results
 -------
 
-Every unit below was laid out at full size in the default build, one at a
-time, with ``make pnr CU_UNIT=<unit>``. All but ``cu_ras`` ran on a machine
+Every unit below was laid out one at a time with ``make pnr
+CU_UNIT=<unit>``, at full size in the default build except the row marked
+(r), which ran in the reduced build. All but ``cu_ras`` ran on a machine
 shared with a synthesis run and several simulator builds, with
 ``NUM_CORES=2`` under ``nice -n 15`` (``cu_early_arb`` and ``cu_recovery``)
 or ``nice -n 10``. ``cu_ras`` ran alone with ``NUM_CORES=4``. Cells are the
@@ -150,7 +151,13 @@ Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold W
 ``cu_prefetch``   10,481  1,142  0       41 %         +534      +824      +20      +26      0    29 min    4.2 GB    pass
 ``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    not kept  pass
 ``cu_ras``        22,438  3,642  0       42 %         +413      +1,471    +47      +28      0    41 min    7.9 GB    pass
+``cu_itlb`` (r)   29,793  1,899  0       43 %         +35       +1,054    +52      +18      0    51 min    10.0 GB   pass
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
+
+``cu_itlb`` (r) ran in the reduced build (``CU_BUILD=reduced make pnr
+CU_UNIT=cu_itlb``, see Reduced parameter set), alone on the machine with
+``NUM_CORES=4``, and its flops are those that the Yosys read of the reduced
+build counts. Its run time is that of this third run only.
 
 ``cu_early_arb`` and ``cu_recovery`` ran on the RTL as it was before the
 review fixes of the same landing. Their result is that of the check as it
@@ -176,6 +183,8 @@ Unit              Worst setup path (WC)                Worst hold path
                   data register (``csr_resp_o``)       counter register (WC)
 ``cu_ras``        a restart register into the          ``p3_push_addr_i`` into an entry
                   ``top_addr_o`` register              address register (WC)
+``cu_itlb`` (r)   ``req_i`` into the search            ``walk_killed_q`` onto itself (BC)
+                  register (``search_trans_q``)
 ================  ===================================  ===================================
 
 The worst setup path of the first three units runs from an input to an
@@ -213,6 +222,7 @@ Unit              Build    Cells   Flops  Utilization  Stopped in               
                                                        setup -514 ps (WC)
 ``cu_itlb``       reduced  28,112  1,899  43 %         detailed routing, killed  87 min    9.3 GB
                                                        for lack of memory
+                                                       (twice)
 ================  =======  ======  =====  ===========  ========================  ========  ======
 
 ``cu_predecode`` ran with ``make pnr CU_UNIT=cu_predecode`` on the current
@@ -260,9 +270,8 @@ detailed routing. The kernel killed the detailed router twice for lack of
 memory, while other runs on the machine grew beside it. The first time was
 after 48 minutes of routing, in its third pass with 1,495 violations left, and
 the second after 23 minutes of a second ``make pnr`` that started detailed
-routing again. The router peaked at 9.3 GB. The unit therefore has no routed
-figures, no DRC count and no result, and a third run did not fit in the time
-we had.
+routing again. The router peaked at 9.3 GB. A third run, alone on the machine with
+``NUM_CORES=4``, routed it and passed (see Results, where its figures are).
 
 Reduced parameter set
 ---------------------

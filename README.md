@@ -199,9 +199,10 @@ Every failing test and missed cover point is listed in
   Its checks now run in S1 and every output meets its delay when the unit is
   synthesized alone, but it maps to 60,843 cells and was not laid out again.
   The reduced build (`CU_BUILD=reduced`) brings only `cu_itlb` under the
-  45,000 cells that a layout can have here (28,112), and its detailed
-  routing was killed for memory twice (9.3 GB peak beside other work), so
-  it has no routed figures. `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache`
+  45,000 cells that a layout can have here, and it passed in that build
+  (29,793 cells, +35 ps setup and +18 ps hold at the worst corners, no DRC
+  violation) on a machine it had to itself, after two runs beside other
+  work had been killed for memory. `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache`
   and `cu_uc_fill` map to 61,551 to 137,712 cells even reduced, `cu_uopq`
   is not reduced (its depth must be a power of two, and 32 was left out to
   keep room for two blocks of 17 micro-ops), and

@@ -469,7 +469,7 @@ Micro-op queue
 --------------
 
 The queue holds 64 entries in flops between a head and a tail pointer, each
-with a wrap bit. Allocation reserves ``count`` entries at the tail. A decoder write stores the micro-op and sets the entry's
+with a wrap bit (see Queue storage). Allocation reserves ``count`` entries at the tail. A decoder write stores the micro-op and sets the entry's
 filled bit, so entries can be filled in any order.
 
 Only the path that holds the next block in FTQ order is served. A block is
@@ -499,6 +499,47 @@ is in time, because a restore never keeps the block that was allocated last.
 In the whole design no squash without ``all`` drops an allocated block (see
 "Decoders"), so the restore is exercised only by ``unit_uopq`` and the formal
 harness, which drive the squash freely.
+
+Queue storage
+-------------
+
+The entries are interleaved over eight banks by index, so entry ``i`` sits in
+bank ``i mod 8`` at row ``i / 8``. Any eight consecutive entries then lie in
+eight different banks. For delivery, bank ``b`` reads the row that holds
+entry ``head + ((b - head) mod 8)``, and the eight bank outputs are rotated
+by the low three bits of the head into lane order. With the head at 13, for
+example, lanes 0 to 2 come from row 1 of banks 5 to 7 and lanes 3 to 7 from
+row 2 of banks 0 to 4. A lane therefore picks one of eight banks, each of
+which has picked one of eight rows, instead of one of 64 entries.
+
+A fast block puts lane ``l`` into entry ``tail + l``. We rotate its 17 lanes
+by the low three bits of the tail, so bank ``b`` sees lane
+``(b - tail) mod 8``, the lane eight after it and, in the bank of the tail,
+lane 16. Each entry takes the group given by its distance from the tail,
+divided by eight. The decoders may write any eight allocated entries in any
+order, because the entries of a fast block can lie between two slow blocks
+that are decoded in the same cycle. Every entry therefore keeps all eight
+decoder lanes as sources, and it chooses among eleven sources in all instead
+of 25. The two paths never write the same entry in one cycle (a fast block
+takes only free entries), so the sources are merged without priority.
+
+The entries do not hold ``pred_taken`` and ``block_end``. Both flags live in
+a flag array of their own, because a fast block's flags arrive one cycle
+after its micro-ops, and delivery merges them back into each micro-op.
+
+==================  ===========================  ====================================
+Register            Size                         Contents
+==================  ===========================  ====================================
+``mem_q``           64 x 196 bits                micro-op without the two flags
+                                                 (``uopq_entry_t``)
+``flags_q``         64 x 2 bits                  ``pred_taken`` and ``block_end``
+``filled_q``        64 bits                      entry written
+``late_flags_q``    8 banks x 3 groups x 2 bits  flags of the fast block allocated
+                                                 in the previous cycle, rotated by
+                                                 bank
+``late_mask_q``     64 bits                      entries of that fast block
+``tail_after_q``    one pointer per FTQ entry    tail after the block's allocation
+==================  ===========================  ====================================
 
 Continuity check
 ----------------

@@ -5,6 +5,7 @@ rtl/icache/cu_icache_pkg.sv
 rtl/pred/cu_pred_pkg.sv
 rtl/uc/cu_uc_pkg.sv
 rtl/uc/cu_uc_fill_pkg.sv
+rtl/slow/cu_uopq_pkg.sv
 rtl/mem/cu_ram_1p.sv
 rtl/pred/cu_ubtb.sv
 rtl/pred/cu_btb.sv

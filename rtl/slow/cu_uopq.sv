@@ -3,11 +3,13 @@
 // Micro-op queue. Blocks reserve placeholders at the tail in FTQ order, from the slow
 // path at predecode and from the fast path with all their micro-ops at once. The
 // decoders fill slow-path placeholders in any order, and up to eight filled entries
-// leave from the head each cycle, stopping at the first unfilled one. At allocation we
-// also check that a block starts where the previous one fell through to, and refuse it
-// when it does not.
+// leave from the head each cycle, stopping at the first unfilled one. Entries are
+// interleaved over eight banks by index, so each delivery lane reads one bank and each
+// entry picks among few sources. At allocation we also check that a block starts where
+// the previous one fell through to, and refuse it when it does not.
 module cu_uopq
   import cu_pkg::*;
+  import cu_uopq_pkg::*;
 #(
     localparam int unsigned EvUopsWidth = $clog2(DeliverWidth + 1)
 ) (
@@ -55,20 +57,20 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  uopq_ptr_t                  head_q;
-  uopq_ptr_t                  tail_q;
-  logic      [ UopqDepth-1:0] filled_q;
-  uop_t                       mem_q        [UopqDepth];
-  logic                       stop_q;
-  logic                       prev_ft_q;
-  logic      [VaddrWidth-1:0] prev_exit_q;
-  logic                       last_valid_q;
-  ftq_ptr_t                   last_ptr_q;
-  ftq_ptr_t                   next_ptr_q;
-  uopq_ptr_t                  tail_after_q [ FtqDepth];
+  uopq_ptr_t                    head_q;
+  uopq_ptr_t                    tail_q;
+  logic        [ UopqDepth-1:0] filled_q;
+  uopq_entry_t [ UopqDepth-1:0] mem_q;
+  logic                         stop_q;
+  logic                         prev_ft_q;
+  logic        [VaddrWidth-1:0] prev_exit_q;
+  logic                         last_valid_q;
+  ftq_ptr_t                     last_ptr_q;
+  ftq_ptr_t                     next_ptr_q;
+  uopq_ptr_t                    tail_after_q [FtqDepth];
 
-  logic      [  PtrWidth-1:0] used;
-  logic      [  PtrWidth-1:0] room;
+  logic        [  PtrWidth-1:0] used;
+  logic        [  PtrWidth-1:0] room;
 
   assign used = ptr_bits(tail_q) - ptr_bits(head_q);
   assign room = PtrWidth'(UopqDepth) - used;
@@ -128,9 +130,9 @@ module cu_uopq
   // for the late count. A fast block writes its lanes there and marks them
   // filled, a slow block clears the marks. Entries past the count lie outside
   // the queue.
-  logic [UopqDepth-1:0]                       slow_mask;
-  logic [UopqDepth-1:0]                       fast_mask;
-  logic [UopqDepth-1:0][BlockUopCntWidth-1:0] fast_lane;
+  logic [UopqDepth-1:0]                     slow_mask;
+  logic [UopqDepth-1:0]                     fast_mask;
+  logic [UopqDepth-1:0][UopqFastGroups-1:0] fast_hit;
 
   always_comb begin
     for (int i = 0; i < UopqDepth; i++) begin
@@ -138,7 +140,70 @@ module cu_uopq
       distance = UopqIdxWidth'(i) - tail_q.idx;
       slow_mask[i] = alloc_fire && !fast_next && (RoomWidth'(distance) < RoomWidth'(BlockRoom));
       fast_mask[i] = fast_fire && (RoomWidth'(distance) < RoomWidth'(BlockRoom));
-      fast_lane[i] = BlockUopCntWidth'(distance);
+      for (int g = 0; g < UopqFastGroups; g++) begin
+        fast_hit[i][g] = fast_mask[i] && ((distance >> UopqBankWidth) == UopqIdxWidth'(g));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fast lanes by bank
+  // ---------------------------------------------------------------------------
+  // Lane l of a fast block lands in bank (tail + l) mod 8. We rotate the lanes by
+  // the tail, so bank b sees lane (b - tail) mod 8 and the lanes 8 and 16 after it,
+  // and an entry picks among these three by its distance from the tail.
+  uop_t [UopqBanks-1:0][UopqFastGroups-1:0] fast_bank;
+
+  always_comb begin
+    for (int b = 0; b < UopqBanks; b++) begin
+      logic [UopqBankWidth-1:0] rotate;
+      rotate = UopqBankWidth'(b) - tail_q.idx[UopqBankWidth-1:0];
+      for (int g = 0; g < UopqFastGroups; g++) begin
+        fast_bank[b][g] = '0;
+        for (int l = 0; l < UopqBanks; l++) begin
+          if (g * UopqBanks + l < MaxBlockUops) begin
+            fast_bank[b][g] = fast_bank[b][g] |
+                (fast_uops_i[g*UopqBanks+l] & {$bits(uop_t) {rotate == UopqBankWidth'(l)}});
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry writes
+  // ---------------------------------------------------------------------------
+  // Every entry keeps all eight decoder lanes as sources, because the decoders may
+  // skip a fast block between two slow ones and so write any eight entries. A fast
+  // block takes only free entries and the decoders only allocated ones, so the
+  // sources are merged without priority (FastWriteAlone).
+  uopq_entry_t [DecodeWriteWidth-1:0]                       lane_entry;
+  logic        [       UopqDepth-1:0][DecodeWriteWidth-1:0] slow_hit;
+  uopq_entry_t [       UopqDepth-1:0]                       entry_d;
+  logic        [       UopqDepth-1:0]                       entry_write;
+
+  always_comb begin
+    for (int w = 0; w < DecodeWriteWidth; w++) begin
+      lane_entry[w] = uopq_entry(wr_i[w].uop);
+    end
+    for (int i = 0; i < UopqDepth; i++) begin
+      for (int w = 0; w < DecodeWriteWidth; w++) begin
+        slow_hit[i][w] = wr_valid_i[w] && (wr_i[w].slot.idx == UopqIdxWidth'(i));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < UopqDepth; i++) begin
+      entry_d[i] = '0;
+      for (int w = 0; w < DecodeWriteWidth; w++) begin
+        entry_d[i] = entry_d[i] | (lane_entry[w] & {$bits(uopq_entry_t) {slow_hit[i][w]}});
+      end
+      for (int g = 0; g < UopqFastGroups; g++) begin
+        entry_d[i] = entry_d[i] |
+            (uopq_entry(fast_bank[i%UopqBanks][g]) & {$bits(uopq_entry_t) {fast_hit[i][g]}});
+      end
+      entry_write[i] = (slow_hit[i] != '0) || fast_mask[i];
     end
   end
 
@@ -147,39 +212,71 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // A fast block's predicted-taken and block-end flags come out of the cache's
   // prediction check at the end of the cycle, so they are registered here with
-  // the block's placeholders and written into the flag array one cycle after
-  // the allocation. In that cycle delivery takes them from the register, so a
-  // fast block still leaves in the cycle after its allocation.
-  typedef struct packed {
-    logic pred_taken;
-    logic block_end;
-  } uop_flags_t;
+  // the block's placeholders, already rotated by bank, and written into the flag
+  // array one cycle after the allocation. In that cycle delivery takes them from
+  // the register, so a fast block still leaves in the cycle after its allocation.
+  uopq_flags_t [   UopqDepth-1:0]                     flags_q;
+  uopq_flags_t [   UopqBanks-1:0][UopqFastGroups-1:0] late_flags_q;
+  logic        [   UopqDepth-1:0]                     late_mask_q;
+  logic        [UopqIdxWidth-1:0]                     late_tail_q;
+  uopq_flags_t [   UopqDepth-1:0]                     flags_d;
+  logic        [   UopqDepth-1:0]                     flags_write;
 
-  uop_flags_t [   UopqDepth-1:0]                       flags_q;
-  uop_flags_t [MaxBlockUops-1:0]                       late_flags_q;
-  logic       [   UopqDepth-1:0]                       late_mask_q;
-  logic       [UopqIdxWidth-1:0]                       late_tail_q;
-  logic       [   UopqDepth-1:0][BlockUopCntWidth-1:0] late_lane;
-
-  function automatic uop_flags_t pick_flags(uop_flags_t [MaxBlockUops-1:0] flags,
-                                            logic [BlockUopCntWidth-1:0] lane);
-    uop_flags_t picked;
+  function automatic uopq_flags_t late_flags(uopq_flags_t [UopqFastGroups-1:0] flags,
+                                             logic [UopqIdxWidth-1:0] distance);
+    uopq_flags_t picked;
     picked = '0;
-    for (int l = 0; l < MaxBlockUops; l++) begin
-      if (lane == BlockUopCntWidth'(l)) picked = flags[l];
+    for (int g = 0; g < UopqFastGroups; g++) begin
+      if ((distance >> UopqBankWidth) == UopqIdxWidth'(g)) picked = flags[g];
     end
     return picked;
   endfunction
 
+  // a decoder write wins over the late flags
   always_comb begin
     for (int i = 0; i < UopqDepth; i++) begin
-      late_lane[i] = BlockUopCntWidth'(UopqIdxWidth'(i) - late_tail_q);
+      flags_d[i] = late_flags(late_flags_q[i%UopqBanks], UopqIdxWidth'(i) - late_tail_q);
+      for (int w = 0; w < DecodeWriteWidth; w++) begin
+        if (slow_hit[i][w]) begin
+          flags_d[i] = '{pred_taken: wr_i[w].uop.pred_taken, block_end: wr_i[w].uop.block_end};
+        end
+      end
+      flags_write[i] = (slow_hit[i] != '0) || late_mask_q[i];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Delivery
   // ---------------------------------------------------------------------------
+  // bank b reads the row of entry head + ((b - head) mod 8), then lanes rotate
+  logic        [UopqBanks-1:0][UopqIdxWidth-1:0] bank_idx;
+  uopq_entry_t [UopqBanks-1:0]                   bank_entry;
+  uopq_flags_t [UopqBanks-1:0]                   bank_flags;
+  logic        [UopqBanks-1:0]                   bank_filled;
+
+  always_comb begin
+    for (int b = 0; b < UopqBanks; b++) begin
+      logic                            late;
+      uopq_flags_t                     stored;
+      logic        [UopqBankWidth-1:0] offset;
+      offset = UopqBankWidth'(b) - head_q.idx[UopqBankWidth-1:0];
+      bank_idx[b] = head_q.idx + UopqIdxWidth'(offset);
+      bank_entry[b] = '0;
+      bank_filled[b] = 1'b0;
+      late = 1'b0;
+      stored = '0;
+      for (int r = 0; r < UopqBankRows; r++) begin
+        logic row;
+        row = (bank_idx[b] >> UopqBankWidth) == UopqIdxWidth'(r);
+        bank_entry[b] = bank_entry[b] | (mem_q[r*UopqBanks+b] & {$bits(uopq_entry_t) {row}});
+        bank_filled[b] = bank_filled[b] | (filled_q[r*UopqBanks+b] && row);
+        late = late | (late_mask_q[r*UopqBanks+b] && row);
+        stored = stored | (flags_q[r*UopqBanks+b] & {$bits(uopq_flags_t) {row}});
+      end
+      bank_flags[b] = late ? late_flags(late_flags_q[b], bank_idx[b] - late_tail_q) : stored;
+    end
+  end
+
   logic [DeliverWidth-1:0][UopqIdxWidth-1:0] lane_idx;
   logic [ EvUopsWidth-1:0]                   deliver_count;
   logic                                      deliver_fault;
@@ -190,18 +287,17 @@ module cu_uopq
     deliver_count = '0;
     deliver_fault = 1'b0;
     for (int n = 0; n < DeliverWidth; n++) begin
-      uop_flags_t flags;
+      logic        [UopqBankWidth-1:0] bank;
+      uopq_entry_t                     entry;
       lane_idx[n] = head_q.idx + UopqIdxWidth'(n);
-      flags = late_mask_q[lane_idx[n]] ? pick_flags(late_flags_q, late_lane[lane_idx[n]]) :
-          flags_q[lane_idx[n]];
-      deliver_uop_o[n] = mem_q[lane_idx[n]];
-      deliver_uop_o[n].pred_taken = flags.pred_taken;
-      deliver_uop_o[n].block_end = flags.block_end;
-      deliver_valid_o[n] = open && (PtrWidth'(n) < used) && filled_q[lane_idx[n]];
-      open = deliver_valid_o[n] && (mem_q[lane_idx[n]].uclass != UcFault);
+      bank = lane_idx[n][UopqBankWidth-1:0];
+      entry = bank_entry[bank];
+      deliver_uop_o[n] = uopq_uop(entry, bank_flags[bank]);
+      deliver_valid_o[n] = open && (PtrWidth'(n) < used) && bank_filled[bank];
+      open = deliver_valid_o[n] && (entry.uclass != UcFault);
       if (deliver_valid_o[n]) begin
         deliver_count = deliver_count + 1'b1;
-        deliver_fault = deliver_fault || (mem_q[lane_idx[n]].uclass == UcFault);
+        deliver_fault = deliver_fault || (entry.uclass == UcFault);
       end
     end
   end
@@ -313,36 +409,21 @@ module cu_uopq
 
   // micro-op payloads and the block table need no reset
   always_ff @(posedge clk_i) begin
-    for (int w = 0; w < DecodeWriteWidth; w++) begin
-      if (wr_valid_i[w]) begin
-        mem_q[wr_i[w].slot.idx] <= wr_i[w].uop;
-      end
-    end
     for (int i = 0; i < UopqDepth; i++) begin
-      if (fast_mask[i]) begin
-        mem_q[i] <= fast_uops_i[fast_lane[i]];
+      if (entry_write[i]) begin
+        mem_q[i] <= entry_d[i];
+      end
+      if (flags_write[i]) begin
+        flags_q[i] <= flags_d[i];
       end
     end
-
-    // flags, the late ones first so that a decoder write wins
-    for (int i = 0; i < UopqDepth; i++) begin
-      if (late_mask_q[i]) begin
-        flags_q[i] <= pick_flags(late_flags_q, late_lane[i]);
-      end
-    end
-    for (int w = 0; w < DecodeWriteWidth; w++) begin
-      if (wr_valid_i[w]) begin
-        flags_q[wr_i[w].slot.idx] <= '{
-            pred_taken: wr_i[w].uop.pred_taken,
-            block_end: wr_i[w].uop.block_end
+    for (int b = 0; b < UopqBanks; b++) begin
+      for (int g = 0; g < UopqFastGroups; g++) begin
+        late_flags_q[b][g] <= '{
+            pred_taken: fast_bank[b][g].pred_taken,
+            block_end: fast_bank[b][g].block_end
         };
       end
-    end
-    for (int l = 0; l < MaxBlockUops; l++) begin
-      late_flags_q[l] <= '{
-          pred_taken: fast_uops_i[l].pred_taken,
-          block_end: fast_uops_i[l].block_end
-      };
     end
     late_tail_q <= tail_q.idx;
     if (alloc_fire) begin
@@ -377,6 +458,9 @@ module cu_uopq
     `CU_ASSERT(LateFlagsAlone, wr_valid_i[w] |-> !late_mask_q[wr_i[w].slot.idx])
   end
   `CU_ASSERT_KNOWN(LateMaskKnown, late_mask_q)
+  for (genvar w = 0; w < DecodeWriteWidth; w++) begin : g_fast_check
+    `CU_ASSERT(FastWriteAlone, wr_valid_i[w] |-> !fast_mask[wr_i[w].slot.idx])
+  end
   `CU_ASSERT(RestoreWithinQueue, restore |-> (ptr_bits(tail_after_q[squash_i.keep_ptr.idx]
                                  ) - ptr_bits(head_d)) <= used)
 
@@ -399,6 +483,9 @@ module cu_uopq
   // depth that is not a power of two would lose entries.
   if (UopqDepth != (1 << UopqIdxWidth)) begin : g_depth_check
     $error("cu_uopq: the depth must be a power of two");
+  end
+  if (UopqDepth < UopqBanks) begin : g_bank_check
+    $error("cu_uopq: the depth must cover one row of banks");
   end
 
   `CU_COVER(QueueFull, used == PtrWidth'(UopqDepth))

@@ -524,8 +524,10 @@ of 25. The two paths never write the same entry in one cycle (a fast block
 takes only free entries), so the sources are merged without priority.
 
 The entries do not hold ``pred_taken`` and ``block_end``. Both flags live in
-a flag array of their own, because a fast block's flags arrive one cycle
-after its micro-ops, and delivery merges them back into each micro-op.
+a flag array of their own, because a fast block's flags come out of its
+prediction check too late to be written with its micro-ops. They are
+registered and written one cycle later, and delivery merges the flags back
+into each micro-op.
 
 ==================  ===========================  ====================================
 Register            Size                         Contents

@@ -154,18 +154,26 @@ module cu_uopq
   // and an entry picks among these three by its distance from the tail.
   uop_t [UopqBanks-1:0][UopqFastGroups-1:0] fast_bank;
 
+  // barrel rotate, one stage per bit of the tail
   always_comb begin
-    for (int b = 0; b < UopqBanks; b++) begin
-      logic [UopqBankWidth-1:0] rotate;
-      rotate = UopqBankWidth'(b) - tail_q.idx[UopqBankWidth-1:0];
+    uop_t [UopqFastGroups-1:0][UopqBanks-1:0] lanes;
+    uop_t [UopqFastGroups-1:0][UopqBanks-1:0] moved;
+    for (int g = 0; g < UopqFastGroups; g++) begin
+      for (int l = 0; l < UopqBanks; l++) begin
+        lanes[g][l] = (g * UopqBanks + l < MaxBlockUops) ? fast_uops_i[g*UopqBanks+l] : '0;
+      end
+    end
+    for (int s = 0; s < UopqBankWidth; s++) begin
       for (int g = 0; g < UopqFastGroups; g++) begin
-        fast_bank[b][g] = '0;
-        for (int l = 0; l < UopqBanks; l++) begin
-          if (g * UopqBanks + l < MaxBlockUops) begin
-            fast_bank[b][g] = fast_bank[b][g] |
-                (fast_uops_i[g*UopqBanks+l] & {$bits(uop_t) {rotate == UopqBankWidth'(l)}});
-          end
+        for (int b = 0; b < UopqBanks; b++) begin
+          moved[g][b] = tail_q.idx[s] ? lanes[g][(b+UopqBanks-(1<<s))%UopqBanks] : lanes[g][b];
         end
+      end
+      lanes = moved;
+    end
+    for (int b = 0; b < UopqBanks; b++) begin
+      for (int g = 0; g < UopqFastGroups; g++) begin
+        fast_bank[b][g] = lanes[g][b];
       end
     end
   end
@@ -249,10 +257,8 @@ module cu_uopq
   // Delivery
   // ---------------------------------------------------------------------------
   // bank b reads the row of entry head + ((b - head) mod 8), then lanes rotate
-  logic        [UopqBanks-1:0][UopqIdxWidth-1:0] bank_idx;
-  uopq_entry_t [UopqBanks-1:0]                   bank_entry;
-  uopq_flags_t [UopqBanks-1:0]                   bank_flags;
-  logic        [UopqBanks-1:0]                   bank_filled;
+  logic       [UopqBanks-1:0][UopqIdxWidth-1:0] bank_idx;
+  uopq_read_t [UopqBanks-1:0]                   bank_read;
 
   always_comb begin
     for (int b = 0; b < UopqBanks; b++) begin
@@ -261,25 +267,38 @@ module cu_uopq
       logic        [UopqBankWidth-1:0] offset;
       offset = UopqBankWidth'(b) - head_q.idx[UopqBankWidth-1:0];
       bank_idx[b] = head_q.idx + UopqIdxWidth'(offset);
-      bank_entry[b] = '0;
-      bank_filled[b] = 1'b0;
+      bank_read[b] = '0;
       late = 1'b0;
       stored = '0;
       for (int r = 0; r < UopqBankRows; r++) begin
         logic row;
         row = (bank_idx[b] >> UopqBankWidth) == UopqIdxWidth'(r);
-        bank_entry[b] = bank_entry[b] | (mem_q[r*UopqBanks+b] & {$bits(uopq_entry_t) {row}});
-        bank_filled[b] = bank_filled[b] | (filled_q[r*UopqBanks+b] && row);
+        bank_read[b].entry = bank_read[b].entry |
+            (mem_q[r*UopqBanks+b] & {$bits(uopq_entry_t) {row}});
+        bank_read[b].filled = bank_read[b].filled | (filled_q[r*UopqBanks+b] && row);
         late = late | (late_mask_q[r*UopqBanks+b] && row);
         stored = stored | (flags_q[r*UopqBanks+b] & {$bits(uopq_flags_t) {row}});
       end
-      bank_flags[b] = late ? late_flags(late_flags_q[b], bank_idx[b] - late_tail_q) : stored;
+      bank_read[b].flags = late ? late_flags(late_flags_q[b], bank_idx[b] - late_tail_q) : stored;
     end
   end
 
-  logic [DeliverWidth-1:0][UopqIdxWidth-1:0] lane_idx;
-  logic [ EvUopsWidth-1:0]                   deliver_count;
-  logic                                      deliver_fault;
+  // banks back into lane order, a barrel rotate by the head
+  uopq_read_t [DeliverWidth-1:0] lane_read;
+
+  always_comb begin
+    uopq_read_t [DeliverWidth-1:0] moved;
+    lane_read = bank_read;
+    for (int s = 0; s < UopqBankWidth; s++) begin
+      for (int n = 0; n < DeliverWidth; n++) begin
+        moved[n] = head_q.idx[s] ? lane_read[(n+(1<<s))%DeliverWidth] : lane_read[n];
+      end
+      lane_read = moved;
+    end
+  end
+
+  logic [EvUopsWidth-1:0] deliver_count;
+  logic                   deliver_fault;
 
   always_comb begin
     logic open;
@@ -287,17 +306,12 @@ module cu_uopq
     deliver_count = '0;
     deliver_fault = 1'b0;
     for (int n = 0; n < DeliverWidth; n++) begin
-      logic        [UopqBankWidth-1:0] bank;
-      uopq_entry_t                     entry;
-      lane_idx[n] = head_q.idx + UopqIdxWidth'(n);
-      bank = lane_idx[n][UopqBankWidth-1:0];
-      entry = bank_entry[bank];
-      deliver_uop_o[n] = uopq_uop(entry, bank_flags[bank]);
-      deliver_valid_o[n] = open && (PtrWidth'(n) < used) && bank_filled[bank];
-      open = deliver_valid_o[n] && (entry.uclass != UcFault);
+      deliver_uop_o[n] = uopq_uop(lane_read[n].entry, lane_read[n].flags);
+      deliver_valid_o[n] = open && (PtrWidth'(n) < used) && lane_read[n].filled;
+      open = deliver_valid_o[n] && (lane_read[n].entry.uclass != UcFault);
       if (deliver_valid_o[n]) begin
         deliver_count = deliver_count + 1'b1;
-        deliver_fault = deliver_fault || (entry.uclass == UcFault);
+        deliver_fault = deliver_fault || (lane_read[n].entry.uclass == UcFault);
       end
     end
   end

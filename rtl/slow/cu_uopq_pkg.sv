@@ -41,6 +41,13 @@ package cu_uopq_pkg;
   } uopq_flags_t;
 
   // the flags go to the flag array instead
+  // one entry as a bank reads it for delivery
+  typedef struct packed {
+    uopq_entry_t entry;
+    uopq_flags_t flags;
+    logic        filled;
+  } uopq_read_t;
+
   function automatic uopq_entry_t uopq_entry(uop_t uop);
     uopq_entry_t entry;
     logic        unused_flags;

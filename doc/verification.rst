@@ -25,7 +25,8 @@ Class                  Job
 ``cu_ptw_model``       page walker with one leaf size, lazily mapped pages
 ``cu_csr_agent``       register port traffic and a model of the shadows
 ``cu_trace_checker``   block shape, history and return-stack checks on the trace port
-``cu_ref_model``       reference decoder: the micro-ops of the bytes at an address
+``cu_ref_model``       reference decoder: the micro-ops of the bytes at an address,
+                       and the prediction check of a block over them
 ``cu_mem_image``       program bytes read from the ``objcopy -O verilog`` file
 ``cu_commit_log``      committed PCs from the QEMU run
 ``cu_tb_cfg``          test knobs, drawn once by ``randomize()``, then plusargs
@@ -34,6 +35,8 @@ Class                  Job
 ``cu_addr_spaces``     two address spaces that show different code at one page
 ``cu_line_checker``    line request rules at the AXI, invalidation and delivery ports
 ``cu_pmp_agent``       PMP register writes and a model of the lines they deny
+``cu_cut_checker``     where each delivered block ends, against the model's check
+``cu_row_race``        fills, kills and ``fence.i`` in the rows of a hot block
 =====================  ==============================================================
 
 All agents run in one thread. At every falling edge each agent drives its
@@ -919,6 +922,29 @@ Stale slots (``+no_false_taken=1``)
   predicted slot that holds an ordinary instruction must end the block with
   the front end's own early redirect on either path.
 
+Prediction check (``+cut_check=1``)
+  ``cu_cut_checker`` runs the check of :doc:`slow_path` ("Prediction check")
+  on every correct-path block, in ``cu_ref_model``, from the block's trace
+  record and the bytes of the image. The entry parcel is the offset of the
+  block's first micro-op. Each instruction must arrive at the model's offset
+  with the model's ``pred_taken``, ``block_end`` must sit on the last
+  instruction that survives the cut, and the block must hold the model's
+  count of micro-ops. After a cut the next block must start at the model's
+  redirect target unless a back-end redirect comes first. A back-end
+  redirect at a direct jump fails too, and so does one at a direct branch
+  that was predicted taken and taken, because the front end resolves both.
+  A block with a fault micro-op or without a trace record is not checked,
+  and one that a back-end redirect cuts is not counted. The ``cut check:``
+  lines give the blocks checked and the cuts of each kind by path.
+
+Rows of a hot block (``+race_pc``)
+  ``cu_row_race`` takes the micro-op cache sets of the window at
+  ``+race_pc`` and of the window after it, which a block offered in its P2
+  cycle reads in every way. The ports show neither that read nor a fill
+  write, so the ``race_*`` points below count events in these rows with
+  fast-path micro-ops of the hot block delivered around them. The
+  ``row race:`` line gives each count with and without that condition.
+
 Prediction accuracy (``+mpki_from``, ``+mpki_to``, ``+mpki_max``)
   Back-end mispredictions per 1,000 correct-path instructions in the window.
   A run without ``+mpki_max`` fails, unless ``+mpki_info=1`` asks only for
@@ -966,6 +992,29 @@ Cover point                 Hit when
 ``ftq_from_empty``          a block is traced that was enqueued into an empty
                             FTQ
 ``continuity``              an FTQ entry is traced again with its old start
+``fast_false_slot``         a block delivered whole from the micro-op cache
+                            that the model cuts at a slot on an ordinary
+                            instruction
+``fast_mid_insn``           the same at a slot on the second parcel of a
+                            32-bit instruction
+``fast_type``               the same at a slot on a control transfer of
+                            another type or size
+``fast_jal``, ``fast_cj``   the same at an unpredicted ``jal`` or ``c.j``
+``fast_target``             the same at a direct transfer in its taken slot
+                            whose target differs from the predicted one
+``fast_real``               a block delivered whole from the micro-op cache
+                            that ends at its taken slot with no cut
+``race_fill``               a block of another window in the hot rows
+                            delivered from the slow path, with the hot block
+                            delivered from the micro-op cache in the 24
+                            cycles before and in the 24 after
+``race_evict``              a line of the hot rows installed, with the hot
+                            block delivered from the micro-op cache in the 4
+                            cycles before and in the 6 after
+``race_inval``              the same for an invalidation of such a line
+``race_fencei``             a ``fence.i`` redirect with the hot block
+                            delivered from the micro-op cache in that cycle
+                            or one of the two before
 ==========================  ================================================
 
 The last eight points estimate from the ports what happens at the steer
@@ -1077,6 +1126,37 @@ Test                            Checks
 ``uc_two_spaces``               two address spaces at one virtual page; no
                                 ``pred_taken`` on an ordinary instruction,
                                 ``fast_early_end``
+``fastcheck``                   ``fast_check``, two address spaces at one page
+                                whose eight windows train BTB entries that are
+                                wrong in the other space (a taken slot on an
+                                ordinary instruction, inside an ``addi``, on a
+                                call where a plain ``jal`` is, on a ``c.bnez``
+                                where a ``c.j`` is and back, with another
+                                target, and no slot over a ``jal`` or ``c.j``);
+                                prediction check, each ``fast_*`` kind
+``fastcheck_stall``             the same with 30 % stalls
+``fastcheck_burst``             the same with stalls of 1 to 6 cycles
+``uc_amo_17_burst``             ``uc_amo_17`` with stalls of 1 to 6 cycles and
+                                the prediction check
+``uc_amo_17_redirect``          the block of ``amo`` behind a branch that follows
+                                a xorshift sequence, so it is often the first
+                                block after a redirect; ``uc_blocks``
+``uc_amo_17_redirect_burst``    the same with stalls of 1 to 6 cycles
+``race_p2_fill``                a hot loop of one window at ``0x8000_1400``
+                                called between ten cold lines of its two rows,
+                                each 2 KiB above the last, which stay in the
+                                instruction cache, so every pass writes fills
+                                into the rows the loop reads; ``race_fill``,
+                                inclusion, prediction check
+``race_p2_evict``               the same with 24 cold lines, twelve in each of
+                                two instruction cache sets, so every install
+                                evicts a line of the hot rows; ``race_evict``
+``race_p2_inval``               ``race_p2_fill`` with invalidations in 20 % of
+                                cycles; ``race_inval``
+``race_p2_fencei``              ``race_p2_fill`` with a ``fence.i`` ahead of
+                                every pass and injected ones;
+                                ``race_fencei``, ``fencei_in_flight``
+``race_p2_*_burst``             each of the four with stalls of 1 to 6 cycles
 ``steer_shorten``               48 blocks that end after two branches, more
                                 starts than the micro-BTB holds, so P3 cuts
                                 each 16-parcel guess to 12 parcels, with the

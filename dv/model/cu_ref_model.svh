@@ -1,5 +1,30 @@
-// Reference decoder: the micro-ops of the instruction at an address of the image
+// Reference decoder: the micro-ops of the instruction at an address of the
+// image, and the prediction check of a block over those instructions
 class cu_ref_model;
+
+  // point at which the prediction check cuts a block
+  typedef enum int {
+    CutNone,
+    CutFalseSlot,
+    CutMidInsn,
+    CutType,
+    CutJal,
+    CutCj,
+    CutTarget
+  } cut_kind_e;
+
+  // owned instructions that survive the cut, in address order
+  typedef struct {
+    int insns;
+    int offset[BlockParcels];
+    int uops[BlockParcels];
+    bit pred_taken[BlockParcels];
+    int count;
+    cut_kind_e kind;
+    // the block ends at its taken slot, which matches its instruction
+    bit taken_end;
+    longint unsigned redirect_pc;
+  } block_check_t;
 
   cu_mem_image image;
 
@@ -534,6 +559,92 @@ class cu_ref_model;
     end
     uops[0] = u;
     return 1;
+  endfunction
+
+  static function bit is_direct(uop_t u);
+    return u.uclass == UcJal || u.uclass == UcBranch;
+  endfunction
+
+  // Prediction check of the block of record t with entry parcel entry, as
+  // Slow path and micro-op queue ("Prediction check") defines it for both
+  // paths. Faults are left out, so a block with a fault micro-op is not
+  // checked. Targets are compared on the low 48 bits.
+  function block_check_t check_block(pred_trace_t t, int entry);
+    block_check_t r;
+    longint unsigned start, pc, target;
+    int o, len, parcels, here, count;
+    bit in_insn, match, taken_here;
+    uop_t uops[2];
+    int size;
+    br_type_e kind_of;
+    start = longint'(t.start);
+    len = int'(t.len);
+    r.insns = 0;
+    r.count = 0;
+    r.kind = CutNone;
+    r.taken_end = 0;
+    r.redirect_pc = 0;
+
+    // a slot on parcel 0 behind a straddle lies in the previous block's instruction
+    if (entry == 1) begin
+      for (int i = 0; i < NumSlots; i++) begin
+        if (t.slots[i].valid && t.slots[i].offset == 0) begin
+          r.kind = CutFalseSlot;
+          r.redirect_pc = (start + 2) & 64'hFFFF_FFFF_FFFF;
+          return r;
+        end
+      end
+    end
+
+    o = entry;
+    while (o < len) begin
+      pc = (start + 2 * longint'(o)) & 64'hFFFF_FFFF_FFFF;
+      count = decode_at(pc, uops, size);
+      parcels = size / 2;
+      kind_of = br_type_of(uops[0]);
+      here = -1;
+      in_insn = 0;
+      for (int i = 0; i < NumSlots; i++) begin
+        if (!t.slots[i].valid) continue;
+        if (int'(t.slots[i].offset) == o) here = i;
+        else if (int'(t.slots[i].offset) > o && int'(t.slots[i].offset) < o + parcels) in_insn = 1;
+      end
+      match = here >= 0 && kind_of != BrNone && t.slots[here].br_type == kind_of &&
+          t.slots[here].rvc == uops[0].rvc;
+      taken_here = match && t.taken && int'(t.taken_slot) == here;
+      target = (pc + longint'(signed'(uops[0].imm))) & 64'hFFFF_FFFF_FFFF;
+
+      r.offset[r.insns] = o;
+      r.uops[r.insns] = count;
+      r.pred_taken[r.insns] = taken_here;
+      r.insns++;
+      r.count += count;
+
+      // in_insn one instruction a missed jump wins, then a wrong target, then a false slot
+      if (uops[0].uclass == UcJal && !taken_here) begin
+        r.kind = here >= 0 ? CutType : (uops[0].rvc ? CutCj : CutJal);
+        r.pred_taken[r.insns-1] = 1;
+        r.redirect_pc = target;
+        return r;
+      end
+      if (taken_here && is_direct(uops[0]) && target != longint'(t.target)) begin
+        r.kind = CutTarget;
+        r.redirect_pc = target;
+        return r;
+      end
+      if ((here >= 0 && !match) || in_insn) begin
+        r.kind = in_insn ? CutMidInsn : (kind_of != BrNone ? CutType : CutFalseSlot);
+        r.pred_taken[r.insns-1] = 0;
+        r.redirect_pc = (pc + longint'(size)) & 64'hFFFF_FFFF_FFFF;
+        return r;
+      end
+      if (taken_here) begin
+        r.taken_end = 1;
+        return r;
+      end
+      o += parcels;
+    end
+    return r;
   endfunction
 
   static function bit is_link(logic [4:0] r);

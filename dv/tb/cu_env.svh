@@ -229,14 +229,21 @@ class cu_env;
     ptw.sample();
     backend.sample();
     fast.sample();
+    cut.sample(vif, backend);
+    race.sample(vif, backend);
     lines.sample();
     csr.l2_stale = l2.stale_marked;
     csr.sample(backend.uops_total, backend.idle_total);
   endfunction
 
+  // block cuts against the model and races in the rows of a hot block, each
+  // off unless its plusargs ask for it
+  cu_cut_checker cut = new();
+  cu_row_race race = new();
+
   function int total_errors();
     return errors + l2.errors + ptw.errors + trace.errors + csr.errors + backend.errors +
-        fast.errors + lines.errors + pmp.errors;
+        fast.errors + lines.errors + pmp.errors + cut.errors + race.errors;
   endfunction
 
   task run();

@@ -669,6 +669,30 @@ random rows after that change are ``random_mixed_1``, ``random_branchy_5``,
 ``reduced_mixed``, and no run hit ``PartialSquashKeepsRing``. How often
 these runs meet a squash without ``all`` was not counted.
 
+The rows of the prediction check, the 17 micro-op block and the P2 races ran
+on the RTL of commit ``67ecdf1``, which still has the fast path's check on the
+micro-ops and reads only the hit ways of a P2 block. Each passed on its own
+seed and on seeds 3000 to 3004.
+
+============================================  ===========  ======
+Tests                                         Runs passed  Failed
+============================================  ===========  ======
+the three ``fastcheck`` rows                  15 of 15     0
+``uc_amo_17`` and the ``uc_amo_17_*`` rows    20 of 20     0
+the eight ``race_p2_*`` rows                  40 of 40     0
+============================================  ===========  ======
+
+The first sweep of ``race_p2_evict`` and ``race_p2_inval`` missed their
+``race_*`` counts on one seed each, with the fixed 20-cycle L2 and with
+invalidations that mostly fell on other lines. ``race_p2_evict`` now turns the
+fixed L2 off and ``race_p2_inval`` runs its own program at 10 %, and both
+pairs of rows were swept again. Over the sweep each ``fastcheck`` run cut at
+least 87 blocks from the micro-op cache by a false slot, 29 by a slot inside
+an instruction, 116 by a slot of another type, 29 by a ``jal``, 28 by a
+``c.j`` and 77 by a wrong target. ``uc_amo_17_redirect`` delivered the
+17 micro-op block from the micro-op cache at least 395 times a run, with a
+worst redirect latency of 6 cycles.
+
 An earlier sweep ran on the RTL before the review fixes and was not repeated
 on the present RTL:
 
@@ -1140,7 +1164,8 @@ Test                            Checks
                                 the prediction check
 ``uc_amo_17_redirect``          the block of ``amo`` behind a branch that follows
                                 a xorshift sequence, so it is often the first
-                                block after a redirect; ``uc_blocks``
+                                block after a redirect; ``uc_blocks``, redirect
+                                latency
 ``uc_amo_17_redirect_burst``    the same with stalls of 1 to 6 cycles
 ``race_p2_fill``                a hot loop of one window at ``0x8000_1400``
                                 called between ten cold lines of its two rows,
@@ -1150,9 +1175,15 @@ Test                            Checks
                                 inclusion, prediction check
 ``race_p2_evict``               the same with 24 cold lines, twelve in each of
                                 two instruction cache sets, so every install
-                                evicts a line of the hot rows; ``race_evict``
-``race_p2_inval``               ``race_p2_fill`` with invalidations in 20 % of
-                                cycles; ``race_inval``
+                                evicts a line of the hot rows. The cold lines
+                                start at different parcels, so their BTB
+                                entries stay and the prefetches of the next
+                                lines land in later passes; ``race_evict``
+``race_p2_inval``               ``race_p2_fill`` with its cold lines at different
+                                parcels, as in ``race_p2_evict``, so that few
+                                other lines are fetched, and invalidations in
+                                10 % of cycles, most of them of lines of the
+                                hot rows; ``race_inval``
 ``race_p2_fencei``              ``race_p2_fill`` with a ``fence.i`` ahead of
                                 every pass and injected ones;
                                 ``race_fencei``, ``fencei_in_flight``
@@ -1679,6 +1710,14 @@ Not covered yet
   instruction looks not taken in the commit log, so the kernels never use
   one.
 * A unit bench of the micro-op cache is not written.
+* The ``race_*`` points estimate from the ports that a fill, kill,
+  invalidation or ``fence.i`` came while the hot block was read. Whether one
+  came in the very cycle a P2 block's read started is seen only in the
+  micro-op cache's own cover points.
+* A block cut at a slot inside an instruction has the same ``pred_taken`` and
+  ``block_end`` as one that falls through there. ``cu_cut_checker`` counts it
+  by the model's kind, and a front end that went on to the predicted target
+  instead fails the scoreboard's order check.
 * ``cuoverrides``, ``cuitlbmiss`` and ``cuearly`` are only bounded, and
   ``cublocks`` and ``cuicmiss`` only from below.
 * The prefetch figure is measured on straight code only, where the

@@ -18,6 +18,8 @@ outer:
   exit_ok
 
   hot_loop 12
+  # Starts spread over BTB sets, so the predictor runs ahead into the next
+  # cold lines while a miss waits, and their prefetches land in later passes.
   .irp k, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24
-  cold_line \k
+  cold_line \k, (\k % 16) * 2
   .endr

@@ -13,7 +13,7 @@ class cu_env;
   cu_csr_agent csr;
   cu_backend backend;
   cu_coverage cov;
-  cu_fast_monitor fast;
+  cu_offer_monitor fast;
   cu_addr_spaces spaces;
   cu_line_checker lines;
   cu_pmp_agent pmp;

@@ -16,6 +16,7 @@ package cu_tb_pkg;
   `include "cu_pmp_agent.svh"
   `include "cu_backend.svh"
   `include "cu_fast_monitor.svh"
+  `include "cu_offer_monitor.svh"
   `include "cu_line_checker.svh"
   `include "cu_env.svh"
 endpackage

@@ -31,6 +31,8 @@ Class                  Job
 ``cu_tb_cfg``          test knobs, drawn once by ``randomize()``, then plusargs
 ``cu_rng``             one xorshift stream per agent, seeded from ``+seed``
 ``cu_fast_monitor``    fast-path figures and checks, see "Fast path and prediction"
+``cu_offer_monitor``   the fast monitor with the P2 offer estimates and checks, see
+                       "Blocks offered at P2"
 ``cu_addr_spaces``     two address spaces that show different code at one page
 ``cu_line_checker``    line request rules at the AXI, invalidation and delivery ports
 ``cu_pmp_agent``       PMP register writes and a model of the lines they deny
@@ -1023,6 +1025,85 @@ as a global page, and the reference model reads the second piece there while
 that ASID is current. The BTB, the micro-BTB and the micro-op cache are then
 stale in both directions.
 
+Blocks offered at P2
+~~~~~~~~~~~~~~~~~~~~
+
+The environment's fast monitor is a ``cu_offer_monitor``, which extends
+``cu_fast_monitor`` with what the ports tell about blocks offered in their P2
+cycle. The steer stage is not visible, so we judge it by the time from a
+block's trace record to the first cycle in which one of its micro-ops is on a
+valid lane, taken or not. A block steered in its P2 cycle shows its first
+micro-op two cycles after its trace on the fast path and three on the slow
+path (see :doc:`uop_cache`, "Fast-path timing"). A block that waited as the
+head shows it later, and so does one queued behind older micro-ops. The first
+``offer:`` line gives these lags by path.
+
+Each correct-path block is classified once its successor is traced. A
+successor one cycle after it means that P3 kept the micro-BTB's block, three
+cycles an override. For an override we take the micro-BTB's range to be the
+last final range traced for the same start, because that is what the
+micro-BTB learned, or 16 parcels for a new start.
+
+With ``+offer_check=1`` two checks run on every micro-op and trace record.
+
+Cancelled blocks
+  Every micro-op taken from the delivery port, on the correct path or not,
+  must have ``pc`` equal to the start of the record last traced for its FTQ
+  entry plus twice its ``offset``, and an ``offset`` below that record's
+  length. A cancelled block is never traced and its entry goes to the block
+  that replaces it, so a micro-op of it fails here even on the wrong path,
+  where the scoreboard only decodes.
+
+Trace pointers
+  A traced FTQ pointer must follow the previous one or lie at or before it,
+  as after a squash. A pointer further ahead means that the entries between
+  were never traced, which is what a tail that kept a cancelled block shows.
+
+``+offer_chain_from`` and ``+offer_chain_to`` give a window of log positions
+in which no early redirect is due. The trace checker's chain breaks must not
+rise inside it, so history left behind by a cancelled block fails there even
+when it lies within the tolerance kept for early redirects.
+
+The counts below take ``+expect_<name>=N`` like the cover points above.
+
+========================  ======================================================
+Count                     Hit when
+========================  ======================================================
+``offer_p2``              a block is steered in its P2 cycle, on either path
+``first_miss``            from log position ``+first_miss_from`` on, a
+                          slow-path block whose start never came from the
+                          fast path follows a fast-path block of the entry
+                          before it, traced one cycle later, within four
+                          blocks after a back-end redirect, with no stall
+                          since the fast block's trace and no line request
+                          within 16 cycles. More than one bubble between the
+                          two fails the test.
+``offer_kept``            a fast-path block steered in its P2 cycle is not
+                          overridden
+``offer_shortened``       such a block is overridden to a shorter range
+``offer_lengthened``      or to a longer one
+``offer_lengthen_next``   a lengthened one whose guessed range ended in its
+                          first window and whose final range ends in the next
+``offer_bounced``         a slow-path block is lengthened by an override and
+                          its start came from the fast path before. It was
+                          steered in its P2 cycle, or it follows an override
+                          and shows its first micro-op four cycles after its
+                          trace (see below).
+``cancel_override``       a block steered in its P2 cycle is overridden, so the
+                          block behind it was in P2 at the override
+``cancel_redirect``       a back-end redirect comes while blocks are traced in
+                          its cycle or the one before, and the last block was
+                          steered in its P2 cycle
+``held_full``             a block is steered later than its P2 cycle and was
+                          traced within two cycles of a stall with eight lanes
+                          waiting
+``held_miss``             a block is steered later than its P2 cycle and a line
+                          request was outstanding at its trace
+``offer_after_full``      a block steered in its P2 cycle was traced more than
+                          a cycle after its predecessor, which was traced with
+                          48 uncommitted blocks
+========================  ======================================================
+
 Tests
 ~~~~~
 
@@ -1111,6 +1192,33 @@ Test                            Checks
 ``steer_ftq_empty``             ``calls`` under Sv48 with a slow walker that is
                                 rarely ready, injections, commits without delay
                                 and two resets; ``ftq_from_empty``
+``offer_first_miss``            ``offer_first_miss``: a random branch sends each
+                                pass into one or two cached blocks and on into
+                                a window that is never cached, because its block
+                                owns an instruction across a page; switch
+                                bubbles, redirect latency, ``first_miss``
+``offer_final_range``           ``offer_final_range``: four windows whose branch
+                                flips every pass, a straight block and a tail,
+                                all resident, then a block at ``0x8000_0fe8``
+                                whose long range owns the instruction across the
+                                page at ``0x8000_1000``, behind a block that
+                                flips too; ``offer_kept``, ``offer_shortened``,
+                                ``offer_lengthened``, ``offer_bounced``
+``offer_cancel``                ``offer_cancel``: a random branch ahead of four
+                                windows that P3 overrides every pass, with
+                                redirects 0 to 2 cycles after the decision and
+                                replays; ``cancel_override``,
+                                ``cancel_redirect``
+``offer_not_ready``             ``offer_not_ready``: eight short blocks over four
+                                lines with 30 % stalls, invalidations and a 30 to
+                                60 cycle L2; ``held_full``, ``held_miss``
+``offer_ftq_full``              the same with commits held up to 300 cycles;
+                                ``ftq_full``, ``offer_after_full``
+``offer_lengthen``              ``offer_lengthen``: six blocks that start at
+                                parcel 10 and flip between ending two parcels on
+                                and running ten parcels into the next window,
+                                all resident; ``offer_lengthen_next``
+``offer_*_burst``               each of the above with stalls of 1 to 6 cycles
 ``ras_wrong_path_overflow``     recursion 20 deep whose base case is predicted to
                                 recurse on past 32 entries; ``wrong_overflow``,
                                 return-stack tops after every redirect
@@ -1142,6 +1250,64 @@ none of these cycles directly. The tests check the delivered stream (final
 range, order, inclusion), and their cover points count the nearest port
 events, so a count shows that the situation was around and not that the
 exact cycle was hit.
+
+The ``offer_*`` tests drive a block offered in its P2 cycle to both paths. Their
+counts come from the lags above and say the same about exactness as the
+``steer_*`` points. The cover points of ``cu_ftq`` and ``cu_uc`` that name the
+P2 offer are meant to be hit by these rows:
+
+==================================  ==============================================
+Cover point                         Rows
+==================================  ==============================================
+``cu_ftq.P2OfferBoth``              every ``offer_*`` row
+``cu_ftq.P2OfferCancelOverride``    ``offer_cancel``, ``offer_final_range``,
+                                    ``offer_lengthen`` and their burst rows
+``cu_ftq.P2OfferCancelRedirect``    ``offer_cancel``, ``offer_first_miss``
+``cu_ftq.P2HeldFastBusy``           ``offer_not_ready`` and every burst row
+``cu_ftq.P2HeldSlowBusy``           ``offer_not_ready``, ``offer_ftq_full``
+``cu_ftq.P2HeldFull``               ``offer_ftq_full``, ``offer_ftq_full_burst``
+``cu_uc.P2FirstMiss``               ``offer_first_miss``, ``offer_first_miss_burst``
+``cu_uc.P2HitKept``                 ``offer_final_range``, ``offer_lengthen``
+``cu_uc.P2HitShortened``            ``offer_final_range``, ``offer_lengthen``
+``cu_uc.P2HitLengthened``           ``offer_final_range``, ``offer_lengthen``
+``cu_uc.P2LengthenNextWindow``      ``offer_lengthen``
+``cu_uc.P2OfferCancelled``          ``offer_cancel``, ``offer_cancel_burst``
+==================================  ==============================================
+
+No row is built to offer a P2 block to the slow path alone, so
+``cu_ftq.P2OfferSlowOnly`` is left to the other tests.
+
+We ran the twelve rows on the RTL of commit ``67ecdf1``, where late
+conditions still gate the P2 enqueue, on their own seeds and on seeds 3000 to
+3004 (``SEEDS=5 SEED_BASE=3000 JOBS=2``). All 72 runs passed, the longest
+(``offer_ftq_full``) in about 30 s. The cover points of the RTL above were not in that tree, so their
+counts were not seen. The table gives the lowest count of the five sweep runs
+next to the bound of the row.
+
+===========================  =======================================  =========
+Row                          Lowest count in the sweep                Bound
+===========================  =======================================  =========
+``offer_first_miss``         ``first_miss`` 475, worst 1 bubble       150
+``offer_final_range``        kept 1143, shortened 1251, lengthened    300, 300,
+                             1112, bounced 138                        250, 50
+``offer_cancel``             ``cancel_override`` 2759,                700, 100
+                             ``cancel_redirect`` 425
+``offer_not_ready``          ``held_full`` 650, ``held_miss`` 800     150, 400
+``offer_ftq_full``           ``ftq_full`` 793, ``offer_after_full``   200, 100
+                             419
+``offer_lengthen``           ``offer_lengthen_next`` 1312             450
+===========================  =======================================  =========
+
+The burst rows have bounds of their own, set the same way. On that RTL a bounce leaves the slow path a
+cycle later than :doc:`uop_cache` ("Fast-path timing") gives. The block at
+``0x8000_0fe8`` of ``offer_final_range`` hits on its first instruction, is
+lengthened past its cached lines and shows its first micro-op four cycles
+after its trace, where a block sent to the slow path alone shows it after
+three. Behind a fast-path block traced a cycle earlier, that block was
+steered a cycle late as the head, and the switch between the two cost two
+bubbles. The budget counts only blocks steered in consecutive cycles, so no
+test fails on it, and ``first_miss`` leaves out starts that came from the
+fast path before.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

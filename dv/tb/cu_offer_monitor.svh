@@ -362,8 +362,8 @@ class cu_offer_monitor extends cu_fast_monitor;
     overridden = offered[k].next_gap == OverrideLag;
     first_parcel = int'((offered[k].start >> 1) % BlockParcels);
 
-    // A bounce leaves the slow path a cycle after a plain slow dispatch on
-    // today's design, so a block right after an override may show one more.
+    // A bounce can leave the slow path a cycle after a plain slow dispatch,
+    // so a block right after an override may show one cycle more.
     if (!offered[k].from_uc && overridden && offered[k].len > offered[k].guess && fast_start.exists(
             offered[k].start
         ) && (p2 || (offered[k].after_override && offered[k].lag == SlowOfferLag + 1)))

@@ -353,6 +353,8 @@ class cu_offer_monitor extends cu_fast_monitor;
   function void resolve(int k);
     bit p2;
     bit overridden;
+    bit bounce_lag;
+    bit cached_before;
     int first_parcel;
     if (!offered[k].decided || !offered[k].correct || offered[k].resolved ||
         offered[k].next_gap < 0)
@@ -364,9 +366,10 @@ class cu_offer_monitor extends cu_fast_monitor;
 
     // A bounce can leave the slow path a cycle after a plain slow dispatch,
     // so a block right after an override may show one cycle more.
-    if (!offered[k].from_uc && overridden && offered[k].len > offered[k].guess && fast_start.exists(
-            offered[k].start
-        ) && (p2 || (offered[k].after_override && offered[k].lag == SlowOfferLag + 1)))
+    bounce_lag = p2 || (offered[k].after_override && offered[k].lag == SlowOfferLag + 1);
+    cached_before = fast_start.exists(offered[k].start);
+    if (!offered[k].from_uc && overridden && offered[k].len > offered[k].guess && cached_before &&
+        bounce_lag)
       bounced++;
 
     if (!p2) return;

@@ -18,6 +18,7 @@ package cu_tb_pkg;
   `include "cu_fast_monitor.svh"
   `include "cu_cut_checker.svh"
   `include "cu_row_race.svh"
+  `include "cu_offer_monitor.svh"
   `include "cu_line_checker.svh"
   `include "cu_env.svh"
 endpackage

@@ -64,10 +64,41 @@ parcels 2 to 16 (or 17 when an instruction at 0x101E straddles) and one for
 branch, and the loop's next pass starts a new window at parcel 2.
 
 A window records its first parcel, the end of its last instruction, the start
-and crack masks, the owner way and, when its last instruction straddles from
-a high window (address bit 5 set) into the next line, that line's way
-(``way_hi``). Only complete instructions count, so a first half whose second
-half never arrives is left out.
+and crack masks, the control-transfer kind of each start, the owner way and,
+when its last instruction straddles from a high window (address bit 5 set)
+into the next line, that line's way (``way_hi``). Only complete instructions
+count, so a first half whose second half never arrives is left out.
+
+Control-transfer kinds
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fast path cuts a block where predecode would, at a predicted slot that is
+not a control transfer or at a direct jump that was not predicted taken, and
+it finds those places from the line tags alone (``uc_cti_mask`` and
+``uc_jump_mask``). We therefore write, for every instruction start of a line,
+the ``br_type_e`` that predecode gives the same bytes, and ``BrNone`` on every
+other parcel. The kind is taken from the micro-op's instruction word as the
+decoder write is registered, which keeps the typing out of the scan's cycle:
+
+======================================  =============
+Instruction                             Kind
+======================================  =============
+branch (not funct3 010 or 011)          ``BrCond``
+``jal`` with rd x1 or x5                ``BrCall``
+``jal`` with any other rd               ``BrJump``
+``jalr`` (funct3 000) with rd x1 or x5  ``BrIndCall``
+other ``jalr`` with rs1 x1 or x5        ``BrRet``
+the remaining ``jalr``                   ``BrInd``
+anything else, and a cracked AMO        ``BrNone``
+======================================  =============
+
+The decoders write a compressed instruction as its expansion, so ``c.j``
+arrives as ``jal x0``, ``c.jr`` as ``jalr x0`` and ``c.jalr`` as ``jalr x1``,
+and ``c.beqz`` and ``c.bnez`` as ``beq`` and ``bne``. Each expansion gets the
+kind that predecode gives the parcel. An illegal compressed instruction keeps
+its raw parcel, which never matches a 32-bit opcode. The writer copies a
+window's kinds into each line under the line's own starts, so a line never
+carries the kind of an instruction outside ``[first, last_end)``.
 
 Closing
 ~~~~~~~
@@ -99,6 +130,16 @@ block. Neither is ever read, and in a loop with several such windows in one
 set they push each other's lines out on every pass, so the loop stays on the
 slow path. Dropped, the window costs nothing and is collected again on a
 later pass once the ring has drained.
+
+A refused write of a block that the same cycle's squash names does not cut
+the window. The rest of that block never comes, so the window ends between
+the squashed block and the older one and holds whole blocks. For example, a
+block ``[0x1000, 0x1008)`` leaves its window open, the next block falls
+through from 0x1008, its writes are refused for room, and a P3 override of
+the first block squashes the second in that cycle. The window ``[0, 4)`` is
+good and is written. The squash comes too late for the scan, so a cut window
+is held for one more cycle and then closed when the registered squash named
+the refused block, or dropped otherwise.
 
 Placement
 ---------
@@ -265,8 +306,9 @@ but never correctness. A window is lost when:
   in a cycle whose lanes reach more than the four oldest records,
 * it would be the third window started in one cycle of decoder writes,
 * the ring (32 micro-ops) has no room for a cycle's eight lanes. The window
-  those lanes would have continued is lost as well, and so is the rest of
-  each of their blocks,
+  those lanes would have continued is lost as well, unless the first of them
+  belongs to a block squashed in that cycle, and so is the rest of each of
+  their blocks,
 * the closed-window queue (4) is full when it closes.
 
 Ports
@@ -332,6 +374,8 @@ Every line write is checked against the memory at the time of the write:
 
 * the starts follow the instruction sizes from ``first`` and end exactly at
   ``last_end``, the cracks and all micro-ops match, and at most eight are used,
+* the kinds match the testbench's own typing of the instruction at each start
+  and are ``BrNone`` elsewhere,
 * the owner way still holds the window's line, and a last instruction that
   straddles into the next line carries that line's way (and only then),
 * every instruction came from a cacheable block recorded since the last
@@ -339,21 +383,43 @@ Every line write is checked against the memory at the time of the write:
   keeps what was collected), and the target way is free after the same cycle's invalidation,
 * afterwards no window holds more than three lines or two that overlap.
 
+The testbench picks instruction words so that about a third of them are
+control transfers, with rd and rs1 often x0, x1 or x5. A compressed
+instruction is chosen as a 16-bit parcel (``c.j``, ``c.beqz``, ``c.bnez``,
+``c.jr``, ``c.jalr``, ``c.ebreak``, the reserved ``c.jr x0`` or ``c.add``),
+typed from that parcel and sent as the testbench's own expansion. A cracked
+instruction carries an AMO word. The run fails unless at least 100 written
+lines hold a control transfer and every kind from ``BrCond`` to ``BrIndCall``
+was written.
+
 Directed cases, one block at a time, check the whole row after each fill
 against the testbench's own model of the placement rules (chains, clashes,
 trimming, packing, least recently used chains and ways): a new chain, an
 append, a covered fill, trims at the head and the tail, separate chains, a
 covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
-window and ten windows in one row.
+window and ten windows in one row. Two more cases hold the writer's grants
+until the ring holds 24 micro-ops, send a block of four compressed
+instructions and then the block that falls through from it, whose writes are
+refused. Without a squash the first block's window must not be written. With
+a squash that keeps the first block in the cycle of the refusal, its window
+``[0, 4)`` must be written. The second case failed before the held cut was
+added.
 
 Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1 and
 with seeds 1000 to 1003 (``SEEDS=4 SEED_BASE=1000``). Other seeds have not
 been run.
 
-Two assertions hold the collector to the rule for a window cut short by the
-ring: ``CutWindowDropped`` (the window is neither queued nor kept open) and
-``RefusedBlockStaysOut`` (no micro-op of a refused block goes into the ring in
-the next cycle). The random part of this testbench fills the ring often
+The writer asserts ``KindsOnStarts`` (a written line has ``BrNone`` wherever
+its starts are 0) and covers ``KindsWritten`` (a line with a control transfer
+is written). The collector asserts ``QueuedKindsOnStarts`` for every queued
+window and covers ``RefusedSquashKeepsWindow`` (a cut window that a squash
+spared is closed), which the directed case reaches.
+
+Three assertions hold the collector to the rule for a window cut short by
+the ring: ``CutWindowHeld`` (in the cycle of the cut the window is neither
+queued nor continued), ``CutWindowDropped`` (a cut that no squash spared is
+neither queued nor kept open in the next cycle) and ``RefusedBlockStaysOut``
+(no micro-op of a refused block goes into the ring in the next cycle). The random part of this testbench fills the ring often
 enough to reach the rule with seed 1, and so does the top-level test
 ``steer_set_fill`` on its own seed.
 

@@ -127,6 +127,7 @@ module cu_uc_fill_collect
     lane.ptr            = uop.ftq;
     lane.odd            = uop.pc[UcIndexLow];
     lane.fault          = uop.fault;
+    lane.kind           = uop.crack_idx ? BrNone : insn_kind(uop.insn);
     lane.uop.parcel     = uop.pc[UcIndexLow-1:1];
     lane.uop.rvc        = uop.rvc;
     lane.uop.insn       = uop.insn;
@@ -292,13 +293,15 @@ module cu_uc_fill_collect
   // Lanes refused for room drop the open window they would have continued and
   // take their blocks out of the cache. A window cut short is never read, as
   // a block needs its whole range, but its lines would still evict others.
-  logic [Lanes-1:0] lane_refused;
-  logic             cut_short;
+  logic     [Lanes-1:0] lane_refused;
+  logic                 cut_short;
+  ftq_ptr_t             cut_ptr;
 
   always_comb begin
     logic first;
     first = 1'b1;
     cut_short = 1'b0;
+    cut_ptr = lane_q[0].ptr;
     for (int i = 0; i < Lanes; i++) begin
       lane_refused[i] = 1'b0;
       for (int k = 0; k < FillRecReach; k++) begin
@@ -307,7 +310,8 @@ module cu_uc_fill_collect
       lane_refused[i] = lane_refused[i] && lane_valid_q[i] && !room && !flush_i &&
           lane_q[i].fault == FaultNone;
       if (lane_valid_q[i] && first) begin
-        first = 1'b0;
+        first   = 1'b0;
+        cut_ptr = lane_q[i].ptr;
         if (lane_q[i].uop.crack_idx) begin
           cut_short = scan_q.half && lane_q[i].uop.parcel == scan_q.parcel;
         end else begin
@@ -317,6 +321,26 @@ module cu_uc_fill_collect
         cut_short = cut_short && lane_refused[i] && open_valid_q && scan_q.live &&
             lane_addr[i] == scan_q.addr;
       end
+    end
+  end
+
+  // A cut by a lane of a block that this cycle's squash names is no cut. The
+  // rest of that block never comes, so the window ends between two blocks and
+  // is good. The squash arrives too late for the scan, so we keep the window
+  // for one more cycle and close or drop it from registers.
+  logic cut_hold;
+  logic cut_q;
+  logic cut_spared_q;
+
+  assign cut_hold = cut_short && !window_killed(open_q, kill_valid_i, kill_set_i, kill_way_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q        <= 1'b0;
+      cut_spared_q <= 1'b0;
+    end else begin
+      cut_q        <= cut_hold;
+      cut_spared_q <= squash_i.valid && ftq_younger(cut_ptr, squash_i.keep_ptr);
     end
   end
 
@@ -360,6 +384,7 @@ module cu_uc_fill_collect
           if (lane_q[i].uop.crack_last) begin
             window[w].starts[lane_q[i].uop.parcel] = 1'b1;
             window[w].cracks[lane_q[i].uop.parcel] = lane_q[i].uop.crack_idx;
+            window[w].kinds[lane_q[i].uop.parcel] = lane_q[i].kind;
             window[w].count = window[w].count + (lane_q[i].uop.crack_idx ? 5'd2 : 5'd1);
             window[w].last_end = lane_end[i];
             window[w].next_valid = lane_next_valid[i];
@@ -386,7 +411,8 @@ module cu_uc_fill_collect
         !window_killed(window[stay_window], kill_valid_i, kill_set_i, kill_way_i);
     for (int w = 0; w < Windows; w++) begin
       window_close[w] = window_exists[w] && !(stay_open && stay_window == FillWindowSelWidth'(w))
-          && !(cut_short && w == 0) && window[w].count != '0 && !flush_i &&
+          && !(cut_short && w == 0) && !(cut_q && !cut_spared_q && w == 0) &&
+          window[w].count != '0 && !flush_i &&
           !window_killed(window[w], kill_valid_i, kill_set_i, kill_way_i);
     end
   end
@@ -528,7 +554,7 @@ module cu_uc_fill_collect
   always_comb begin
     scan_d = scan_end;
     scan_d.live = stay_open;
-    open_valid_d = stay_open;
+    open_valid_d = stay_open || cut_hold;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -570,6 +596,14 @@ module cu_uc_fill_collect
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [UcWindowParcels-1:0] queued_kinds;
+
+  always_comb begin
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      queued_kinds[p] = window_o.kinds[p] != BrTypeWidth'(BrNone);
+    end
+  end
+
   `CU_ASSERT_KNOWN(LaneValidKnown, lane_valid_q)
   `CU_ASSERT_KNOWN(FillValidKnown, pd_fill_valid_i)
   `CU_ASSERT(RingNeverOverflows, (tail_q - head) <= FillRingPtrWidth'(FillRingDepth))
@@ -577,7 +611,11 @@ module cu_uc_fill_collect
   `CU_ASSERT(
       QueuedWindowsFit,
       !window_valid_o || (window_o.count != '0 && window_o.count <= WindowUopCntWidth'(MaxBlockUops)))
-  `CU_ASSERT(CutWindowDropped, cut_short |-> !window_close[0] && !open_valid_d)
+  `CU_ASSERT(CutWindowHeld, cut_short |-> !window_close[0] && !stay_open && stay_window == '0)
+  `CU_ASSERT(CutWindowDropped,
+             cut_q && !cut_spared_q |-> !window_close[0] && !(stay_open && stay_window == '0))
+  `CU_COVER(RefusedSquashKeepsWindow, cut_q && cut_spared_q && window_close[0])
+  `CU_ASSERT(QueuedKindsOnStarts, !window_valid_o || (queued_kinds & ~window_o.starts) == '0)
   `CU_ASSERT(QueueInOrder, !queue_valid_q[1] || queue_valid_q[0])
   `CU_ASSERT(RecordsInOrder, !rec_valid_q[1] || rec_valid_q[0])
 

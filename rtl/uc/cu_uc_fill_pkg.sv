@@ -28,6 +28,11 @@ package cu_uc_fill_pkg;
   // windows between the tag read grant and the last line write
   localparam int unsigned FillInFlight = 3;
 
+  // major opcodes of the control transfers
+  localparam logic [6:0] OpcodeBranch = 7'b1100011;
+  localparam logic [6:0] OpcodeJal = 7'b1101111;
+  localparam logic [6:0] OpcodeJalr = 7'b1100111;
+
   localparam int unsigned WindowAddrWidth = PaddrWidth - UcIndexLow;
   localparam int unsigned WindowUopCntWidth = $clog2(MaxBlockUops + 1);
   localparam int unsigned LineCntWidth = $clog2(UcMaxWindowLines + 1);
@@ -61,6 +66,7 @@ package cu_uc_fill_pkg;
     // virtual address bit 5, which tells the block's first window from its second
     logic     odd;
     fault_e   fault;
+    br_type_e kind;
     uc_uop_t  uop;
   } fill_lane_t;
 
@@ -79,16 +85,17 @@ package cu_uc_fill_pkg;
   // Window of contiguous instructions collected for one write. The micro-ops
   // sit in the ring from ring_start on, count of them.
   typedef struct packed {
-    window_addr_t                 addr;
-    logic [IcacheWayWidth-1:0]    owner_way;
-    logic                         next_valid;
-    logic [IcacheWayWidth-1:0]    next_way;
-    logic [UcParcelWidth-1:0]     first;
-    logic [UcEndWidth-1:0]        last_end;
-    logic [UcWindowParcels-1:0]   starts;
-    logic [UcWindowParcels-1:0]   cracks;
-    ring_ptr_t                    ring_start;
-    logic [WindowUopCntWidth-1:0] count;
+    window_addr_t                                addr;
+    logic [IcacheWayWidth-1:0]                   owner_way;
+    logic                                        next_valid;
+    logic [IcacheWayWidth-1:0]                   next_way;
+    logic [UcParcelWidth-1:0]                    first;
+    logic [UcEndWidth-1:0]                       last_end;
+    logic [UcWindowParcels-1:0]                  starts;
+    logic [UcWindowParcels-1:0]                  cracks;
+    logic [UcWindowParcels-1:0][BrTypeWidth-1:0] kinds;
+    ring_ptr_t                                   ring_start;
+    logic [WindowUopCntWidth-1:0]                count;
   } fill_window_t;
 
   // One line of a planned write
@@ -140,6 +147,25 @@ package cu_uc_fill_pkg;
       end
     end
     return hit;
+  endfunction
+
+  // Control-transfer type of a decoded instruction, as predecode types the
+  // same bytes. A compressed jump or branch arrives expanded (c.j as jal x0,
+  // c.jr as jalr x0, c.jalr as jalr x1, c.beqz as beq), so its expansion gets
+  // the type predecode gives the parcel. An illegal compressed instruction
+  // keeps its raw parcel, whose low bits are never 11.
+  function automatic br_type_e insn_kind(logic [31:0] insn);
+    logic rd_link;
+    logic rs1_link;
+    rd_link  = (insn[11:7] == 5'd1) || (insn[11:7] == 5'd5);
+    rs1_link = (insn[19:15] == 5'd1) || (insn[19:15] == 5'd5);
+    if ((insn[6:0] == OpcodeBranch) && (insn[14:13] != 2'b01)) return BrCond;
+    if (insn[6:0] == OpcodeJal) return rd_link ? BrCall : BrJump;
+    if ((insn[6:0] == OpcodeJalr) && (insn[14:12] == 3'b000)) begin
+      if (rd_link) return BrIndCall;
+      return rs1_link ? BrRet : BrInd;
+    end
+    return BrNone;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

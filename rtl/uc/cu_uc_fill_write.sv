@@ -511,7 +511,9 @@ module cu_uc_fill_write
     wr_o.tag.last_end = write_line.last_end;
     wr_o.tag.starts = write_line.starts;
     wr_o.tag.cracks = write_line.cracks;
-    wr_o.tag.kinds = '0;
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      wr_o.tag.kinds[p] = write_line.starts[p] ? write_window_q.kinds[p] : BrTypeWidth'(BrNone);
+    end
     wr_o.owner_way = write_window_q.owner_way;
     wr_o.next_valid     = write_window_q.next_valid &&
         write_line.last_end > UcEndWidth'(UcWindowParcels);
@@ -682,6 +684,8 @@ module cu_uc_fill_write
   `CU_ASSERT(ReadLinesDisjoint, !read_valid_q || !chk_overlap)
   `CU_ASSERT(LinesFit, !write_busy_q || write_lines_q != '0)
   `CU_ASSERT(SkipOnlyWhenHeld, !pack_valid_q || !pack_empty_q || !(pack_lo_q < pack_hi_q))
+  `CU_ASSERT(KindsOnStarts, !wr_valid_o || (uc_cti_mask(wr_o.tag) & ~wr_o.tag.starts) == '0)
+  `CU_COVER(KindsWritten, write_grant && uc_cti_mask(wr_o.tag) != '0)
   `CU_ASSERT(LineUopsFit, !write_busy_q || $countones(write_line.starts) + $countones
              (write_line.cracks) <= UcLineUops)
 

@@ -116,19 +116,148 @@ module cu_tb_uc_fill;
     crack = size == 2 && ((h >> 8) % 100) < 12;
   endfunction
 
-  function automatic uc_uop_t truth_uop(longint unsigned pa, bit half);
-    int unsigned     size;
-    bit              crack;
-    longint unsigned h;
-    longint unsigned g;
-    uc_uop_t         u;
+  // ---------------------------------------------------------------------------
+  // Instruction words. A compressed instruction is picked as a 16-bit parcel,
+  // typed from that parcel and sent as its expansion, which is what the
+  // decoders write. The types follow the RISC-V encoding and the return-address
+  // hints (x1 and x5 are link registers).
+  // ---------------------------------------------------------------------------
+  function automatic bit link_reg(logic [4:0] r);
+    return r == 5'd1 || r == 5'd5;
+  endfunction
+
+  function automatic br_type_e spec_kind32(logic [31:0] w);
+    case (w[6:0])
+      7'b1100011: return (w[14:12] == 3'b010 || w[14:12] == 3'b011) ? BrNone : BrCond;
+      7'b1101111: return link_reg(w[11:7]) ? BrCall : BrJump;
+      7'b1100111: begin
+        if (w[14:12] != 3'b000) return BrNone;
+        if (link_reg(w[11:7])) return BrIndCall;
+        if (link_reg(w[19:15])) return BrRet;
+        return BrInd;
+      end
+      default: return BrNone;
+    endcase
+  endfunction
+
+  function automatic br_type_e spec_kind16(logic [15:0] c);
+    if (c[1:0] == 2'b01 && c[15:13] == 3'b101) return BrJump;
+    if (c[1:0] == 2'b01 && (c[15:13] == 3'b110 || c[15:13] == 3'b111)) return BrCond;
+    if (c[1:0] == 2'b10 && c[15:13] == 3'b100 && c[6:2] == 5'd0 && c[11:7] != 5'd0) begin
+      if (c[12]) return BrIndCall;
+      return link_reg(c[11:7]) ? BrRet : BrInd;
+    end
+    return BrNone;
+  endfunction
+
+  // expansion of the parcels that the bench picks, or the raw parcel when it
+  // is reserved
+  function automatic logic [31:0] expand16(logic [15:0] c);
+    logic [20:0] j;
+    logic [12:0] b;
+    logic [ 4:0] rs1;
+    if (c[1:0] == 2'b01 && c[15:13] == 3'b101) begin
+      j = {{10{c[12]}}, c[8], c[10:9], c[6], c[7], c[2], c[11], c[5:3], 1'b0};
+      return {j[20], j[10:1], j[11], j[19:12], 5'd0, 7'b1101111};
+    end
+    if (c[1:0] == 2'b01 && c[15:14] == 2'b11) begin
+      b   = {{5{c[12]}}, c[6:5], c[2], c[11:10], c[4:3], 1'b0};
+      rs1 = {2'b01, c[9:7]};
+      return {b[12], b[10:5], 5'd0, rs1, 2'b00, c[13], b[4:1], b[11], 7'b1100011};
+    end
+    if (c[1:0] == 2'b10 && c[15:13] == 3'b100 && c[6:2] == 5'd0) begin
+      if (c[11:7] == 5'd0) return c[12] ? 32'h0010_0073 : {16'd0, c};
+      return {12'd0, c[11:7], 3'b000, c[12] ? 5'd1 : 5'd0, 7'b1100111};
+    end
+    // c.add rd, rs2 with rs2 != 0
+    return {7'd0, c[6:2], c[11:7], 3'b000, c[11:7], 7'b0110011};
+  endfunction
+
+  // register fields that hit the link registers often
+  function automatic logic [4:0] pick_reg(longint unsigned h);
+    case (h % 4)
+      0: return 5'd0;
+      1: return 5'd1;
+      2: return 5'd5;
+      default: return 5'((h >> 2) % 32);
+    endcase
+  endfunction
+
+  // The word sent for the instruction at pa, and its control-transfer type.
+  // Both halves of a cracked AMO carry the same AMO word.
+  function automatic void truth_code(longint unsigned pa, output logic [31:0] word,
+                                     output br_type_e kind);
+    int unsigned            size;
+    bit                     crack;
+    longint unsigned        h;
+    int unsigned            pick;
+    logic            [15:0] c;
     truth_insn(pa, size, crack);
+    h = mix(pa, version_of(pa), size == 2 ? version_of(pa + 2) : 0, 11);
+    pick = h % 100;
+    word = h[63:32];
+    if (crack) begin
+      word = {
+        5'(h >> 40), h[45:44], 5'(h >> 46), 5'(h >> 51), 2'b01, h[56], 5'(h >> 57), 7'b0101111
+      };
+    end else if (size == 2) begin
+      if (pick < 15) begin
+        word[6:0] = 7'b1100011;
+      end else if (pick < 25) begin
+        word[6:0]  = 7'b1101111;
+        word[11:7] = pick_reg(h >> 8);
+      end else if (pick < 40) begin
+        word[6:0]   = 7'b1100111;
+        word[11:7]  = pick_reg(h >> 8);
+        word[19:15] = pick_reg(h >> 16);
+        if (pick >= 37) word[14:12] = 3'(1 + (h >> 24) % 7);
+        else word[14:12] = 3'b000;
+      end
+    end else begin
+      c = 16'(h >> 32);
+      if (pick < 10) begin
+        c[15:13] = 3'b101;
+        c[1:0]   = 2'b01;
+      end else if (pick < 22) begin
+        c[15:14] = 2'b11;
+        c[1:0]   = 2'b01;
+      end else if (pick < 40) begin
+        c[15:12] = {3'b100, pick >= 32};
+        c[11:7]  = pick_reg(h >> 8);
+        c[6:0]   = 7'b0000010;
+      end else begin
+        c[15:12] = 4'b1001;
+        c[6:2]   = (c[6:2] == 5'd0) ? 5'd3 : c[6:2];
+        c[1:0]   = 2'b10;
+      end
+      word = expand16(c);
+    end
+    kind = crack ? BrNone : (size == 2) ? spec_kind32(word) : spec_kind16(c);
+  endfunction
+
+  function automatic br_type_e truth_kind(longint unsigned pa);
+    logic [31:0] word;
+    br_type_e    kind;
+    truth_code(pa, word, kind);
+    return kind;
+  endfunction
+
+  function automatic uc_uop_t truth_uop(longint unsigned pa, bit half);
+    int unsigned            size;
+    bit                     crack;
+    longint unsigned        h;
+    longint unsigned        g;
+    uc_uop_t                u;
+    logic            [31:0] word;
+    br_type_e               kind;
+    truth_insn(pa, size, crack);
+    truth_code(pa, word, kind);
     h = mix(pa, version_of(pa), size == 2 ? version_of(pa + 2) : 0, 64'(half) + 7);
     g = mix(h, pa, 3, 5);
     u = '0;
     u.parcel = 4'((pa >> 1) & 15);
     u.rvc = size == 1;
-    u.insn = h[31:0];
+    u.insn = word;
     u.uclass = uop_class_e'(5'((h >> 32) % 17));
     u.fn = FnAdd;
     u.word = h[40];
@@ -248,14 +377,14 @@ module cu_tb_uc_fill;
     longint unsigned line_hi;
   } block_t;
 
-  block_t          taps                  [        $];
-  uop_t            decode_q              [        $];
-  bit              decode_new            [        $];
+  block_t          taps                  [             $];
+  uop_t            decode_q              [             $];
+  bit              decode_new            [             $];
   ftq_ptr_t        next_ptr;
   bit              prev_valid;
   longint unsigned prev_end;
   longint unsigned prev_exit;
-  longint unsigned hot                   [HotStarts];
+  longint unsigned hot                   [     HotStarts];
 
   // stimulus knobs
   int unsigned     gen_pct = 60;
@@ -275,6 +404,9 @@ module cu_tb_uc_fill;
   int unsigned     lines_written = 0;
   int unsigned     ways_invalidated = 0;
   int unsigned     max_lines_seen = 0;
+  int unsigned     kinds_checked = 0;
+  int unsigned     kind_lines = 0;
+  int unsigned     kind_seen             [1<<BrTypeWidth];
 
   // Builds a block from its virtual start, length in parcels and entry parcel.
   // Returns 0 when its lines cannot be installed this cycle.
@@ -361,14 +493,15 @@ module cu_tb_uc_fill;
   // Checks of one line write
   // ---------------------------------------------------------------------------
   function automatic void check_write(uc_fill_wr_t w);
-    int unsigned                           row = row_of(w.index);
-    longint unsigned                       window = {w.tag.ptag, w.index.row, w.index.bank};
-    longint unsigned                       wpa = window << 5;
-    int unsigned                           set = (wpa >> 6) & 63;
-    int unsigned                           p = w.tag.first;
-    int unsigned                           k = 0;
-    logic            [UcWindowParcels-1:0] starts = '0;
-    logic            [UcWindowParcels-1:0] cracks = '0;
+    int unsigned row = row_of(w.index);
+    longint unsigned window = {w.tag.ptag, w.index.row, w.index.bank};
+    longint unsigned wpa = window << 5;
+    int unsigned set = (wpa >> 6) & 63;
+    int unsigned p = w.tag.first;
+    int unsigned k = 0;
+    logic [UcWindowParcels-1:0] starts = '0;
+    logic [UcWindowParcels-1:0] cracks = '0;
+    logic [UcWindowParcels-1:0][BrTypeWidth-1:0] kinds = '0;
     // instruction starts follow the sizes from the first one
     while (p < w.tag.last_end) begin
       int unsigned size;
@@ -378,6 +511,7 @@ module cu_tb_uc_fill;
       truth_insn(pa, size, crack);
       starts[p] = 1;
       cracks[p] = crack;
+      kinds[p]  = truth_kind(pa);
       for (int half = 0; half < (crack ? 2 : 1); half++) begin
         uc_uop_t expected = truth_uop(pa, half[0]);
         if (k >= UcLineUops) $fatal(1, "line holds more than eight micro-ops (cycle %0d)", cycle);
@@ -429,6 +563,21 @@ module cu_tb_uc_fill;
           cracks,
           cycle
       );
+
+    if (kinds != w.tag.kinds)
+      $fatal(
+          1,
+          "window %h first %0d end %0d: kinds %h, expected %h (cycle %0d)",
+          wpa,
+          w.tag.first,
+          w.tag.last_end,
+          w.tag.kinds,
+          kinds,
+          cycle
+      );
+    kinds_checked++;
+    if (uc_cti_mask(w.tag) != '0) kind_lines++;
+    for (int q = 0; q < UcWindowParcels; q++) kind_seen[kinds[q]]++;
 
     // inclusion: the owner way holds the window's line, and the next way the
     // line a last instruction straddles into
@@ -493,6 +642,7 @@ module cu_tb_uc_fill;
     int unsigned last_end;
     logic [UcWindowParcels-1:0] starts;
     logic [UcWindowParcels-1:0] cracks;
+    logic [UcWindowParcels-1:0][BrTypeWidth-1:0] kinds;
   } span_t;
 
   function automatic bit spans_overlap(span_t a, span_t b);
@@ -509,9 +659,11 @@ module cu_tb_uc_fill;
     r.last_end = hi;
     r.starts = '0;
     r.cracks = '0;
+    r.kinds = '0;
     for (int p = lo; p < hi && p < UcWindowParcels; p++) begin
       r.starts[p] = s.starts[p];
       r.cracks[p] = s.cracks[p];
+      r.kinds[p]  = s.kinds[p];
     end
     return r;
   endfunction
@@ -637,7 +789,7 @@ module cu_tb_uc_fill;
       result.tag[way].last_end = UcEndWidth'(pieces[j].last_end);
       result.tag[way].starts = pieces[j].starts;
       result.tag[way].cracks = pieces[j].cracks;
-      result.tag[way].kinds = '0;
+      result.tag[way].kinds = pieces[j].kinds;
       result.stamp[way] = now + j;
       line[way] = 0;
     end
@@ -660,6 +812,7 @@ module cu_tb_uc_fill;
   bit                           directed = 0;
   bit                           trace = 0;
   bit                           dir_touch = 0;
+  bit                           grant_hold = 0;
   int unsigned                  dir_touch_row;
   logic            [UcWays-1:0] dir_touch_ways;
 
@@ -814,8 +967,16 @@ module cu_tb_uc_fill;
     foreach (taps[i]) if (taps[i].delay > 0) taps[i].delay--;
 
     if (trace && (kill_now[0] || kill_now[1]))
-      $display("cycle %0d kill %b %b set %0d %0d way %0d %0d", cycle, kill_now[0], kill_now[1],
-               kill_set_now[0], kill_set_now[1], kill_way_now[0], kill_way_now[1]);
+      $display(
+          "cycle %0d kill %b %b set %0d %0d way %0d %0d",
+          cycle,
+          kill_now[0],
+          kill_now[1],
+          kill_set_now[0],
+          kill_set_now[1],
+          kill_way_now[0],
+          kill_way_now[1]
+      );
     kill_valid_i = {kill_now[1], kill_now[0]};
     kill_set_i[0] = IcacheSetWidth'(kill_set_now[0]);
     kill_set_i[1] = IcacheSetWidth'(kill_set_now[1]);
@@ -852,11 +1013,11 @@ module cu_tb_uc_fill;
     #1;
     tag_grant = 0;
     wr_grant  = 0;
-    if (tag_req_valid_o) begin
+    if (tag_req_valid_o && !grant_hold) begin
       tag_wait++;
       tag_grant = tag_wait > GrantLimit || ($urandom() % 100) < grant_pct;
     end
-    if (wr_valid_o && !tag_grant && enable_i) begin
+    if (wr_valid_o && !tag_grant && enable_i && !grant_hold) begin
       wr_wait++;
       wr_grant = wr_wait > GrantLimit || ($urandom() % 100) < grant_pct;
     end
@@ -1042,12 +1203,14 @@ module cu_tb_uc_fill;
     fill.first  = (a >> 1) & 15;
     fill.starts = '0;
     fill.cracks = '0;
+    fill.kinds  = '0;
     while (a < c.va + 2 * c.len) begin
       int unsigned size;
       bit crack;
       truth_insn(va_to_pa(a), size, crack);
       fill.starts[(a>>1)&15] = 1;
       fill.cracks[(a>>1)&15] = crack;
+      fill.kinds[(a>>1)&15]  = truth_kind(va_to_pa(a));
       a += 2 * size;
     end
     fill.last_end = fill.first + ((a - c.va) >> 1);
@@ -1074,6 +1237,80 @@ module cu_tb_uc_fill;
             expected.tag[w]
         );
     end
+    gen_fault_ok = 1;
+  endtask
+
+  // Lines of the window at va, as ways of its row whose tag matches
+  function automatic int unsigned window_lines(longint unsigned va, int unsigned first,
+                                               int unsigned last_end);
+    longint unsigned pa = va_to_pa(va);
+    int unsigned     row = (pa >> 5) & 63;
+    int unsigned     n = 0;
+    for (int w = 0; w < UcWays; w++) begin
+      if (rows[row].valid[w] && rows[row].tag[w].ptag == UcTagWidth'(pa >> 11) &&
+          rows[row].tag[w].first == first && rows[row].tag[w].last_end == last_end)
+        n++;
+    end
+    return n;
+  endfunction
+
+  task automatic send_block(longint unsigned va, int unsigned len);
+    gen_start = va;
+    gen_len   = len;
+    gen_entry = 0;
+    gen_block = 1;
+    wait_cycles(1);
+  endtask
+
+  // The ring is filled to 24 micro-ops while the writer gets no grant. Block X
+  // (four compressed instructions) still fits and leaves its window open, and
+  // block Y falls through from X one cycle of writes later, when the ring has
+  // no room. Y's writes are refused and would have continued X's window. With
+  // a squash that keeps X in the cycle of the refusal, X's window is complete
+  // and must be written. Without the squash it is cut short and dropped.
+  task automatic directed_squash_refusal(bit squash);
+    longint unsigned       base = VaBase + 4096 * 3 + 1024;
+    ftq_ptr_t              x_ptr;
+    int unsigned           lines;
+    logic            [5:0] held;
+    set_layout(va_to_pa(base) >> 5, "1111111111111111");
+    set_layout(va_to_pa(base + 64) >> 5, "1111111111111111");
+    set_layout(va_to_pa(base + 128) >> 5, "1111111111111111");
+    do_fence = 1;
+    wait_cycles(1);
+    gen_fault_ok = 0;
+    grant_hold   = 1;
+    send_block(base, 16);
+    while (decode_q.size() > 0) wait_cycles(1);
+    send_block(base + 64, 8);
+    while (decode_q.size() > 0) wait_cycles(1);
+    wait_cycles(2);
+    held = dut.u_collect.tail_q - dut.u_collect.head;
+    if (dut.u_collect.room !== 1'b1 || held != 24)
+      $fatal(1, "squash refusal case: ring holds %0d micro-ops before X, expected 24", held);
+    x_ptr = next_ptr;
+    send_block(base + 128, 4);
+    send_block(base + 136, 4);
+    wait_cycles(1);
+    // Y's writes are registered at the next edge and scanned with the squash
+    do_squash   = squash;
+    squash_keep = x_ptr;
+    wait_cycles(1);
+    if (dut.u_collect.room !== 1'b0 || dut.u_collect.cut_short !== 1'b1)
+      $fatal(
+          1,
+          "squash refusal case: Y's writes were not refused as a cut (room %b)",
+          dut.u_collect.room
+      );
+    grant_hold = 0;
+    wait_cycles(SettleCycles);
+    lines = window_lines(base + 128, 0, 4);
+    if (squash && lines != 1)
+      $fatal(1, "squash refusal case: X's window [0, 4) has %0d lines, expected 1", lines);
+    if (!squash && lines != 0)
+      $fatal(1, "refusal case: X's window cut short was written (%0d lines)", lines);
+    if (window_lines(base, 0, 16) + window_lines(base + 64, 0, 8) == 0)
+      $fatal(1, "squash refusal case: the windows that filled the ring were not written");
     gen_fault_ok = 1;
   endtask
 
@@ -1127,6 +1364,9 @@ module cu_tb_uc_fill;
       if (cases[i].fence) $display("%0t directed case %0d", $time, i);
       directed_block(cases[i]);
     end
+    $display("%0t directed refusal for room, with and without a squash", $time);
+    directed_squash_refusal(0);
+    directed_squash_refusal(1);
     directed  = 0;
     grant_pct = 60;
     stall_pct = 20;
@@ -1180,8 +1420,13 @@ module cu_tb_uc_fill;
     random_traffic(RandomCycles / 2);
     if (lines_written < 1000) $fatal(1, "only %0d lines written", lines_written);
     if (max_lines_seen < UcMaxWindowLines) $fatal(1, "no window reached three lines");
+    if (kind_lines < 100) $fatal(1, "only %0d lines written with a control transfer", kind_lines);
+    for (int k = BrCond; k <= BrIndCall; k++) begin
+      if (kind_seen[k] == 0) $fatal(1, "no line written with kind %s", br_type_e'(k));
+    end
     $display("blocks %0d, lines written %0d, ways invalidated %0d", blocks_sent, lines_written,
              ways_invalidated);
+    $display("kinds checked on %0d lines, %0d with a control transfer", kinds_checked, kind_lines);
     $display("TEST PASSED");
     $finish;
   end

@@ -186,12 +186,14 @@ module cu_uc_fill_collect
   logic                              open_valid_q;
   fill_scan_t                        scan_q;
   logic         [ FillIdleWidth-1:0] idle_q;
+  logic                              cut_q;
+  logic                              cut_spared_q;
 
   // The oldest micro-op still needed belongs to the writer's oldest window,
   // then the queue, then the open window.
   always_comb begin
     head = tail_q;
-    if (open_valid_q) head = open_q.ring_start;
+    if (open_valid_q && !(cut_q && !cut_spared_q)) head = open_q.ring_start;
     for (int q = FillQueueDepth - 1; q >= 0; q--) begin
       if (queue_valid_q[q] && !queue_dead_q[q]) head = queue_q[q].ring_start;
     end
@@ -327,10 +329,9 @@ module cu_uc_fill_collect
   // A cut by a lane of a block that this cycle's squash names is no cut. The
   // rest of that block never comes, so the window ends between two blocks and
   // is good. The squash arrives too late for the scan, so we keep the window
-  // for one more cycle and close or drop it from registers.
+  // for one more cycle and close or drop it from registers. A window dropped
+  // there no longer counts against the ring's room in that cycle.
   logic cut_hold;
-  logic cut_q;
-  logic cut_spared_q;
 
   assign cut_hold = cut_short && !window_killed(open_q, kill_valid_i, kill_set_i, kill_way_i);
 

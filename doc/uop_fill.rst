@@ -403,7 +403,9 @@ instructions and then the block that falls through from it, whose writes are
 refused. Without a squash the first block's window must not be written. With
 a squash that keeps the first block in the cycle of the refusal, its window
 ``[0, 4)`` must be written. The second case failed before the held cut was
-added.
+added. The top-level tests ``random_mixed_1``, ``uc_two_entry`` and
+``uc_k_mixed`` reach the spared cut as well, and the delivery rates of the
+``uc_k_*`` and ``uc_norvc*`` kernels did not change with it.
 
 Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1 and
 with seeds 1000 to 1003 (``SEEDS=4 SEED_BASE=1000``). Other seeds have not
@@ -428,7 +430,8 @@ Timed alone with the constraint file's port delays
 maps to 147,989 cells and meets the clock at +45.5 ps WC and +1,394.6 ps BC,
 with hold slack of +66.9 ps and +22.6 ps. Its worst path runs from a
 collector record through the scan into the closed-window queue. The squash
-and the flush no longer enter that path.
+and the flush no longer enter that path. These figures were taken before the
+kinds and the held cut were added, and the unit has not been timed since.
 
 Open points
 -----------

@@ -23,7 +23,9 @@ Make target             Run
 The netlists are read from ``build/syn`` (``SYN_DIR`` names another run). The
 script takes the top netlist (``results/asap7/cu_ifu/top/1_2_yosys.v``) and
 the netlist of every unit that the top instantiates, and fails when one of
-them is missing or a module is defined twice. ``CU_BUILD`` selects the build
+them is missing or a module is defined twice. The netlist test is the
+exception, because a unit whose RTL it takes (see Netlist test) needs no
+netlist. ``CU_BUILD`` selects the build
 file whose parameters and defines the testbench uses. It must be the build
 that was synthesized, because the netlist does not record its build. A port
 whose width differs from the build's types stops both checks, which catches
@@ -117,9 +119,12 @@ while still reading, also with ``--hierarchical``. The script therefore
 builds each unit from its own netlist into a library (``--lib-create``), one
 unit at a time, and keeps a library that is newer than its netlist. The
 testbench is then built with the top netlist and the wrappers of the
-libraries. Note that each library is evaluated as a whole through its
-wrapper, so a path that runs from one unit through another and back is
-settled by Verilator's scheduler rather than cell by cell.
+libraries. ``NETLIST_JOBS`` libraries are built side by side (1 by
+default), the largest netlist first. The memory cap holds for each of them,
+so the machine needs ``NETLIST_JOBS`` times the cap. Note that each library
+is evaluated as a whole through its wrapper, so a path that runs from one
+unit through another and back is settled by Verilator's scheduler rather
+than cell by cell.
 
 ``NETLIST_RTL_UNITS`` names units whose RTL is built in place of their
 netlist. It exists because the two largest units take too long to build as
@@ -226,38 +231,72 @@ and reset cases passed there. Each Verilator build took about 20 s and
 Results
 -------
 
-No netlist of the default build was synthesized for these checks. The
-reduced build (``rtl/builds/reduced.f``) was synthesized with
-``CU_BUILD=reduced SYNTH_JOBS=3 make synth-units`` in 62 minutes on a
-shared machine. Its netlists hold 1,308,819 cells, of which 93,027 are flops,
-and 110 macros.
+No netlist of the default build was synthesized for these checks.
 
-================  =======  ======
-Netlist           Cells    Macros
-================  =======  ======
-``cu_uopq``       353,565  0
-``cu_uc``         317,011  64
-``cu_uc_fill``    137,712  0
-``cu_icache``     115,792  16
-``cu_ftq``        80,892   0
-``cu_pred``       68,321   8
-``cu_tage``       61,529   22
-``cu_decode``     53,675   0
-``cu_predecode``  44,068   0
-``cu_itlb``       28,112   0
-``cu_ras``        22,636   0
-``cu_csr``        12,876   0
-``cu_prefetch``   10,362   0
-``cu_recovery``   1,162    0
-top               922      0
-``cu_early_arb``  184      0
-================  =======  ======
+Netlist test
+~~~~~~~~~~~~
 
-The reset check passed on the full-size netlist of the current RTL and on
+The netlist test passes on the reduced build with the RTL of ``cu_uc`` alone
+and our flop models. We synthesized the reduced build again from main at the
+commit "Move the mutant rows after the predictor's new port", with
+``CU_BUILD=reduced SYNTH_JOBS=3 make synth-units`` beside the synthesis of
+another branch. The top and 14 of the 15 units were mapped within 71
+minutes. ``cu_uc`` was still in ABC after 100 minutes, so the test takes its
+RTL.
+
+Every library was built as soon as its unit's netlist was written, two or
+three at a time while the synthesis ran, with the Verilator flags of
+``netlist_sim.sh`` and a cap of 7,000,000 KB. The script then kept them as
+newer than their netlists and models.
+
+================  =========  ========  ===========
+Netlist           Cells      Library   Peak memory
+                             (s)       (MiB)
+================  =========  ========  ===========
+``cu_uopq``       350,102    3,478     6,377
+``cu_uc_fill``    143,648    414       2,438
+``cu_icache``     116,861    538       2,143
+``cu_ftq``        80,817     351       1,375
+``cu_pred``       72,268     276       1,274
+``cu_predecode``  61,805     158       1,165
+``cu_tage``       52,070     195       1,066
+``cu_decode``     51,237     266       988
+``cu_itlb``       28,112     87        571
+``cu_ras``        23,816     52        438
+``cu_csr``        12,876     44        311
+``cu_prefetch``   10,362     37        564
+``cu_recovery``   1,162      18        291
+``cu_early_arb``  370        10        291
+top               689        none      none
+``cu_uc``         not done   none      none
+================  =========  ========  ===========
+
+The netlists hold 66,842 ``DFFHQx4`` and 11,864 ``DFFASRHQNx1`` without
+``cu_uc`` and no other sequential cell. We then ran ``CU_BUILD=reduced
+NETLIST_RTL_UNITS="..." make netlist-test`` three times, taking fewer units
+as RTL each time:
+
+=============================  ==============  =====  ======
+``NETLIST_RTL_UNITS``          Build           Run    Result
+=============================  ==============  =====  ======
+``cu_uopq cu_uc cu_uc_fill``   147 s, 462 MiB  5.2 s  passed
+``cu_uopq cu_uc``              138 s, 459 MiB  6.2 s  passed
+``cu_uc``                      117 s, 466 MiB  8.1 s  passed
+=============================  ==============  =====  ======
+
+All three runs took 872 cycles with 4 redirects, 1,745 instructions and
+1,886 micro-ops delivered, and both exact counter reads matched, so
+``cuuops`` read 1,886. The model with only ``cu_uc`` as RTL also passed
+``reduced_alu_straight`` on the testbench seeds 1 to 20 (``+seed=N``).
+
+Reset check
+~~~~~~~~~~~
+
+The reset check was not run on the new netlists. It passed on the full-size netlist of the current RTL and on
 the reduced netlist, once Icarus had the memory it needs. The full-size
 netlist is that of the bottom-up run of the current RTL in :doc:`synthesis`
-(1,975,256 cells). The reduced netlist was mapped from the RTL before the
-micro-op queue's slow-path ready change. Both ran on the machine alone, with
+(1,975,256 cells). The reduced netlist (1,308,819 cells) was mapped from the RTL
+before the micro-op queue's slow-path ready change. Both ran on the machine alone, with
 ``SYN_DIR`` at the run's folder.
 
 ====================  ===========================================  ========================  ======================
@@ -302,157 +341,68 @@ their ports. The run failed and named the five control outputs that those
 modules left unknown, while the outputs of the units that were present were
 low in reset and known after it.
 
-The netlist test has not been run on the whole netlist. The libraries of
-12 units were built by ``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc"
-make netlist-test``, one at a time on a loaded machine:
-
-================  ========  ===========
-Library           Time (s)  Peak memory
-                            (MiB)
-================  ========  ===========
-``cu_icache``     453       3,737
-``cu_pred``       321       3,658
-``cu_ftq``        212       2,390
-``cu_tage``       162       1,481
-``cu_decode``     158       1,474
-``cu_predecode``  110       1,220
-``cu_itlb``       73        1,120
-``cu_ras``        67        917
-``cu_csr``        47        589
-``cu_prefetch``   35        548
-``cu_recovery``   8         291
-``cu_early_arb``  7         291
-================  ========  ===========
-
-The library of ``cu_uc_fill`` was verilated in about ten minutes, but its
-C++ compiler was killed at 4.7 GB, because with one build job Verilator
-compiled all 266 of its files as one. The script now puts them in 32 groups,
-which has not been tried yet. The library of ``cu_uopq`` was stopped after
-28 minutes of Verilator time, and ``cu_uc`` was not started.
-
-A partial test then ran ``reduced_alu_straight`` with those 12 libraries and
-the RTL of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``
-(``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc cu_uc_fill" make
-netlist-test``). The build took 61 s and 968 MiB, and the run 34 s. The
-program ran to its end (888 cycles, 1,745 instructions, 1,843 micro-ops taken
-and checked against the reference decoder, 4 redirects and 214 blocks
-traced), but the test failed with one error. The micro-op counter ``cuuops``
-(``0xFC4``) read 1,819 where 1,843 micro-ops had been delivered, a
-difference of three cycles of eight lanes. Two runs built by hand narrowed
-it down. With ``cu_csr`` as a netlist compiled directly instead of a
-library, and with ``cu_csr`` as RTL, the test failed with the same error, so
-neither the ``cu_csr`` netlist nor its wrapper explains it. The same test
-passes on the RTL (``TESTS='reduced_alu_straight' dv/run_tests.sh``), but
-that run took 1,267 cycles with 5 redirects instead of 888 cycles with 4,
-because the predictor arrays are not reset and start from other values. The
-next section gives what we found.
-
 Counter mismatch
 ----------------
 
-The RTL and the counter check are cleared, and the prime suspect is the way
-Verilator simulates the flop cells of the netlist.
+The netlist run of ``reduced_alu_straight`` on the earlier reduced netlists,
+with the RTL of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``, read 1,819 from
+``cuuops`` where 1,843 micro-ops had been delivered. The platform's flop
+models caused it, and the netlist counts correctly.
 
-The testbench checks ``cuuops`` and ``cuidle`` exactly. Before it reads
-either one, it holds ``deliver_ready_i`` low for 8 cycles, and it fails the
-check if the delivered count moved during them. The counter adds the
-micro-ops of a cycle at the edge that ends it, and a read returns the count
-at its handshake, so it sees the micro-ops of every cycle before the
-handshake. :doc:`interface` does not state this lag of one cycle, but the
-8 quiet cycles cover it, and a fixed lag cannot produce a difference while
-delivery is quiet.
+The count reaches the counter through the top. ``event_inc`` of ``cu_ifu``
+adds the queue's micro-ops of a cycle unless ``be_q_valid`` is set, and
+``be_q_valid`` is a ``DFFASRHQNx1`` in the top netlist. With the platform's
+primitive, Verilator updates ``be_q_valid`` at the edge before the
+``cu_csr`` library samples ``event_inc``. The counter then drops the
+micro-ops of every cycle that hands over a back-end redirect
+(``be_redirect_valid_i`` high), which the back end has taken.
 
-We ran the six ``reduced_*`` rows on the RTL of commit ``cbf2ccc``, built
-with ``-x-initial unique`` as ``dv/run_tests.sh`` builds every model,
-so ``+verilator+seed+`` changes the start values of the arrays that are not
-reset. The sweep (``TESTS='reduced_.*' SEEDS=50 SEED_BASE=1 JOBS=3
-dv/run_tests.sh``) replaces both seeds, so the stall rate and the other
-random settings of the testbench change too. A second run kept
-``reduced_alu_straight`` at its own ``+seed=301`` and changed only
-``+verilator+seed+``.
+To show this on the new netlists, we built the test model of the first row
+above twice by hand, once as the script builds it and once with the
+platform's cell files for the top netlist. The libraries kept our models in
+both. A probe bound into ``cu_ifu`` and ``cu_csr`` printed the delivery
+handshake, ``be_redirect_valid_i`` and the settled ``event_inc`` between
+the edges of every cycle, after the testbench had driven its inputs. With the platform's models in the top, the row failed
+as before: ``cuuops`` read 1,808 where 1,824 micro-ops were delivered. Two
+of its four handover cycles delivered 8 micro-ops each, which are exactly
+the 16 missing. The settled ``event_inc`` added up to 1,824, so the loss is
+in the sampling at the edge and not in the logic.
 
-==============================  ===================  ======  ==============  ===========
-Row                             Seeds                Passed  Cycles          Redirects
-==============================  ===================  ======  ==============  ===========
-``reduced_alu_straight``        1-50                 50      408-2,773       3-5
-``reduced_mixed``               1-50                 50      354-887         12-19
-``reduced_random_mixed``        1-50                 50      486-3,222       22-52
-``reduced_uc_switch_redirect``  1-50                 50      20,511-88,035   1,085-1,209
-``reduced_evict_sv39``          1-50                 50      5,563-21,441    2
-``reduced_uc_kill_inval``       1-50                 50      11,866-24,221   3-9
-``reduced_alu_straight``,       Verilator seeds      200     619-1,565       3-5
-``+seed=301``                   1-200
-==============================  ===================  ======  ==============  ===========
+Note that with our models the same row delivers nothing in its four handover
+cycles, so that run alone would pass with the race too. We therefore ran
+both models on the testbench seeds 1 to 40 (``+seed=N``, Verilator seed 7):
 
-Five long runs of the sweep (seed 50 of ``reduced_evict_sv39`` and
-``reduced_uc_kill_inval``, seeds 45, 46 and 50 of
-``reduced_uc_switch_redirect``) hit the runner's limit of 600 s on a loaded
-machine, and they passed when run again with a longer limit.
+==============  ======  =============  ============================
+Top cell        Passed  ``cuuops``     Other failures
+models                  short
+==============  ======  =============  ============================
+ours            40      0              none
+platform        0       35             5 (``AllocStable``, 4 times,
+                                       and ``SkidHeld`` in
+                                       ``cu_uc_read``)
+==============  ======  =============  ============================
 
-The netlist run's traffic came up often. Of the 250 runs of
-``reduced_alu_straight``, 60 took under 900 cycles with at most 5 redirects,
-and 13 of them had exactly 4 redirects (505 to 796 cycles). All 500 runs
-passed, and all 1,173 exact counter reads matched, so the RTL never showed
-the mismatch.
+With our models, 37 of the 40 runs delivered micro-ops in a handover cycle
+(665 micro-ops over the 160 handover cycles of the 40 runs), and every count
+matched. With the
+platform's, each of the 35 short counts was short by exactly the micro-ops
+delivered in handover cycles. The 5 assertion failures are in the RTL of
+``cu_uc``, which takes inputs from flops of the top, and were not looked
+into further.
 
-The ASAP7 flop models are user-defined primitives. Verilator 5.052 compiles
-a sequential primitive into a clocked process that writes the primitive's
-state at once, as a blocking assignment would, so a flop behind it samples
-the old or the new output depending on the order in which Verilator places
-the two processes. We built a small model with the cell files of the
-netlist test and a clock and stimulus like the testbench's. An RTL flop, a
-``DFFHQx4`` and a second ``DFFASRHQNx1`` behind a ``DFFASRHQNx1`` all took
-the value that the first flop captured at the same edge, so that pipeline
-stage disappeared. With the two flop cells of our netlists (``DFFHQx4`` and
-``DFFASRHQNx1``) written as edge-triggered processes with nonblocking
-assignments, every flop of the model took the old value. Rewriting
-``DFFASRHQNx1`` alone is not enough, because a ``DFFHQx4`` in front of the
-rewritten cell then raced in the same way. Both netlist checks now take such
-models of the two cells (see Flop cell models), and the cell check shows the
-race with the platform's primitives and none with ours.
-
-Every flop with a reset is a ``DFFASRHQNx1`` in our netlists. One of them is
-``be_q_valid`` in the top, which gates the micro-op count on its way to the
-counter as well as the lanes of the delivery port. A counter that samples
-``be_q_valid`` after the edge misses the micro-ops of each cycle that hands
-over a back-end redirect, which the back end takes and discards. In
-``reduced_alu_straight`` most deliveries fill all eight lanes, so a loss of
-whole cycles of eight lanes fits this. The reduced netlists are no longer at
-hand and were not synthesized again, so ``reduced_alu_straight`` has not run
-on a netlist with our flop models. The cause is likely, but it is still not
-shown on the failing netlist.
-
-The top netlist of a bottom-up run of the current default build, with the
-RTL of every unit and the platform's cell models, passed ``alu_straight``,
-``mixed``, ``random_mixed_1``, ``random_mixed_2``, ``random_branchy_5``,
-``random_calls_3``, ``amo_17_uops``, ``boundaries`` and
-``deliver_backpressure``. The generated code of that model evaluates the
-counter before the ``be_q_valid`` cell, so it does not speak against the
-race. With edge-triggered models of the two flop cells, the same nine
-tests passed in the same number of cycles.
+Before the new synthesis, 500 runs of the RTL under other seeds and initial
+array states (the six ``reduced_*`` rows on seeds 1 to 50, and
+``reduced_alu_straight`` on Verilator seeds 1 to 200) never showed the
+mismatch, and all 1,173 exact counter reads matched.
 
 Not run
 -------
 
-The reset check needs about 20 GB for the full-size netlist and 13 GB for
-the reduced one, so it was run with the machine to itself, and the default
-cap of ``NETLIST_MEM_KB`` is too small for either. The netlist test has not
-passed on any netlist. On the whole reduced netlist it needs the libraries of
-``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``. Verilator was not tried on the
-full-size netlist.
-
-The netlist runs of Results and Counter mismatch were taken with the
-platform's flop models, except the nine tests said to use edge-triggered
-models. Neither check has run on a synthesized netlist with our models,
-because no netlist was at hand and none was synthesized for this. The
-script's handling of the models (the cut copies of the cell files, the count
-of sequential cells and the rebuild of older libraries) was only run on a
-small hand-written netlist of one unit. With a ``DFFHQNx1`` added to its two
-flops both checks failed on the count, and without it the unit's library was
-built with our models and rebuilt after a model changed. That netlist lacks
-the unit's ports, so both checks then stopped when the testbench was built.
-The next run of the netlist test rebuilds every library. The first thing to
-run is ``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc cu_uc_fill" make
-netlist-test`` on a new synthesis of the reduced build, to see whether the
-counter then reads 1,843. Every figure is for zero-delay cells, and no
-timing annotation (SDF) was simulated.
+The netlist test has not run on the whole netlist, because the synthesis of
+``cu_uc`` did not finish in the time and its library was not built. The
+library of ``cu_uopq`` took 58 minutes and 6.4 GB, and ``cu_uc`` has a
+similar cell count (317,011 in the earlier run). The reset check was not run
+on the new netlists, and it needs about 13 GB for the reduced build and
+20 GB at full size, so the machine must be free. Verilator was not tried on
+the full-size netlist. Every figure is for zero-delay cells, and no timing
+annotation (SDF) was simulated.

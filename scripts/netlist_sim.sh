@@ -5,7 +5,8 @@
 # runs one top-level test of the build in Verilator (NETLIST_TEST, by default
 # alu_straight or <build>_alu_straight). The netlists are read from SYN_DIR
 # (build/syn), the testbench parameters and defines from rtl/builds/$CU_BUILD.f.
-# NETLIST_MEM_KB caps the virtual memory of each tool. NETLIST_RTL_UNITS lists
+# NETLIST_MEM_KB caps the virtual memory of each tool, and NETLIST_JOBS unit
+# libraries are built at a time (1 by default). NETLIST_RTL_UNITS lists
 # units whose RTL the test takes in place of their netlist, which makes the
 # test a partial one and is reported as such. netlist_sim.sh cells needs no
 # netlist and checks our flop cell models on chains of flops.
@@ -158,8 +159,13 @@ top="$results/top/1_2_yosys.v"
 mapfile -t units < <(sed -n 's/^ *\(cu_[a-z0-9_]*\) [^ ]*  *(.*/\1/p' "$top" | sort -u)
 [ "${#units[@]}" -gt 0 ] || fail "no unit instance found in $top"
 netlists=("$top")
+rtl_units=" ${NETLIST_RTL_UNITS:-} "
 for unit in "${units[@]}"; do
   file="$results/$unit/1_2_yosys.v"
+  if [ "$mode" = test ] && [[ $rtl_units == *" $unit "* ]] && [ ! -s "$file" ]; then
+    echo "netlist: no netlist of $unit, its RTL is taken"
+    continue
+  fi
   [ -s "$file" ] || fail "netlist of $unit not found at $file"
   grep -q "^module $unit(" "$file" || fail "$file does not define module $unit"
   netlists+=("$file")
@@ -237,7 +243,6 @@ newer_than() {
   done
 }
 libs=()
-rtl_units=" ${NETLIST_RTL_UNITS:-} "
 rtl=()
 if [ -n "${NETLIST_RTL_UNITS:-}" ]; then
   echo "netlist: RTL in place of the netlist of ${NETLIST_RTL_UNITS}"
@@ -251,17 +256,40 @@ if [ -n "${NETLIST_RTL_UNITS:-}" ]; then
     rtl+=("$file")
   done
 fi
+# NETLIST_JOBS libraries are built side by side, the largest netlist first
+lib_jobs="${NETLIST_JOBS:-1}"
+[[ $lib_jobs =~ ^[1-9][0-9]?$ ]] || fail "NETLIST_JOBS must be a number from 1 to 99"
+stale=()
 for unit in "${units[@]}"; do
   [[ $rtl_units == *" $unit "* ]] && continue
   dir="$out/lib/$unit"
   file="$results/$unit/1_2_yosys.v"
   libs+=("$dir/$unit.sv" "$PWD/$dir/lib$unit.a")
-  newer_than "$dir/lib$unit.a" "$file" "${cells[@]}" "${macros[@]}" && continue
-  rm -rf "$dir"
+  newer_than "$dir/lib$unit.a" "$file" "${cells[@]}" "${macros[@]}" || stale+=("$unit")
+done
+if [ "${#stale[@]}" -gt 0 ]; then
+  mapfile -t stale < <(for unit in "${stale[@]}"; do
+    echo "$(stat -L -c %s "$results/$unit/1_2_yosys.v") $unit"
+  done | sort -rn | cut -d ' ' -f 2)
+fi
+for unit in "${stale[@]}"; do
+  dir="$out/lib/$unit"
+  rm -rf "$dir" "$out/lib_$unit.status"
   mkdir -p "$dir"
-  measured "lib_$unit" verilator --cc --build --assert --lib-create "$unit" \
-    "${verilator_flags[@]}" -Irtl/include --top-module "$unit" -Mdir "$dir" "${macros[@]}" \
-    "$file" "${cells[@]}" ||
+  while [ "$(jobs -rp | wc -l)" -ge "$lib_jobs" ]; do
+    sleep 2
+  done
+  (
+    status=0
+    measured "lib_$unit" verilator --cc --build --assert --lib-create "$unit" \
+      "${verilator_flags[@]}" -Irtl/include --top-module "$unit" -Mdir "$dir" "${macros[@]}" \
+      "$results/$unit/1_2_yosys.v" "${cells[@]}" || status=$?
+    echo "$status" >"$out/lib_$unit.status"
+  ) &
+done
+wait
+for unit in "${stale[@]}"; do
+  [ "$(cat "$out/lib_$unit.status" 2>/dev/null)" = 0 ] ||
     fail "Verilator build of $unit failed, see $out/lib_$unit.log"
 done
 

@@ -438,7 +438,10 @@ below. They concern function rather than the clock.
        delivered. The RTL passes the same test. ``cu_csr`` as RTL or as a
        directly compiled netlist gave the same count.
      - medium
-     - Not found yet. Either a netlist differs from its RTL or the library
-       wrappers sample an input that changes in the clock's time step.
-     - ``CU_BUILD=reduced NETLIST_RTL_UNITS="cu_uopq cu_uc cu_uc_fill" make
-       netlist-test`` (failing).
+     - None needed in the design. The platform's flop models lose the
+       micro-ops of redirect handover cycles in Verilator, and the netlist
+       checks now simulate our flops with models of our own, with which the
+       counter agrees with the delivered stream.
+     - ``CU_BUILD=reduced NETLIST_RTL_UNITS=cu_uc make netlist-test``, seeds
+       1 to 20, and with ``cu_uopq`` and ``cu_uc_fill`` as RTL too, seeds 1
+       to 40 (:doc:`netlist`, "Counter mismatch").

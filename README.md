@@ -208,24 +208,23 @@ Every failing test and missed cover point is listed in
   keep room for two blocks of 17 micro-ops), and
   `cu_uc` and `cu_decode` have no reduced size yet. None of these was laid
   out.
-- Netlist checks (`doc/netlist.rst`): the full-size netlist of the current
-  RTL leaves reset with every control output known when started from X in
+- Netlist checks (`doc/netlist.rst`): the full-size netlist of the RTL
+  before the P2 offer changes leaves reset with every control output known when started from X in
   Icarus (`NETLIST_MEM_KB=21500000 make netlist-x`, 20 GB to compile, so it
   needs the machine to itself), and so does the reduced build's netlist. The
-  top-level test on a netlist has not passed: Verilator could not build the
-  libraries of `cu_uopq`, `cu_uc` and `cu_uc_fill` in the time, and a partial
-  run with those three units as RTL and the reduced build's other netlists
-  ran `reduced_alu_straight` to its end but read 1,819 from the micro-op
-  counter where 1,843 micro-ops were delivered. 500 runs of the RTL under
-  other initial array states and seeds never showed it, including 60 with
-  the netlist run's traffic, so the design and the counter check are not
-  suspected. The likely cause is the order in which Verilator evaluates the
-  ASAP7 flop models behind each other at one edge (`doc/netlist.rst`,
-  "Counter mismatch"). The netlist checks now simulate the two flop cells of
-  our netlists with edge-triggered models of our own, which keep every stage
-  of a chain of flops in Verilator where the platform's models lose some
-  (`make netlist-cells`), but no netlist has run with them, so the cause is
-  not shown on the reduced netlists.
+  top-level test on the whole netlist has not run, because the reduced
+  `cu_uc` was not synthesized in the time. With `cu_uc` as RTL and every
+  other unit as its reduced netlist, simulated with our own flop models,
+  `reduced_alu_straight` passes on seeds 1 to 20 and the micro-op counter
+  agrees with the delivered stream (`CU_BUILD=reduced
+  NETLIST_RTL_UNITS=cu_uc make netlist-test`, `doc/netlist.rst`, "Counter
+  mismatch"), and so it does on seeds 1 to 40 with `cu_uopq` and
+  `cu_uc_fill` as RTL too. With the platform's flop models on the top
+  netlist that sweep read short in 35 of 40 runs, by exactly the micro-ops delivered in
+  redirect handover cycles, so those models caused the earlier mismatch
+  (1,819 read where 1,843 were delivered). These reduced netlists are of
+  the RTL before the P2 offer changes, and the reset check from X was not
+  repeated on them.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -124,6 +124,8 @@ module cu_ifu
   logic            [      VaddrWidth-1:0]               ras_commit_addr;
 
   // fetch target queue
+  logic                                                 p2_offer_valid;
+  offer_cancel_t                                        offer_cancel;
   logic                                                 ftq_enq_valid;
   ftq_enq_t                                             ftq_enq;
   logic                                                 ftq_enq_ready;
@@ -298,6 +300,7 @@ module cu_ifu
       .ras_cmp_held_addr_o(ras_cmp_held_addr),
       .ras_differs_new_i  (ras_differs_new),
       .ras_differs_held_i (ras_differs_held),
+      .p2_offer_valid_o   (p2_offer_valid),
       .ftq_enq_valid_o    (ftq_enq_valid),
       .ftq_enq_o          (ftq_enq),
       .ftq_enq_ready_i    (ftq_enq_ready),
@@ -447,6 +450,7 @@ module cu_ifu
   cu_ftq u_ftq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .p2_offer_valid_i  (p2_offer_valid),
       .enq_valid_i       (ftq_enq_valid),
       .enq_i             (ftq_enq),
       .enq_ready_o       (ftq_enq_ready),
@@ -467,6 +471,8 @@ module cu_ifu
       .fast_ready_i      (fast_ready),
       .steer_valid_o     (steer_valid),
       .steer_fire_o      (steer_fire),
+      .uc_enable_i       (uc_enable),
+      .offer_cancel_o    (offer_cancel),
       .path_final_valid_o(path_final_valid),
       .path_final_o      (path_final),
       .steer_load_o      (steer_load),
@@ -623,6 +629,7 @@ module cu_ifu
       .squash_i           (squash),
       .cancel_valid_i     (uc_cancel_valid),
       .cancel_ptr_i       (uc_cancel_ptr),
+      .offer_cancel_i     (offer_cancel),
       .kill_valid_i       (ic_kill_valid),
       .kill_set_i         (ic_kill_set),
       .kill_way_i         (ic_kill_way),

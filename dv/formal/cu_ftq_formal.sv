@@ -9,6 +9,7 @@ module cu_ftq_formal
     input logic clk_i,
     input logic rst_ni,
 
+    input logic       p2_offer_valid_i,
     input logic       enq_valid_i,
     input ftq_enq_t   enq_i,
     input logic       final_valid_i,
@@ -16,6 +17,7 @@ module cu_ftq_formal
 
     input logic sp_ready_i,
     input logic fast_ready_i,
+    input logic uc_enable_i,
 
     input logic                            p1_valid_i,
     input logic           [VaddrWidth-1:0] p1_start_i,
@@ -40,35 +42,37 @@ module cu_ftq_formal
   // start bits compared as the tag of a block
   localparam int unsigned TagBits = 4;
 
-  logic                               enq_ready_o;
-  ftq_ptr_t                           enq_ptr_o;
-  logic                               sp_valid_o;
-  logic                               sp_may_valid_o;
-  fetch_block_t                       sp_block_o;
-  logic                               fast_valid_o;
-  logic                               steer_valid_o;
-  logic                               steer_fire_o;
-  logic                               path_final_valid_o;
-  ftq_final_t                         path_final_o;
-  logic                               steer_load_o;
-  steer_cmp_t                         steer_next_o;
-  logic                               uc_lookup_valid_o;
-  logic         [     VaddrWidth-1:0] uc_lookup_start_o;
-  logic         [PageOffsetWidth-1:0] pf_offset_o;
-  logic         [  BlockLenWidth-1:0] pf_len_o;
-  trans_t                             pf_trans_o;
-  logic                               pf_final_seen_o;
-  ftq_ptr_t                           steer_ptr_o;
-  ftq_entry_t                         rd_entry_o;
-  logic                               train_valid_o;
-  train_t                             train_o;
-  logic                               ras_commit_valid_o;
-  ras_op_e                            ras_commit_op_o;
-  logic         [     VaddrWidth-1:0] ras_commit_addr_o;
+  logic                                enq_ready_o;
+  ftq_ptr_t                            enq_ptr_o;
+  logic                                sp_valid_o;
+  logic                                sp_may_valid_o;
+  fetch_block_t                        sp_block_o;
+  logic                                fast_valid_o;
+  logic                                steer_valid_o;
+  logic                                steer_fire_o;
+  offer_cancel_t                       offer_cancel_o;
+  logic                                path_final_valid_o;
+  ftq_final_t                          path_final_o;
+  logic                                steer_load_o;
+  steer_cmp_t                          steer_next_o;
+  logic                                uc_lookup_valid_o;
+  logic          [     VaddrWidth-1:0] uc_lookup_start_o;
+  logic          [PageOffsetWidth-1:0] pf_offset_o;
+  logic          [  BlockLenWidth-1:0] pf_len_o;
+  trans_t                              pf_trans_o;
+  logic                                pf_final_seen_o;
+  ftq_ptr_t                            steer_ptr_o;
+  ftq_entry_t                          rd_entry_o;
+  logic                                train_valid_o;
+  train_t                              train_o;
+  logic                                ras_commit_valid_o;
+  ras_op_e                             ras_commit_op_o;
+  logic          [     VaddrWidth-1:0] ras_commit_addr_o;
 
   cu_ftq dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .p2_offer_valid_i  (p2_offer_valid_i),
       .enq_valid_i       (enq_valid_i),
       .enq_i             (enq_i),
       .enq_ready_o       (enq_ready_o),
@@ -81,8 +85,10 @@ module cu_ftq_formal
       .sp_block_o        (sp_block_o),
       .fast_valid_o      (fast_valid_o),
       .fast_ready_i      (fast_ready_i),
+      .uc_enable_i       (uc_enable_i),
       .steer_valid_o     (steer_valid_o),
       .steer_fire_o      (steer_fire_o),
+      .offer_cancel_o    (offer_cancel_o),
       .path_final_valid_o(path_final_valid_o),
       .path_final_o      (path_final_o),
       .steer_load_o      (steer_load_o),
@@ -128,6 +134,7 @@ module cu_ftq_formal
   ) props (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .p2_offer_valid_i  (p2_offer_valid_i),
       .enq_valid_i       (enq_valid_i),
       .enq_i             (enq_i),
       .enq_ready_o       (enq_ready_o),
@@ -140,6 +147,8 @@ module cu_ftq_formal
       .sp_block_o        (sp_block_o),
       .fast_valid_o      (fast_valid_o),
       .fast_ready_i      (fast_ready_i),
+      .uc_enable_i       (uc_enable_i),
+      .offer_cancel_o    (offer_cancel_o),
       .path_final_valid_o(path_final_valid_o),
       .path_final_o      (path_final_o),
       .steer_load_o      (steer_load_o),
@@ -233,7 +242,9 @@ module cu_ftq_formal
     if (rst_ni) begin
       // P3 finishes one block before P2 hands over the next, and the predictor
       // restarts in the cycle after a squash
+      // the enqueue is the registered P2 valid with the late terms on top
       if (enq_valid_i) begin
+        assume (p2_offer_valid_i);
         assume (!pending_valid_q || final_valid_i);
         assume (!squashed_q);
       end
@@ -297,6 +308,11 @@ module cu_ftq_formal
       ReadyBlockWaits :
       cover (sp_valid_o && !sp_ready_i && !fast_valid_o && uc_tags_ready_i && uc_lookup_valid_o &&
              uc_lookup_start_o[TagBits-1:0] != sp_block_o.start[TagBits-1:0]);
+      P2OfferBoth : cover (sp_valid_o && fast_valid_o && steer_age == tail_age);
+      P2OfferSlowOnly : cover (sp_valid_o && !fast_valid_o && steer_age == tail_age && uc_enable_i);
+      P2OfferCancelled : cover (sp_valid_o && steer_age == tail_age && !enq_valid_i);
+      CancelThenOffer :
+      cover (offer_cancel_o.valid && sp_valid_o && sp_block_o.ptr == offer_cancel_o.ptr);
       LookupOfP2 :
       cover (sp_valid_o && steer_after_ptr == tail_ptr && enq_valid_i && uc_lookup_valid_o &&
              uc_lookup_start_o[TagBits-1:0] == enq_i.start[TagBits-1:0] &&

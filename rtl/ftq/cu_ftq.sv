@@ -3,9 +3,9 @@
 // Fetch target queue. P2 enqueues each predicted block at the tail and P3
 // overwrites its range a cycle later with the final prediction. The steer stage
 // hands blocks in order to the micro-op cache or the slow path from a head
-// register that copies the entry at the steer pointer, or straight from P2 when
-// nothing older is queued. Redirects read and annotate entries by pointer, and
-// committed entries are walked one a cycle into training.
+// register that copies the entry at the steer pointer, or offers the P2 block in
+// its own cycle when nothing older is queued. Redirects read and annotate entries
+// by pointer, and committed entries are walked one a cycle into training.
 module cu_ftq
   import cu_pkg::*;
 (
@@ -13,6 +13,7 @@ module cu_ftq
     input logic rst_ni,
 
     // P2 enqueue and P3 final record
+    input  logic       p2_offer_valid_i,
     input  logic       enq_valid_i,
     input  ftq_enq_t   enq_i,
     output logic       enq_ready_o,
@@ -29,6 +30,10 @@ module cu_ftq
     input  logic         fast_ready_i,
     output logic         steer_valid_o,
     output logic         steer_fire_o,
+    input  logic         uc_enable_i,
+
+    // a P2 offer that was not enqueued, dropped by every path in this cycle
+    output offer_cancel_t offer_cancel_o,
 
     // final records for the paths, never one for a block in its steer cycle
     output logic       path_final_valid_o,
@@ -353,9 +358,11 @@ module cu_ftq
   assign path_final_valid_o = late_valid_q || (final_valid_i && !head_match);
   assign path_final_o = late_valid_q ? late_q : final_i;
 
-  // Offered block. When nothing older is queued the P2 enqueue goes out in its
+  // Offered block. When nothing older is queued the P2 block goes out in its
   // own cycle, provisional like a head that has no final record yet.
   logic     steer_valid;
+  logic     head_offer;
+  logic     head_fire;
   logic     force_slow;
   logic     choose_fast;
   logic     tags_wait;
@@ -364,29 +371,64 @@ module cu_ftq
   ftq_ptr_t force_ptr_q;
   logic     stick_slow_q;
 
-  assign steer_valid = head_valid_q || enq_fire;
   assign sp_block_o = head_valid_q ? head_q : enq_block;
 
-  // Path choice. A provisional block goes fast when its first instruction is
-  // cached, a final block only when its whole range is. A block refused by the
-  // queue's continuity check, and a block already offered to the slow path alone,
-  // stay on the slow path.
+  // P2 offer. It reads only P2's registered valid, full_q, the paths' readies,
+  // the enable and the force bits, never the micro-op cache's hit, the squash or
+  // the late enqueue terms. It goes to both paths, or to the slow path alone when
+  // the micro-op cache is off, the block is a refetch or its translation faults.
+  logic p2_present;
+  logic p2_slow_only;
+  logic p2_offer;
+  logic p2_fault;
+
+  assign p2_present = !head_valid_q && p2_offer_valid_i && !full_q;
+  assign p2_fault = (enq_i.trans.fault0 != FaultNone) || (enq_i.trans.fault1 != FaultNone) ||
+      enq_i.trans.pmp_deny0 || enq_i.trans.pmp_deny1;
+  assign p2_slow_only = !uc_enable_i || (force_q && (force_ptr_q == tail_ptr_q)) || p2_fault;
+  assign p2_offer = p2_present && sp_ready_i && (p2_slow_only || fast_ready_i);
+
+  // Path choice of the head. A provisional block goes fast when its first
+  // instruction is cached, a final block only when its whole range is. A block
+  // refused by the queue's continuity check, and a block already offered to the
+  // slow path alone, stay on the slow path.
   assign force_slow = stick_slow_q || (force_q && (steer_ptr_q == force_ptr_q));
-  assign choose_fast = !force_slow && (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i);
+  assign choose_fast = !force_slow && (head_q.provisional ? uc_hit_first_i : uc_hit_full_i);
   assign tags_wait = !force_slow && !uc_tags_ready_i;
 
-  // A provisional fast-path block goes to both paths at once, so the slow path reads the cache
-  // while P3 decides, and each path is offered it only when the other can take it too. Nothing
+  // A provisional fast-path head goes to both paths at once, so the slow path reads the cache
+  // while P3 decides, and each path is offered it only when the other can take it too. No head
   // is offered in a squash cycle, as a path would keep a block that the squash drops.
   // sp_may_valid_o is the offer before the path choice. The instruction cache times its fills
   // on it, so that nothing behind the micro-op cache's hit reaches the fill in this cycle.
-  assign dual = choose_fast && sp_block_o.provisional;
-  assign sp_may_valid_o = steer_valid && !squash_i.valid && !tags_wait;
-  assign sp_valid_o = sp_may_valid_o && (!choose_fast || (dual && fast_ready_i));
-  assign fast_valid_o = sp_may_valid_o && choose_fast && (!dual || sp_ready_i);
+  assign dual = choose_fast && head_q.provisional;
+  assign head_offer = head_valid_q && !squash_i.valid && !tags_wait;
+  assign steer_valid = head_valid_q || p2_present;
+  assign sp_may_valid_o = head_offer || p2_present;
+  assign sp_valid_o = (head_offer && (!choose_fast || (dual && fast_ready_i))) || p2_offer;
+  assign fast_valid_o = (head_offer && choose_fast && (!dual || sp_ready_i)) ||
+      (p2_offer && !p2_slow_only);
   assign steer_valid_o = steer_valid;
-  assign steer_fire = (sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i);
+  assign head_fire = head_valid_q && ((sp_valid_o && sp_ready_i) || (fast_valid_o && fast_ready_i));
+
+  // The steer pointer passes a P2 offer only when the block was enqueued too.
+  // Otherwise the offer is cancelled in the next cycle from a register, so the
+  // late terms of the enqueue never reach the paths in the offer cycle.
+  offer_cancel_t offer_cancel_q;
+
+  assign steer_fire   = head_fire || (p2_offer && enq_fire);
   assign steer_fire_o = steer_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_cancel_q <= '0;
+    end else begin
+      offer_cancel_q.valid <= p2_offer && (!enq_fire || squash_i.valid);
+      offer_cancel_q.ptr   <= tail_ptr_q;
+    end
+  end
+
+  assign offer_cancel_o = offer_cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -403,7 +445,7 @@ module cu_ftq
 
       if (squash_i.valid || steer_fire) begin
         stick_slow_q <= 1'b0;
-      end else if (sp_valid_o && !dual) begin
+      end else if (head_offer && sp_valid_o && !dual) begin
         stick_slow_q <= 1'b1;
       end
     end
@@ -427,18 +469,20 @@ module cu_ftq
   assign after_is_tail = (after_ptr == tail_ptr_q);
 
   // The tag ready comes back from the cache behind the P2 valid, so it picks
-  // last and the P2 valid only chooses between P2's and P1's start. Without a
-  // head, a P2 block that the full queue refuses is named whatever the tags
-  // say, as nothing is offered then.
+  // last and the P2 valid only chooses between P2's and P1's start. The P2
+  // valid here is the registered one, so a block that P2 then fails to enqueue
+  // may be named, which only wastes the read. Without a head, a P2 block that
+  // the full queue refuses is named whatever the tags say, as nothing is
+  // offered then.
   always_comb begin
     if (!head_valid_q) begin
-      next_valid = p1_valid_i || (enq_valid_i && full);
-      next_start = (enq_valid_i && full) ? enq_i.start : p1_start_i;
-      wait_valid = enq_valid_i || p1_valid_i;
-      wait_start = enq_valid_i ? enq_i.start : p1_start_i;
+      next_valid = p1_valid_i || (p2_offer_valid_i && full);
+      next_start = (p2_offer_valid_i && full) ? enq_i.start : p1_start_i;
+      wait_valid = p2_offer_valid_i || p1_valid_i;
+      wait_start = p2_offer_valid_i ? enq_i.start : p1_start_i;
     end else begin
-      next_valid = !after_is_tail || enq_valid_i || p1_valid_i;
-      next_start = !after_is_tail ? after_body.start : enq_valid_i ? enq_i.start : p1_start_i;
+      next_valid = !after_is_tail || p2_offer_valid_i || p1_valid_i;
+      next_start = !after_is_tail ? after_body.start : p2_offer_valid_i ? enq_i.start : p1_start_i;
       wait_valid = 1'b1;
       wait_start = head_q.start;
     end
@@ -664,9 +708,9 @@ module cu_ftq
   `CU_ASSERT_KNOWN(TrainValidKnown, train_valid_o)
   `CU_ASSERT_KNOWN(RasCommitValidKnown, ras_commit_valid_o)
 
-  `CU_ASSERT(DualTakesBoth, (steer_fire && dual) |-> (sp_ready_i && fast_ready_i))
-  `CU_ASSERT(NoSteerInSquash, squash_i.valid |-> !sp_valid_o && !fast_valid_o)
-  `CU_ASSERT(FastOnlyChosen, fast_valid_o |-> choose_fast)
+  `CU_ASSERT(DualTakesBoth, (head_fire && dual) |-> (sp_ready_i && fast_ready_i))
+  `CU_ASSERT(NoHeadInSquash, (squash_i.valid && head_valid_q) |-> !sp_valid_o && !fast_valid_o)
+  `CU_ASSERT(FastOnlyChosen, (fast_valid_o && head_valid_q) |-> choose_fast)
   `CU_ASSERT(NoFastWhenForced, fast_valid_o |-> !force_slow)
   `CU_ASSERT(
       NoFastFault,
@@ -697,11 +741,30 @@ module cu_ftq
              (final_fire && (ptr_age(final_i.ptr, train_ptr_q
              ) < steer_age)) |-> (path_final_valid_o && (path_final_o == final_i)))
 
+  // P2 offer
+  `CU_ASSERT(EnqWithinOffer, enq_valid_i |-> p2_offer_valid_i)
+  `CU_ASSERT(P2OfferRoom, p2_offer |-> !full_q)
+  `CU_ASSERT(P2OfferOnlyWithoutHead, (!head_valid_q && (sp_valid_o || fast_valid_o)) |-> p2_offer)
+  `CU_ASSERT(P2OfferTaken, p2_offer |-> sp_ready_i && (fast_valid_o ? fast_ready_i : p2_slow_only))
+  `CU_ASSERT(P2OfferNoFinal, p2_offer |-> sp_block_o.provisional && sp_block_o.p2_offer)
+  `CU_ASSERT(CancelNotQueued, offer_cancel_o.valid |-> (ptr_age(offer_cancel_o.ptr, train_ptr_q
+                              ) >= occupancy))
+  `CU_ASSERT(CancelOnlyOffer, offer_cancel_o.valid |-> $past(p2_offer))
+  `CU_ASSERT_KNOWN(OfferCancelKnown, offer_cancel_o.valid)
+
+  `CU_COVER(P2OfferBoth, p2_offer && !p2_slow_only)
+  `CU_COVER(P2OfferSlowOnly, p2_offer && p2_slow_only)
+  `CU_COVER(P2OfferCancelOverride, p2_offer && !enq_valid_i && !squash_i.valid)
+  `CU_COVER(P2OfferCancelRedirect, p2_offer && squash_i.valid)
+  `CU_COVER(P2HeldFastBusy, p2_present && !p2_slow_only && sp_ready_i && !fast_ready_i)
+  `CU_COVER(P2HeldSlowBusy, p2_present && !sp_ready_i)
+  `CU_COVER(P2HeldFull, !head_valid_q && p2_offer_valid_i && full_q)
+
   `CU_COVER(CoverFull, full)
   `CU_COVER(CoverLookupAhead, lookup_next && !steer_fire)
-  `CU_COVER(CoverDual, steer_fire && dual)
-  `CU_COVER(CoverDualWaitsSlow, steer_valid && dual && fast_ready_i && !sp_ready_i)
-  `CU_COVER(CoverTagsWait, steer_valid && tags_wait)
+  `CU_COVER(CoverDual, head_fire && dual)
+  `CU_COVER(CoverDualWaitsSlow, head_offer && dual && fast_ready_i && !sp_ready_i)
+  `CU_COVER(CoverTagsWait, head_valid_q && tags_wait)
   `CU_COVER(CoverProvisionalTaken, steer_fire && (steer_ptr_q == tail_ptr_q))
   `CU_COVER(CoverLateFinal, steer_fire && head_final_now)
   `CU_COVER(CoverHeadFinalWaits, head_final_now && !steer_fire)

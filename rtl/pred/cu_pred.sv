@@ -66,6 +66,7 @@ module cu_pred
     input  logic                       ras_differs_new_i,
     input  logic                       ras_differs_held_i,
 
+    output logic       p2_offer_valid_o,
     output logic       ftq_enq_valid_o,
     output ftq_enq_t   ftq_enq_o,
     input  logic       ftq_enq_ready_i,
@@ -343,8 +344,11 @@ module cu_pred
   // P2 stays while P3 may stall, and an override can then only come from a
   // P3 that moves, so neither term waits for the return stack's full flag to
   // meet the final prediction.
-  assign ftq_enq_valid_o = p2_valid_q && trans_ready && !p3_block && !restart_valid_i &&
-      !(p3_valid_q && differs);
+  assign ftq_enq_valid_o = p2_offer_valid_o && !restart_valid_i && !(p3_valid_q && differs);
+
+  // The offer to the paths leaves out the restart and the override, which come
+  // late. The translation is in, because the ITLB answers from its own flops.
+  assign p2_offer_valid_o = p2_valid_q && trans_ready && !p3_block;
   assign ev_block_o = p2_fire;
 
   assign ftq_enq_o.start = p2_pc_q;
@@ -664,18 +668,19 @@ module cu_pred
       .update_pred_i (final_pred)
   );
 
-  // trace
-  assign trace_valid_o = p3_done;
   // End choice, from P3's registers only
   assign p3_choice_valid_o = p3_valid_q;
   assign p3_choice_o.ptr = p3_ptr_q;
   assign p3_choice_o.fall_len = p3_btb_q.fall_len;
+
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       p3_choice_o.slots[s] = slot_view(p3_btb_q.slots[s]);
     end
   end
 
+  // trace
+  assign trace_valid_o = p3_done;
   assign trace_o.ptr = p3_ptr_q;
   assign trace_o.start = p3_pc_q;
   assign trace_o.len = final_pred.len;
@@ -754,6 +759,9 @@ module cu_pred
   `CU_ASSERT(BlockCoversStall, p3_valid_q && p3_stall |-> p3_block)
   `CU_ASSERT(PushNeedsCallSlot, p3_valid_q && (final_ras_op == RasPush) |-> p3_may_push_q)
   `CU_ASSERT(EnqNotDuringFlush, ftq_enq_valid_o |-> !flush)
+  `CU_ASSERT(EnqWithinOffer, ftq_enq_valid_o |-> p2_offer_valid_o)
+  `CU_ASSERT_KNOWN(OfferValidKnown, p2_offer_valid_o)
+  `CU_COVER(OfferWithoutEnq, p2_offer_valid_o && !ftq_enq_valid_o)
   `CU_ASSERT(RetDiffersExact,
              p3_valid_q |-> (ret_target_differs == (ras_top_addr_i != p3_guess_q.target)))
   `CU_ASSERT(

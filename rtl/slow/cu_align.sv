@@ -31,6 +31,10 @@ module cu_align
     input logic     cancel_valid_i,
     input ftq_ptr_t cancel_ptr_i,
 
+    // a P2 offer that the FTQ did not enqueue
+    input  offer_cancel_t offer_cancel_i,
+    output logic          offer_dropped_o,
+
     // I-cache kills, to mark blocks whose lines left the cache after the read
     input logic                    [1:0] kill_valid_i,
     input cu_uc_pkg::uc_kill_set_t       kill_set_i,
@@ -147,8 +151,8 @@ module cu_align
   logic         [Entries-1:0]                                   ent_reissue_q;
   fetch_block_t [Entries-1:0]                                   ent_blk_q;
   logic         [Entries-1:0][AlignParcels-1:0][ParcelBits-1:0] ent_parcels_q;
-  fault_e                                                       ent_fault_lo_q[Entries];
-  fault_e                                                       ent_fault_hi_q[Entries];
+  fault_e                                                       ent_fault_lo_q   [Entries];
+  fault_e                                                       ent_fault_hi_q   [Entries];
   logic                                                         head_q;
   logic                                                         pending_q;
   logic                                                         pending_idx_q;
@@ -160,8 +164,8 @@ module cu_align
   logic         [Entries-1:0]                                   ent_reissue_d;
   fetch_block_t [Entries-1:0]                                   ent_blk_d;
   logic         [Entries-1:0][AlignParcels-1:0][ParcelBits-1:0] ent_parcels_d;
-  fault_e                                                       ent_fault_lo_d[Entries];
-  fault_e                                                       ent_fault_hi_d[Entries];
+  fault_e                                                       ent_fault_lo_d   [Entries];
+  fault_e                                                       ent_fault_hi_d   [Entries];
   logic                                                         head_d;
   logic                                                         pending_d;
   logic                                                         pending_idx_d;
@@ -171,6 +175,8 @@ module cu_align
   // ---------------------------------------------------------------------------
   logic         [Entries-1:0]                                   final_hit;
   logic         [Entries-1:0]                                   final_more;
+  logic         [Entries-1:0]                                   ent_cancel;
+  logic         [Entries-1:0]                                   ent_offer_cancel;
   logic         [Entries-1:0]                                   ent_drop;
   fetch_block_t [Entries-1:0]                                   blk_now;
 
@@ -186,8 +192,13 @@ module cu_align
         blk_now[e].taken_slot = final_i.taken_slot;
         blk_now[e].target     = final_i.target;
       end
-      ent_drop[e] = ent_valid_q[e] && (dropped(ent_blk_q[e].ptr, squash_i) ||
-                                       (cancel_valid_i && (ent_blk_q[e].ptr == cancel_ptr_i)));
+      // Both cancels name the old contents only. A block loaded in this cycle
+      // goes into a free entry, so a new copy of a cancelled offer survives.
+      ent_offer_cancel[e] = ent_valid_q[e] && offer_cancel_i.valid &&
+          (ent_blk_q[e].ptr == offer_cancel_i.ptr);
+      ent_cancel[e] = ent_offer_cancel[e] ||
+          (ent_valid_q[e] && cancel_valid_i && (ent_blk_q[e].ptr == cancel_ptr_i));
+      ent_drop[e] = ent_cancel[e] || (ent_valid_q[e] && dropped(ent_blk_q[e].ptr, squash_i));
       final_more[e] = final_hit[e] && !ent_drop[e] && !ent_req_hi_q[e] && make_req(
           ent_blk_q[e].start[PageOffsetWidth-1:1], final_i.len, ent_blk_q[e].trans).need_hi;
     end
@@ -318,10 +329,8 @@ module cu_align
   assign out_valid_o = ent_valid_q[head_q] && !ent_reissue_q[head_q] && head_final_ok &&
       (ent_data_q[head_q] || head_resp) && !ent_drop[head_q];
   assign out_fire = out_valid_o && out_ready_i;
-  assign cancel_head = cancel_valid_i && ent_valid_q[head_q] &&
-      (ent_blk_q[head_q].ptr == cancel_ptr_i) && !dropped(
-      ent_blk_q[head_q].ptr, squash_i
-  );
+  assign cancel_head = ent_cancel[head_q] && !dropped(ent_blk_q[head_q].ptr, squash_i);
+  assign offer_dropped_o = |ent_offer_cancel;
 
   assign out_blk_o = blk_now[head_q];
   assign out_parcels_o = head_resp ? resp_rotated : ent_parcels_q[head_q];
@@ -528,5 +537,17 @@ module cu_align
   `CU_COVER(CancelUnreadUpper,
             cancel_valid_i && !squash_i.valid && (|(final_hit & ent_drop & ~ent_req_hi_q)))
   `CU_ASSERT(CancelWaiting, cancel_valid_i && !squash_i.valid |-> (ent_valid_q & ent_wait_q) != '0)
+
+  // A cancelled P2 offer is provisional and has no final record, so it never
+  // leaves S1 before its cancel. Only a copy loaded in the cancel cycle stays.
+  `CU_ASSERT(OfferCancelWaits, (|ent_offer_cancel) |-> ((ent_offer_cancel & ~ent_wait_q) == '0))
+  `CU_ASSERT(
+      OfferCancelGone,
+      (offer_cancel_i.valid && !(blk_fire && (blk_i.ptr == offer_cancel_i.ptr))) |=> !((ent_valid_q[0] && (ent_blk_q[0].ptr == $past
+      (offer_cancel_i.ptr))) || (ent_valid_q[1] && (ent_blk_q[1].ptr == $past(offer_cancel_i.ptr)
+      ))))
+  `CU_ASSERT(OfferCancelNotOut, out_valid_o |-> !ent_offer_cancel[head_q])
+  `CU_COVER(OfferCancelFlush, ic_flush_o && (|ent_offer_cancel))
+  `CU_COVER(OfferCancelReload, (|ent_offer_cancel) && blk_fire && (blk_i.ptr == offer_cancel_i.ptr))
 
 endmodule

@@ -22,9 +22,10 @@ module cu_predecode
     input logic       final_valid_i,
     input ftq_final_t final_i,
 
-    input squash_t squash_i,
-    input logic    cancel_valid_i,
-    input ftq_ptr_t cancel_ptr_i,
+    input squash_t       squash_i,
+    input logic          cancel_valid_i,
+    input ftq_ptr_t      cancel_ptr_i,
+    input offer_cancel_t offer_cancel_i,
 
     input logic                    [1:0] kill_valid_i,
     input cu_uc_pkg::uc_kill_set_t       kill_set_i,
@@ -73,6 +74,7 @@ module cu_predecode
   logic         [IcacheWayWidth-1:0]                 s1_way_hi;
   logic                                              s1_hi_used;
   logic                                              s1_killed;
+  logic                                              s1_offer_dropped;
 
   cu_align u_align (
       .clk_i             (clk_i),
@@ -86,6 +88,8 @@ module cu_predecode
       .squash_i          (squash_i),
       .cancel_valid_i    (cancel_valid_i),
       .cancel_ptr_i      (cancel_ptr_i),
+      .offer_cancel_i    (offer_cancel_i),
+      .offer_dropped_o   (s1_offer_dropped),
       .kill_valid_i      (kill_valid_i),
       .kill_set_i        (kill_set_i),
       .kill_way_i        (kill_way_i),
@@ -305,6 +309,12 @@ module cu_predecode
   `CU_ASSERT(LoadIntoFree, s2_load |-> !s2_valid_q || s2_fire)
   `CU_ASSERT(OneBlockEnds, !(s2_fire && fast_end_valid_i))
   `CU_ASSERT(StagesInOrder, s1_valid && s2_valid_q |-> ftq_younger(s1_blk.ptr, s2_blk_q.ptr))
+  // a cancelled P2 offer never gets past S1
+  `CU_ASSERT(OfferCancelNotS2,
+             offer_cancel_i.valid |-> !(s2_valid_q && (s2_blk_q.ptr == offer_cancel_i.ptr)))
+  `CU_COVER(OfferCancelS1, s1_offer_dropped && !squash_i.valid)
+  `CU_COVER(OfferCancelWithUcCancel,
+            offer_cancel_i.valid && cancel_valid_i && (cancel_ptr_i != offer_cancel_i.ptr))
   `CU_COVER(ZeroUopBlock, alloc_valid_o && alloc_ready_i && alloc_o.count == '0)
   `CU_COVER(EntryParcelOne, s2_valid_q && entry)
 

@@ -2,6 +2,7 @@
 bind cu_ftq cu_ftq_props props (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .p2_offer_valid_i  (p2_offer_valid_i),
     .enq_valid_i       (enq_valid_i),
     .enq_i             (enq_i),
     .enq_ready_o       (enq_ready_o),
@@ -14,6 +15,8 @@ bind cu_ftq cu_ftq_props props (
     .sp_block_o        (sp_block_o),
     .fast_valid_o      (fast_valid_o),
     .fast_ready_i      (fast_ready_i),
+    .uc_enable_i       (uc_enable_i),
+    .offer_cancel_o    (offer_cancel_o),
     .path_final_valid_o(path_final_valid_o),
     .path_final_o      (path_final_o),
     .steer_load_o      (steer_load_o),

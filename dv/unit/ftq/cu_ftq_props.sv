@@ -16,6 +16,7 @@ module cu_ftq_props
     input logic clk_i,
     input logic rst_ni,
 
+    input logic       p2_offer_valid_i,
     input logic       enq_valid_i,
     input ftq_enq_t   enq_i,
     input logic       enq_ready_o,
@@ -23,12 +24,14 @@ module cu_ftq_props
     input logic       final_valid_i,
     input ftq_final_t final_i,
 
-    input logic         sp_valid_o,
-    input logic         sp_may_valid_o,
-    input logic         sp_ready_i,
-    input fetch_block_t sp_block_o,
-    input logic         fast_valid_o,
-    input logic         fast_ready_i,
+    input logic          sp_valid_o,
+    input logic          sp_may_valid_o,
+    input logic          sp_ready_i,
+    input fetch_block_t  sp_block_o,
+    input logic          fast_valid_o,
+    input logic          fast_ready_i,
+    input logic          uc_enable_i,
+    input offer_cancel_t offer_cancel_o,
 
     input logic       path_final_valid_o,
     input ftq_final_t path_final_o,
@@ -111,6 +114,9 @@ module cu_ftq_props
   logic        [BlockLenWidth-1:0]                    late_len_q;
   // the micro-op cache's copy of the offered block
   steer_cmp_t                                         copy_q;
+  // P2 offer of last cycle that was not enqueued
+  logic                                               cancel_due_q;
+  ftq_ptr_t                                           cancel_ptr_q;
 
   // ages from the oldest live entry
   int unsigned                                        commit_age;
@@ -125,6 +131,7 @@ module cu_ftq_props
   logic     sp_fire;
   logic     fast_fire;
   logic     steer_any;
+  logic     steer_move;
   logic     bypass;
   logic     train_fire;
   ftq_ptr_t keep_next;
@@ -154,10 +161,23 @@ module cu_ftq_props
   tag_t block_tag;
   logic slow_forced;
   logic tags_wait;
-  assign block_present = !bypass || enq_fire;
+  assign block_present = !bypass || (p2_offer_valid_i && !full);
   assign block_tag = bypass ? enq_i.start[TagWidth-1:0] : tag_q[steer_q.idx];
   assign slow_forced = stick_q || (forced_valid_q && steer_q == forced_ptr_q);
-  assign tags_wait = !uc_tags_ready_i && !slow_forced;
+  assign tags_wait = !bypass && !uc_tags_ready_i && !slow_forced;
+
+  // P2 offer. With nothing queued, a P2 block with room goes to both paths when
+  // both are ready, or to the slow path alone when the micro-op cache is off,
+  // the block is a refetch or it faults. Its tags, hits and the late enqueue
+  // terms play no part, and the steer pointer moves only if it was enqueued.
+  logic p2_fault;
+  logic p2_slow;
+  logic p2_offer;
+  assign p2_fault = enq_i.trans.fault0 != FaultNone || enq_i.trans.fault1 != FaultNone ||
+      enq_i.trans.pmp_deny0 || enq_i.trans.pmp_deny1;
+  assign p2_slow = !uc_enable_i || (forced_valid_q && tail_q == forced_ptr_q) || p2_fault;
+  assign p2_offer = bypass && p2_offer_valid_i && !full && sp_ready_i && (p2_slow || fast_ready_i);
+  assign steer_move = bypass ? (steer_any && enq_fire) : steer_any;
 
   // ---------------------------------------------------------------------------
   // Model update
@@ -189,9 +209,11 @@ module cu_ftq_props
       late_ptr_q           <= '0;
       late_len_q           <= '0;
       copy_q               <= '0;
+      cancel_due_q         <= 1'b0;
+      cancel_ptr_q         <= '0;
     end else begin
       ftq_ptr_t steer_next;
-      steer_next = steer_any ? ftq_inc(steer_q) : steer_q;
+      steer_next = steer_move ? ftq_inc(steer_q) : steer_q;
 
       if (final_live) begin
         final_seen_q[final_i.ptr.idx] <= 1'b1;
@@ -223,7 +245,7 @@ module cu_ftq_props
       if (cont_valid_i) begin
         forced_valid_q <= 1'b1;
         forced_ptr_q   <= cont_i.ptr;
-      end else if (sp_fire && sp_block_o.ptr == forced_ptr_q) begin
+      end else if (steer_move && steer_q == forced_ptr_q) begin
         forced_valid_q <= 1'b0;
       end
 
@@ -247,10 +269,10 @@ module cu_ftq_props
         stick_q <= 1'b1;
       end
 
-      lost_valid_q       <= block_present && tags_wait && !squash_i.valid;
+      lost_valid_q       <= tags_wait && !squash_i.valid;
       lost_ptr_q         <= steer_q;
       lost_tag_q         <= block_tag;
-      lost_provisional_q <= bypass || !steer_final;
+      lost_provisional_q <= !steer_final;
       lost_len_q         <= steer_len;
 
       late_due_q         <= final_live && !bypass && final_i.ptr == steer_q && steer_any;
@@ -259,6 +281,9 @@ module cu_ftq_props
       if (steer_load_o) begin
         copy_q <= steer_next_o;
       end
+
+      cancel_due_q <= p2_offer && (!enq_fire || squash_i.valid);
+      cancel_ptr_q <= tail_q;
     end
   end
 
@@ -291,6 +316,7 @@ module cu_ftq_props
                commit_age <= steer_age && steer_age <= tail_age && tail_age <= FtqDepth)
   `CU_FTQ_PROP(TailPointer, enq_ptr_o == tail_q)
   `CU_FTQ_PROP(SteerPointer, steer_ptr_o == steer_q)
+  `CU_FTQ_PROP(SteerNotPastTail, ftq_dist(steer_ptr_o, train_q) <= tail_age)
   `CU_FTQ_PROP(EnqReady, enq_ready_o == !full)
 
   // steer stage
@@ -300,7 +326,8 @@ module cu_ftq_props
   logic held_block;
   logic final_held;
   assign same_block = sp_block_o.ptr == offered_ptr_q;
-  assign bypass_block = enq_fire && sp_block_o.provisional && sp_block_o.start == enq_i.start;
+  assign bypass_block = sp_block_o.provisional && sp_block_o.p2_offer &&
+      sp_block_o.start == enq_i.start && sp_block_o.ptr == tail_q;
   assign one_or_both = (sp_fire && !fast_valid_o) || (fast_fire && !sp_valid_o) ||
       (sp_fire && fast_fire && sp_block_o.provisional);
   assign held_block = sp_valid_o && same_block && sp_block_o.start[TagWidth-1:0] == offered_tag_q;
@@ -313,8 +340,9 @@ module cu_ftq_props
   `CU_FTQ_PROP(SteerProvisional, !queued || sp_block_o.provisional == !steer_final)
   `CU_FTQ_PROP(SteerFinalRange, !(queued && !sp_block_o.provisional) || sp_block_o.len == steer_len)
   `CU_FTQ_PROP(OnePathOrBoth, !steer_any || one_or_both)
-  `CU_FTQ_PROP(FastOnHit,
-               !fast_valid_o || (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i))
+  `CU_FTQ_PROP(
+      FastOnHit,
+      !(fast_valid_o && !bypass) || (sp_block_o.provisional ? uc_hit_first_i : uc_hit_full_i))
   `CU_FTQ_PROP(RefetchSlow, !(forced_valid_q && sp_block_o.ptr == forced_ptr_q) || !fast_valid_o)
   `CU_FTQ_PROP(SlowHold, !held_valid_q || squash_i.valid || held_block)
   `CU_FTQ_PROP(SlowStaysSlow, !held_valid_q || !fast_valid_o)
@@ -323,6 +351,18 @@ module cu_ftq_props
   `CU_FTQ_PROP(
       SteerProgress,
       !(!bypass && !squash_i.valid && sp_ready_i && fast_ready_i && !tags_wait) || steer_any)
+
+  // P2 offer and its cancel
+  `CU_FTQ_PROP(P2OfferRule, (steered && bypass) == p2_offer)
+  `CU_FTQ_PROP(P2OfferRoom, !(steered && bypass) || !full)
+  `CU_FTQ_PROP(
+      P2OfferPaths,
+      !(steered && bypass) || (sp_fire && fast_valid_o == !p2_slow && (!fast_valid_o || fast_ready_i)))
+  `CU_FTQ_PROP(
+      OfferCancel,
+      offer_cancel_o.valid == cancel_due_q && (!cancel_due_q || offer_cancel_o.ptr == cancel_ptr_q))
+  `CU_FTQ_PROP(CancelNotQueued, !offer_cancel_o.valid || ftq_dist(offer_cancel_o.ptr, train_q
+               ) >= tail_age)
 
   // lost tag read
   logic same_lost;
@@ -334,7 +374,8 @@ module cu_ftq_props
   `CU_FTQ_PROP(TagsWait, !tags_wait || !(sp_valid_o || fast_valid_o))
 
   // the offer before the path choice, which reads no hit of the micro-op cache
-  `CU_FTQ_PROP(MayValid, sp_may_valid_o == (block_present && !squash_i.valid && !tags_wait))
+  `CU_FTQ_PROP(MayValid,
+               sp_may_valid_o == (bypass ? block_present : (!squash_i.valid && !tags_wait)))
   `CU_FTQ_PROP(OfferMayValid, !steered || sp_may_valid_o)
   `CU_FTQ_PROP(TagsHold, !lost_valid_q || squash_i.valid || lost_held)
 
@@ -356,7 +397,7 @@ module cu_ftq_props
     if (bypass) begin
       after_valid = p1_valid_i;
       after_tag   = p1_start_i[TagWidth-1:0];
-    end else if (steer_after == tail_q && enq_valid_i) begin
+    end else if (steer_after == tail_q && p2_offer_valid_i) begin
       after_valid = 1'b1;
       after_tag   = enq_i.start[TagWidth-1:0];
     end else if (steer_after == tail_q) begin
@@ -370,7 +411,7 @@ module cu_ftq_props
     if (block_present) begin
       next_valid = 1'b1;
       next_tag   = block_tag;
-    end else if (enq_valid_i) begin
+    end else if (p2_offer_valid_i) begin
       next_valid = 1'b1;
       next_tag   = enq_i.start[TagWidth-1:0];
     end else begin

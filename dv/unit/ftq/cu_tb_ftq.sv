@@ -12,6 +12,7 @@ module cu_tb_ftq;
   logic rst_ni = 1'b0;
   always #5 clk_i = ~clk_i;
 
+  logic p2_offer_valid_i;
   logic enq_valid_i;
   ftq_enq_t enq_i;
   logic enq_ready_o;
@@ -44,9 +45,12 @@ module cu_tb_ftq;
   trans_t pf_trans_o;
   logic pf_final_seen_o;
   ftq_ptr_t steer_ptr_o;
-  // the micro-op cache never hits here, so every block takes the slow path
+  // The micro-op cache never hits here, so every head takes the slow path and
+  // only P2 offers go to the fast path.
   logic fast_valid_o;
-  logic fast_ready_i = 1'b0;
+  logic fast_ready_i;
+  logic uc_enable_i;
+  offer_cancel_t offer_cancel_o;
   logic steer_valid_o;
   logic steer_fire_o;
   logic p1_valid_i;
@@ -86,11 +90,16 @@ module cu_tb_ftq;
   ftq_final_t late_final;
   // the micro-op cache's copy of the offered block, as loaded from steer_next_o
   steer_cmp_t copy;
+  // P2 offer of the last cycle that was not enqueued, cancelled in this one
+  bit cancel_due;
+  int unsigned cancel_n;
 
   // Knobs
   int unsigned enq_pct = 70, sp_ready_pct = 70, train_ready_pct = 70;
   int unsigned commit_pct = 30, squash_permille = 15, resolve_pct = 10, late_final_pct = 5;
   int unsigned tags_low_pct = 20, p1_valid_pct = 60;
+  // fast path ready, P2 blocks that are not enqueued, micro-op cache enabled
+  int unsigned fast_ready_pct = 70, p2_kill_pct = 10, uc_enable_pct = 100;
 
   int unsigned cycle = 0;
   int unsigned seen_full = 0, seen_provisional = 0, seen_bypass = 0, seen_ras = 0;
@@ -100,6 +109,9 @@ module cu_tb_ftq;
   int unsigned seen_lookup_offered = 0, seen_lookup_empty = 0, seen_lookup_squash = 0;
   int unsigned seen_pf_waiting = 0, seen_pf_final = 0, seen_pf_bypass = 0;
   int unsigned lookup_errors = 0;
+  int unsigned seen_p2_both = 0, seen_p2_slow = 0, seen_p2_forced = 0, seen_p2_cancel = 0;
+  int unsigned seen_p2_cancel_squash = 0, seen_p2_reoffer = 0;
+  int unsigned seen_p2_fast_busy = 0, seen_p2_slow_busy = 0, seen_p2_full = 0;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -142,6 +154,13 @@ module cu_tb_ftq;
     for (int i = 0; i < $bits(ftq_enq_t); i += 32) e = (e << 32) | $bits(ftq_enq_t)'($urandom());
     e.start[0] = 1'b0;
     e.len = BlockLenWidth'(1 + $urandom() % BlockParcels);
+    // most blocks translate cleanly, so P2 offers reach the fast path
+    if ($urandom() % 100 < 80) begin
+      e.trans.fault0 = FaultNone;
+      e.trans.fault1 = FaultNone;
+      e.trans.pmp_deny0 = 1'b0;
+      e.trans.pmp_deny1 = 1'b0;
+    end
     if (e.taken) e.slots[e.taken_slot].valid = 1'b1;
     return e;
   endfunction
@@ -225,11 +244,14 @@ module cu_tb_ftq;
   endfunction
 
   task automatic idle();
+    p2_offer_valid_i = 1'b0;
     enq_valid_i = 1'b0;
     enq_i = '0;
     final_valid_i = 1'b0;
     final_i = '0;
     sp_ready_i = 1'b0;
+    fast_ready_i = 1'b0;
+    uc_enable_i = 1'b1;
     rd_ptr_i = '0;
     squash_i = '0;
     resolve_valid_i = 1'b0;
@@ -259,14 +281,15 @@ module cu_tb_ftq;
     forced = 0;
     late_due = 0;
     copy = '0;
+    cancel_due = 0;
     repeat (cycles) @(negedge clk_i);
     rst_ni = 1'b1;
   endtask
 
   // The lookup names the block after a block that may go this cycle, and otherwise
   // the block that the steer stage offers next if nothing fires.
-  function automatic void check_lookup(bit enq, bit sq);
-    bit offered = steer_n < tail_n || enq;
+  function automatic void check_lookup(bit p2_present, bit sq);
+    bit offered = steer_n < tail_n || p2_present;
     bit after = offered && (uc_tags_ready_i || stuck || (forced && forced_n == steer_n));
     bit want_valid;
     addr_t want_start;
@@ -276,7 +299,7 @@ module cu_tb_ftq;
       want_start = p1_start_i;
       rule = "P1 after the bypassed block";
       seen_lookup_p1 += p1_valid_i;
-    end else if (after && steer_n + 1 == tail_n && enq_valid_i) begin
+    end else if (after && steer_n + 1 == tail_n && p2_offer_valid_i) begin
       want_valid = 1;
       want_start = enq_i.start;
       rule = "P2 after the last queued block";
@@ -296,7 +319,7 @@ module cu_tb_ftq;
       want_start = steer_n < tail_n ? entry[slot(steer_n)].start : enq_i.start;
       rule = "offered block, which waits";
       seen_lookup_offered++;
-    end else if (enq_valid_i) begin
+    end else if (p2_offer_valid_i) begin
       want_valid = 1;
       want_start = enq_i.start;
       rule = "P2 with nothing offered";
@@ -330,7 +353,8 @@ module cu_tb_ftq;
 
   // One cycle of random stimulus from the knobs, checked and applied to the model
   task automatic cycle_once();
-    bit enq, fin, sp_take, train_take, sq, res, com;
+    bit enq, p2, fin, sp_take, train_take, sq, res, com;
+    bit room, p2_present, p2_slow, p2_offer, head_take, want_fast_valid, want_may_valid;
     int unsigned fin_n, keep_n, res_n, com_n, rd_n, pf_n;
     ftq_final_t f;
     fetch_block_t want_sp;
@@ -371,8 +395,14 @@ module cu_tb_ftq;
       enq_valid_i = 1'b1;
       enq_i = rand_enq();
     end
+    // P2 may hold a block that a late term keeps out of the queue
+    p2 = enq || ($urandom() % 100) < p2_kill_pct;
+    p2_offer_valid_i = p2;
+    if (p2 && !enq) enq_i = rand_enq();
 
     sp_ready_i = ($urandom() % 100) < sp_ready_pct;
+    fast_ready_i = ($urandom() % 100) < fast_ready_pct;
+    uc_enable_i = ($urandom() % 100) < uc_enable_pct;
     train_ready_i = ($urandom() % 100) < train_ready_pct;
     uc_tags_ready_i = ($urandom() % 100) >= tags_low_pct;
     p1_valid_i = ($urandom() % 100) < p1_valid_pct;
@@ -478,8 +508,7 @@ module cu_tb_ftq;
       want_sp.taken_slot = e.taken_slot;
       want_sp.target = e.target;
       want_sp.trans = e.trans;
-    end else if (enq) begin
-      want_sp_valid = 1;
+    end else if (p2) begin
       want_sp.ptr = to_ptr(tail_n);
       want_sp.provisional = 1'b1;
       want_sp.p2_offer = 1'b1;
@@ -490,10 +519,34 @@ module cu_tb_ftq;
       want_sp.taken_slot = enq_i.taken_slot;
       want_sp.target = enq_i.target;
       want_sp.trans = enq_i.trans;
-      seen_provisional++;
     end
-    // a block that is neither stuck on the slow path nor fetched again waits for its tags
-    if (want_sp_valid && !uc_tags_ready_i) begin
+
+    // P2 offer, with nothing queued: to both paths when both are ready, or to the
+    // slow path alone when the micro-op cache is off, the block is a refetch or
+    // it faults. Tags, squash and the enqueue itself do not matter.
+    room = (tail_n - train_n) < FtqDepth;
+    p2_present = steer_n == tail_n && p2 && room;
+    p2_slow = !uc_enable_i || (forced && forced_n == tail_n) || enq_i.trans.fault0 != FaultNone ||
+        enq_i.trans.fault1 != FaultNone || enq_i.trans.pmp_deny0 || enq_i.trans.pmp_deny1;
+    p2_offer = p2_present && sp_ready_i && (p2_slow || fast_ready_i);
+    if (p2_offer) begin
+      want_sp_valid = 1;
+      seen_provisional++;
+      if (p2_slow) seen_p2_slow++;
+      else seen_p2_both++;
+      if (p2_slow && uc_enable_i && forced && forced_n == tail_n) seen_p2_forced++;
+      if (!enq) seen_p2_cancel++;
+      if (sq) seen_p2_cancel_squash++;
+      if (cancel_due && cancel_n == tail_n) seen_p2_reoffer++;
+    end
+    if (p2_present && !p2_slow && sp_ready_i && !fast_ready_i) seen_p2_fast_busy++;
+    if (p2_present && !sp_ready_i) seen_p2_slow_busy++;
+    if (steer_n == tail_n && p2 && !room) seen_p2_full++;
+    want_fast_valid = p2_offer && !p2_slow;
+    want_may_valid  = steer_n < tail_n ? 1'b0 : p2_present;
+
+    // a head that is neither stuck on the slow path nor fetched again waits for its tags
+    if (steer_n < tail_n && want_sp_valid && !uc_tags_ready_i) begin
       if (forced && forced_n == steer_n) seen_tags_forced++;
       else if (stuck) seen_tags_stuck++;
       else begin
@@ -501,10 +554,11 @@ module cu_tb_ftq;
         seen_tags_wait++;
       end
     end
-    // nothing is offered in a squash cycle
-    if (sq) want_sp_valid = 0;
+    // no head is offered in a squash cycle
+    if (steer_n < tail_n && sq) want_sp_valid = 0;
+    if (steer_n < tail_n) want_may_valid = want_sp_valid;
     if (want_sp_valid && !sp_ready_i) seen_ready_waits++;
-    check_lookup(enq, sq);
+    check_lookup(p2_present, sq);
     if (sp_valid_o !== want_sp_valid)
       $fatal(
           1,
@@ -515,12 +569,33 @@ module cu_tb_ftq;
           tail_n,
           cycle
       );
-    // with no hit, every offer is a slow one
-    if (sp_may_valid_o !== want_sp_valid)
-      $fatal(1, "sp_may_valid %b, expected %b (cycle %0d)", sp_may_valid_o, want_sp_valid, cycle);
+    // with no hit, every head goes to the slow path alone
+    if (sp_may_valid_o !== want_may_valid)
+      $fatal(1, "sp_may_valid %b, expected %b (cycle %0d)", sp_may_valid_o, want_may_valid, cycle);
+    if (fast_valid_o !== want_fast_valid)
+      $fatal(1, "fast_valid %b, expected %b (cycle %0d)", fast_valid_o, want_fast_valid, cycle);
     if (want_sp_valid && sp_block_o !== want_sp)
       $fatal(1, "steered block\n  got  %p\n  want %p\n(cycle %0d)", sp_block_o, want_sp, cycle);
-    sp_take = want_sp_valid && sp_ready_i;
+    sp_take   = want_sp_valid && sp_ready_i;
+    head_take = sp_take && steer_n < tail_n;
+
+    // a P2 offer that was not enqueued is cancelled from a register in the next cycle
+    if (offer_cancel_o.valid !== cancel_due || (cancel_due && offer_cancel_o.ptr !== to_ptr(
+            cancel_n
+        )))
+      $fatal(
+          1,
+          "offer cancel %b %h, expected %b %h (cycle %0d)",
+          offer_cancel_o.valid,
+          offer_cancel_o.ptr,
+          cancel_due,
+          to_ptr(
+              cancel_n
+          ),
+          cycle
+      );
+    cancel_due = p2_offer && (!enq || sq);
+    cancel_n   = tail_n;
 
     // the micro-op cache's copy names the queued block, or P2 when nothing is queued
     if (copy.queued !== (steer_n < tail_n))
@@ -560,7 +635,7 @@ module cu_tb_ftq;
         );
       seen_late += late_due;
     end
-    late_due   = fin && steer_n < tail_n && fin_n == steer_n && sp_take;
+    late_due   = fin && steer_n < tail_n && fin_n == steer_n && head_take;
     late_final = final_i;
     if (steer_load_o) copy = steer_next_o;
 
@@ -709,8 +784,11 @@ module cu_tb_ftq;
       tail_n++;
     end
     if (res) entry[slot(res_n)].resolve = resolve_i;
-    if (sp_take && forced && forced_n == steer_n) forced = 0;
-    if (sp_take) steer_n++;
+    // the steer pointer passes a P2 offer only when the block was enqueued
+    if (head_take || (p2_offer && enq)) begin
+      if (forced && forced_n == steer_n) forced = 0;
+      steer_n++;
+    end
     stuck = want_sp_valid && !sp_take && !sq;
     if (com && com_n + 1 > commit_n) commit_n = com_n + 1;
     if (train_take) begin
@@ -800,6 +878,9 @@ module cu_tb_ftq;
       resolve_pct = $urandom() % 30;
       late_final_pct = $urandom() % 30;
       tags_low_pct = $urandom() % 50;
+      fast_ready_pct = $urandom() % 101;
+      p2_kill_pct = $urandom() % 30;
+      uc_enable_pct = ($urandom() % 4 == 0) ? 0 : 100;
       if (phase == RandomCycles / 1000) do_reset(1 + $urandom() % 3);
       run(500);
     end
@@ -822,6 +903,16 @@ module cu_tb_ftq;
         seen_lookup_offered == 0 || seen_lookup_empty == 0 || seen_lookup_squash == 0)
       $fatal(1, "lookup cases not reached");
     if (lookup_errors != 0) $fatal(1, "%0d lookup mismatches", lookup_errors);
+    $display(
+        "P2 offers: both %0d, slow alone %0d (refetch %0d), cancelled %0d (in a squash %0d), offered again %0d",
+        seen_p2_both, seen_p2_slow, seen_p2_forced, seen_p2_cancel, seen_p2_cancel_squash,
+        seen_p2_reoffer);
+    $display("P2 blocks held: fast path busy %0d, slow path busy %0d, queue full %0d",
+             seen_p2_fast_busy, seen_p2_slow_busy, seen_p2_full);
+    if (seen_p2_both == 0 || seen_p2_slow == 0 || seen_p2_forced == 0 || seen_p2_cancel == 0 ||
+        seen_p2_cancel_squash == 0 || seen_p2_reoffer == 0 || seen_p2_fast_busy == 0 ||
+        seen_p2_slow_busy == 0 || seen_p2_full == 0)
+      $fatal(1, "P2 offer cases not reached");
     $display("prefetch reads: waiting for the final record %0d, final %0d, final this cycle %0d",
              seen_pf_waiting, seen_pf_final, seen_pf_bypass);
     if (seen_pf_waiting == 0 || seen_pf_final == 0 || seen_pf_bypass == 0)

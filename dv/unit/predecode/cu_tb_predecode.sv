@@ -44,11 +44,13 @@ module cu_tb_predecode;
   logic fill_valid_o;
   pd_fill_t fill_o;
   logic fast_end_valid_i = 1'b0;
-  logic cancel_valid_i = 1'b0;
   logic [1:0] kill_valid_i = '0;
   cu_uc_pkg::uc_kill_set_t kill_set_i = '0;
   cu_uc_pkg::uc_kill_way_t kill_way_i = '0;
-  ftq_ptr_t cancel_ptr_i = '0;
+  // the micro-op cache keeps a provisional block, and the FTQ cancels a P2 offer
+  logic cancel_valid_i;
+  ftq_ptr_t cancel_ptr_i;
+  offer_cancel_t offer_cancel_i;
   logic [VaddrWidth-1:0] fast_end_pc_i = '0;
   logic fast_end_straddle_i = 1'b0;
 
@@ -129,6 +131,10 @@ module cu_tb_predecode;
   int hold_until;
   int next_present;
   final_event_t finals[$];
+  // P2 offer taken in the last cycle that the FTQ cancels in this one
+  cu_block offer_victim;
+  // the next provisional block taken is cancelled too
+  bit victim_next;
 
   // Knobs
   bit noise;
@@ -165,6 +171,11 @@ module cu_tb_predecode;
   int seen_back = 0;
   int seen_refused_prov = 0;
   int seen_fast_offers = 0;
+  int seen_offer_cancel = 0;
+  int seen_offer_flush = 0;
+  int seen_offer_reload = 0;
+  int seen_uc_cancel = 0;
+  int seen_both_cancels = 0;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -182,8 +193,9 @@ module cu_tb_predecode;
   assert property (@(posedge clk_i) disable iff (!rst_ni) |insn_valid_o |-> alloc_ready_i)
   else $fatal(1, "insn_valid while the queue is not ready");
   FlushOnlyOnSquash :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ic_flush_o |-> squash_i.valid)
-  else $fatal(1, "ic_flush without a squash");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ic_flush_o |-> squash_i.valid || cancel_valid_i || offer_cancel_i.valid)
+  else $fatal(1, "ic_flush without a squash or cancel");
   EarlyHeldUntilSquash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (early_valid_o && !squash_i.valid) |=> (early_valid_o && $stable(
@@ -861,6 +873,14 @@ module cu_tb_predecode;
     alloc_ready_i = 0;
     alloc_slot_i = '0;
     insn_ready_i = 0;
+    cancel_valid_i = 0;
+    cancel_ptr_i = '0;
+    offer_cancel_i = '0;
+  endfunction
+
+  function automatic cu_block s1_block(ftq_ptr_t ptr);
+    foreach (flight[i]) if (!flight[i].in_s2 && flight[i].blk.ptr == ptr) return flight[i];
+    return null;
   endfunction
 
   function automatic logic [HalfLineBits-1:0] half_data(paddr_t a);
@@ -912,11 +932,21 @@ module cu_tb_predecode;
     alloc_slot_i   = uopq_ptr_t'($urandom());
     if (s2 != null && s2.exp.redirect && !s2.answered && s2.early_delay > 0) alloc_ready_i = 0;
 
-    // final records
+    // the cancel of last cycle's P2 offer, which no squash holds back
+    if (offer_victim != null) begin
+      offer_cancel_i.valid = 1;
+      offer_cancel_i.ptr   = offer_victim.blk.ptr;
+    end
+
+    // final records, on which the micro-op cache may keep the block
     if (finals.size() > 0 && finals[0].cycle == now) begin
       final_valid_i = 1;
       final_i = finals[0].rec;
       void'(finals.pop_front());
+      if (random_steer && s1_block(final_i.ptr) != null && chance(10)) begin
+        cancel_valid_i = 1;
+        cancel_ptr_i   = final_i.ptr;
+      end
     end
 
     // back-end and continuity squashes
@@ -1190,14 +1220,17 @@ module cu_tb_predecode;
       if (rb == null) fail("cache request with no block to serve");
       check_req(rb.fin, rb.fin.len, 1, "re-request");
     end
+    flush_want = out_valid && !ic_resp_valid_i &&
+        (dropped_by(out_blk, squash_i) ||
+         (offer_cancel_i.valid && out_blk.blk.ptr == offer_cancel_i.ptr) ||
+         (cancel_valid_i && out_blk.blk.ptr == cancel_ptr_i));
     if (blk_valid_i && !blk_ready_o && s1_count() <= 1 && rb == null && !squash_i.valid &&
-        now > hold_until && (ic_req_ready_i || lo_blocked(
+        !flush_want && now > hold_until && (ic_req_ready_i || lo_blocked(
             blk_i.trans
         )))
       fail($sformatf("block refused with %0d S1 entries used and the cache ready", s1_count()));
 
     // flush of a dropped request
-    flush_want = squash_i.valid && out_valid && !ic_resp_valid_i && dropped_by(out_blk, squash_i);
     if (ic_flush_o !== flush_want)
       fail($sformatf("ic_flush %b, expected %b", ic_flush_o, flush_want));
 
@@ -1234,6 +1267,7 @@ module cu_tb_predecode;
     bit blk_hs;
     bit req_hs;
     bit resp_ok;
+    bit head_gone;
     cu_block early_blk;
 
     s2 = s2_block();
@@ -1241,6 +1275,7 @@ module cu_tb_predecode;
     blk_hs = blk_valid_i && blk_ready_o;
     req_hs = ic_req_valid_o && ic_req_ready_i;
     rb = rereq_block(1);
+    head_gone = 0;
 
     // S2 fires
     if (alloc_valid_o && alloc_ready_i) begin
@@ -1265,6 +1300,27 @@ module cu_tb_predecode;
         flight[i].final_known = 1;
         flight[i].final_cycle = now;
       end
+
+    // Cancels drop the S1 copies they name. A block taken in this cycle is a new
+    // copy and stays.
+    if (offer_cancel_i.valid || cancel_valid_i) begin
+      if (offer_cancel_i.valid) seen_offer_cancel++;
+      if (cancel_valid_i) seen_uc_cancel++;
+      if (offer_cancel_i.valid && cancel_valid_i) seen_both_cancels++;
+      if (offer_cancel_i.valid && blk_hs && blk_i.ptr == offer_cancel_i.ptr) seen_offer_reload++;
+      if (ic_flush_o && !squash_i.valid) begin
+        out_valid = 0;
+        seen_offer_flush += offer_cancel_i.valid && out_blk.blk.ptr == offer_cancel_i.ptr;
+      end
+      for (int i = flight.size() - 1; i >= 0; i--)
+      if (!flight[i].in_s2 && ((offer_cancel_i.valid && flight[i].blk.ptr == offer_cancel_i.ptr) ||
+                               (cancel_valid_i && flight[i].blk.ptr == cancel_ptr_i))) begin
+        // the S1 entry behind a cancelled head becomes the head only next cycle
+        if (i == 0 || (i == 1 && flight[0].in_s2)) head_gone = 1;
+        flight.delete(i);
+      end
+    end
+    offer_victim = null;
 
     // requests and blocks taken
     if (req_hs) begin
@@ -1298,13 +1354,33 @@ module cu_tb_predecode;
       end
       flight.push_back(b);
       steer_ptr = ftq_inc(blk_i.ptr);
-      if (cur.provisional) begin
+      if (cur.provisional && random_steer && (victim_next || chance(8))) begin
+        // The FTQ did not enqueue this P2 offer. It is cancelled next cycle and
+        // offered again under the same pointer, from that cycle on.
+        offer_victim = b;
+        victim_next = 0;
+        cur = copy_block(b);
+        cur.blk = b.blk;
+        cur.provisional = 1;
+        cur.final_delay = b.final_delay;
+        cur_presented = 0;
+        cur_refused = 0;
+        steer_ptr = b.blk.ptr;
+        next_present = now + 1;
+      end else if (cur.provisional) begin
         finals.push_back('{now + cur.final_delay, final_of(cur)});
         next_present = now + cur.final_delay;
+        // Sometimes the next block comes a cycle before this record and is
+        // cancelled, so both cancels can arrive in one cycle.
+        if (random_steer && cur.final_delay > 1 && chance(30)) begin
+          victim_next  = 1;
+          next_present = now + cur.final_delay - 1;
+        end
+        cur = null;
       end else begin
         next_present = now + 1;
+        cur = null;
       end
-      cur = null;
     end else if (blk_valid_i && cur != null && cur.provisional) begin
       cur_refused  = 1;
       next_present = now + 1;
@@ -1312,6 +1388,7 @@ module cu_tb_predecode;
 
     // squash
     if (squash_i.valid) begin
+      victim_next = 0;
       if (ic_flush_o) begin
         out_valid = 0;
         seen_flush++;
@@ -1356,7 +1433,7 @@ module cu_tb_predecode;
     end
 
     // next block into S2
-    if (s2_block() == null && flight.size() > 0) begin
+    if (s2_block() == null && flight.size() > 0 && !head_gone) begin
       b = flight[0];
       resp_ok = 0;
       foreach (b.resp_cycle[i])
@@ -1438,6 +1515,8 @@ module cu_tb_predecode;
     plan.delete();
     hold_until   = 0;
     next_present = 0;
+    offer_victim = null;
+    victim_next  = 0;
   endtask
 
   // The next step releases the reset and drives a block in the same cycle
@@ -1974,10 +2053,14 @@ module cu_tb_predecode;
         seen_rereq, seen_flush, seen_seventeen, seen_late_squash, seen_cont, seen_back,
         seen_refused_prov);
     $display("blocks offered to the fast path alone %0d", seen_fast_offers);
+    $display(
+        "P2 offers cancelled %0d (request flushed %0d, taken again at once %0d), kept by the fast path %0d, both in one cycle %0d",
+        seen_offer_cancel, seen_offer_flush, seen_offer_reload, seen_uc_cancel, seen_both_cancels);
     if (seen_entry == 0 || seen_empty == 0 || seen_fault_second == 0 || seen_access == 0 ||
         seen_missed == 0 || seen_target == 0 || seen_false == 0 || seen_rereq == 0 ||
         seen_flush == 0 || seen_seventeen == 0 || seen_late_squash == 0 || seen_cont == 0 ||
-        seen_fast_offers == 0)
+        seen_fast_offers == 0 || seen_offer_cancel == 0 || seen_offer_flush == 0 ||
+        seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0)
       fail("a case was never reached");
     $display("TEST PASSED");
     $finish;

@@ -74,9 +74,10 @@ The steer stage sends one block a cycle in order, to the fast path
 ``sp_block_o`` for both. The offered block always comes from registers, so no
 entry select lies in front of the micro-op cache's tag compare. While entries
 are queued it is the steer head, a copy of the entry at the steer pointer.
-When the steer pointer has caught up with the tail, it is the block that P2
-enqueues in this cycle (``enq_i``, driven from P2's registers), sent with
-``provisional`` set so that the instruction cache read starts at P2.
+When the steer pointer has caught up with the tail, it is the block in P2
+(``enq_i``, driven from P2's registers), which is offered in its own cycle
+with ``provisional`` and ``p2_offer`` set, so that the instruction cache read
+starts at P2 (see "P2 offer" below).
 
 ==================  ==============================================================
 Register            Content
@@ -103,16 +104,16 @@ exactly like a block from P2. That happens when P2's block could not be taken
 in its own cycle (a path was not ready) and its P3 record arrives while it is
 the head, and when the return stack stalls P3. We never hold such a head for
 a cycle to wait for its record, because that would cost a second bubble at a
-path switch. ``sp_valid_o`` depends on ``enq_valid_i`` but never on
-``sp_ready_i``. While a block waits, its pointer and start are held. A final
-block is held whole, while a provisional one may change its range to the
-final one.
+path switch. For a head, ``sp_valid_o`` never depends on ``sp_ready_i``.
+While a head waits, its pointer and start are held. A final head is held
+whole, while a provisional one may change its range to the final one.
 
-Nothing is offered in a squash cycle (``sp_valid_o`` and ``fast_valid_o``
+No head is offered in a squash cycle (``sp_valid_o`` and ``fast_valid_o``
 are low). The block at the steer pointer then is nearly always one that the
 squash drops, and a path that took it would keep it past the squash and wait
-for an allocation that never comes. A block that the squash keeps is offered
-again in the next cycle.
+for an allocation that never comes. A head that the squash keeps is offered
+again in the next cycle. A P2 offer does not look at the squash and is
+cancelled in the next cycle instead.
 
 Final records for the paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -130,7 +131,7 @@ records arrive in FTQ order and the record of that cycle belongs to the new
 head.
 
 For example, P2 enqueues block B into entry 9 in cycle t while the fast path
-is full, so B is not steered. In cycle t+1 B is the head, still provisional,
+is full, so B is not offered. In cycle t+1 B is the head, still provisional,
 and P3 shortens its range from ``[0x1000, 0x1020)`` to ``[0x1000, 0x1010)``.
 If B is taken in t+1 (by both paths when its first instruction is cached),
 the paths hold it with the guessed range and its record reaches them in t+2,
@@ -169,7 +170,7 @@ Path choice
 
 In every cycle the queue names the block whose tags the micro-op cache should
 hold in the next cycle (``uc_lookup_valid_o``, ``uc_lookup_start_o``). The
-choice comes from the pointers, ``enq_valid_i``, P1 and ``uc_tags_ready_i``,
+choice comes from the pointers, ``p2_offer_valid_i``, P1 and ``uc_tags_ready_i``,
 and never from ``sp_ready_i``, ``fast_ready_i`` or whether a block is steered
 in this cycle. A lookup that followed the steer handshake would close a loop
 within one cycle from the steer pointer through the tag compare, the path
@@ -181,28 +182,29 @@ slow path, the lookup moves on to the block after it:
 =====================================  =========================================
 Offered block                          Lookup names
 =====================================  =========================================
-the block enqueued in this cycle       the block in P1 (``p1_valid_i``,
-(steer pointer equals the tail)        ``p1_start_i``)
+the P2 block with room (steer          the block in P1 (``p1_valid_i``,
+pointer equals the tail)               ``p1_start_i``)
 the youngest queued entry (steer       the block in P2 (``enq_i.start``) when
-pointer plus one equals the tail)      ``enq_valid_i`` is high, otherwise the
-                                       block in P1
+pointer plus one equals the tail)      ``p2_offer_valid_i`` is high, otherwise
+                                       the block in P1
 any other queued entry                 the entry at the steer pointer plus one
 =====================================  =========================================
 
 Otherwise the lookup names the block that the steer stage will offer next if
 nothing fires. That is the offered block itself, or, when nothing is offered
-(the steer pointer equals the tail and nothing is enqueued), the block in P2
-when ``enq_valid_i`` is high and the block in P1 otherwise. The rule is the
+(the steer pointer equals the tail and P2 is empty or has no room), the block
+in P2 when ``p2_offer_valid_i`` is high and the block in P1 otherwise. The rule is the
 same in a squash cycle. The named block may then be one that the squash
 drops, which costs nothing because the rows are read again later.
 
 The lookup is built for the order in which its inputs arrive. The P2
-enqueue valid comes from the predictor, and ``uc_tags_ready_i`` comes back
-from the cache after that valid has reached it as the offer. So the queue
-forms two names from its registers and P1, one for "move on" and one for
-"wait", where ``enq_valid_i`` only chooses between P2's start and P1's start,
-and ``uc_tags_ready_i`` (with the force bits) picks between the two names in
-the last mux. A P2 block that a full queue refuses is named whatever the
+valid comes from the predictor, and ``uc_tags_ready_i`` comes back from the
+cache after that valid has reached it. So the queue forms two names from its
+registers and P1, one for "move on" and one for "wait", where
+``p2_offer_valid_i`` only chooses between P2's start and P1's start, and
+``uc_tags_ready_i`` (with the force bits) picks between the two names in the
+last mux. Because the registered P2 valid is used, a block that P2 then fails
+to enqueue may be named, which only wastes that read. A P2 block that a full queue refuses is named whatever the
 tags say, since nothing is offered then.
 
 For example, while block A waits in the steer stage with its tags ready
@@ -213,7 +215,7 @@ rows were lost waits with ``uc_tags_ready_i`` low and is named again.
 The micro-op cache answers in the steer cycle with ``uc_hit_first_i`` (the
 first instruction is cached) and ``uc_hit_full_i`` (the whole range is). The
 paths' readies and the force bits below join these in the last few gates of
-the choice. The block goes to the fast path when
+the choice. A head goes to the fast path when
 
 * it is provisional and ``uc_hit_first_i`` is set, or it is final and
   ``uc_hit_full_i`` is set, and
@@ -224,13 +226,13 @@ refused it (the next block steered with that pointer is the refetch), and once
 it has been offered to the slow path alone without being taken, so the slow
 path's handshake stays stable. A block with any fault status never hits.
 
-A provisional block that goes fast is handed to both paths in one cycle:
+A provisional head that goes fast is handed to both paths in one cycle:
 ``sp_valid_o`` is raised with ``fast_ready_i`` and ``fast_valid_o`` with
 ``sp_ready_i``, so both take it or neither does. The micro-op cache keeps it
 or cancels the slow path's copy once the P3 record shows whether its final
 range is covered (see :doc:`uop_cache`).
 
-A block that is not forced to the slow path waits while ``uc_tags_ready_i``
+A head that is not forced to the slow path waits while ``uc_tags_ready_i``
 is low, which means the micro-op cache does not hold the tags of its rows (the
 read was lost to a fill access, or the lookup named another block). It is then
 offered to neither path, and the lookup reads its rows again for the next
@@ -238,13 +240,111 @@ cycle. Without the wait the block would take the slow path and start a fill
 of lines that are already there.
 
 ``sp_may_valid_o`` is the offer before the path choice. It is high when a
-block is at the steer stage, no squash comes and the block does not wait for
-its tags, so it is high whenever ``sp_valid_o`` or ``fast_valid_o`` is. It
-never depends on ``uc_hit_first_i``, ``uc_hit_full_i``, ``sp_ready_i`` or
-``fast_ready_i``. The slow path passes it on to the instruction cache, which
-times its fills on it (see :doc:`icache`, Fill choice). The tag compare and
+head is queued, no squash comes and the head does not wait for its tags, or
+when P2 holds a block with room and nothing is queued. It is high whenever
+``sp_valid_o`` or ``fast_valid_o`` is, and it never depends on
+``uc_hit_first_i``, ``uc_hit_full_i``, ``sp_ready_i`` or ``fast_ready_i``.
+The slow path passes it on to the instruction cache, which times its fills on
+it (see :doc:`icache`, Fill choice). The tag compare and
 hit therefore reach only the two offers, the steer handshake and what
 follows them in the two paths.
+
+P2 offer
+~~~~~~~~
+
+A block offered in its P2 cycle is not steered by its own compare. In the
+first timings its translation, P3's override and the restart reached the
+compare and the path choice in that cycle from other units. The offer is
+therefore formed through a few gates from ``p2_offer_valid_i``, ``full_q``,
+the paths' readies, ``uc_enable_i``, the force bit of a refetch for
+``tail_ptr_q`` and the fault bits of ``enq_i.trans``. It never reads
+``uc_hit_first_i``, ``uc_hit_full_i`` or ``uc_tags_ready_i``, and it is made
+only while nothing is queued (``head_valid_q`` low).
+
+====================  =====  ==================================================
+Port                  Dir    Content
+====================  =====  ==================================================
+``p2_offer_valid_i``  in     P2 holds a translated block that the return stack
+                             does not hold back (P2's valid register, the ITLB's
+                             registered answer and the registered stall). It
+                             leaves out the restart and P3's override, and it is
+                             high whenever ``enq_valid_i`` is.
+``uc_enable_i``       in     the micro-op cache is present and enabled, from the
+                             register unit's control flop
+``offer_cancel_o``    out    cancel of the last cycle's offer, from
+                             ``offer_cancel_q`` (see "Offer cancel")
+====================  =====  ==================================================
+
+======================================================  ==============================
+P2 block                                                Offered to
+======================================================  ==============================
+both paths ready, room, cache enabled, no refetch,      both paths (``sp_valid_o``
+no fault                                                and ``fast_valid_o``)
+cache disabled or absent, or a refetch after a          the slow path alone, when
+continuity refusal, or a page fault or PMP deny         ``sp_ready_i`` is high
+a needed path not ready, or ``full_q``                  nobody in this cycle
+======================================================  ==============================
+
+A P2 block that is not offered is enqueued as usual, becomes the head in the
+next cycle and is steered by its compare like any other head. We send a
+refetch and a faulting block to the slow path alone because neither may go
+fast. Without the slow-only case, a build without the micro-op cache (whose
+fast ready is low) would hold every P2 block for a cycle as a head, and a
+disabled cache would take every block into F1 only to drop it.
+
+A P2 offer is made only when every path that gets it is ready, so it is always
+taken and nothing is held. ``sp_valid_o`` then depends on ``sp_ready_i`` and
+``fast_ready_i``, which is safe because neither ready depends on its valid.
+The micro-op cache drops the block from F1 in the next cycle when its
+registered compare shows that the first instruction missed, and the slow
+path keeps its copy (see :doc:`uop_cache`). Note that both readies still
+carry live terms. The slow path's ready includes the squash, a re-request
+raised by a final record of the cycle and the cache's ready, and the micro-op
+cache's ready includes F1's final record.
+
+``steer_valid_o`` is high for the P2 block whenever it has room, offered or
+not, so the micro-op cache keeps its rows for the next cycle, when the block
+may be the head. ``steer_fire_o`` and the steer pointer count a P2 offer only
+when P2 enqueued the block in the same cycle.
+
+Offer cancel
+~~~~~~~~~~~~
+
+The enqueue (``enq_valid_i``) keeps the late terms: a redirect or restart,
+and P3's override of the block ahead. When an offered P2 block is not
+enqueued, the queue holds no entry for it, the tail stays and the steer
+pointer does not pass it. In the next cycle the queue drives
+``offer_cancel_o`` (``offer_cancel_t``) from a register, and every path drops
+its copy of the named block.
+
+=========  =================================================================
+Field      Content
+=========  =================================================================
+``valid``  a P2 offer of the last cycle was not enqueued, or was enqueued in
+           a squash cycle and dropped with it
+``ptr``    the block's pointer, which was the tail in the offer cycle
+=========  =================================================================
+
+We chose this over enqueuing the block anyway and squashing it a cycle later
+by naming the older block. That squash would also clear the prefetcher's
+queue after the named entry and restart the predictor, and the block would
+sit in an entry for a cycle. With the cancel, the block never enters the
+queue and never reaches P3, so it has no final record and is never trained.
+The prefetcher reads only the steer pointer and the tail, neither of which
+moved.
+
+The next block that P2 enqueues may take the same pointer. It cannot reach a
+path before the cancel, because a restart or an override empties P2 and the
+next block is in P2 two cycles later. A path that loads a block in the cancel
+cycle keeps it even if it carries the cancelled pointer, since the cancel
+names only what the path held before the edge.
+
+For example, nothing is queued in cycle t and both paths are ready, so block
+B in P2 is offered to both with pointer 12. In the same cycle P3 overrides
+block 11, so P2 does not enqueue B and the tail stays at 12. In t+1
+``offer_cancel_o`` names 12, S1 drops B and flushes its cache demand if the
+response has not come, and F1 drops B. The block at the override target is in
+P1 in t+1 and in P2 in t+2, where it is offered with pointer 12.
 
 Prefetcher read port
 --------------------
@@ -407,5 +507,8 @@ and its valid bit may change only with its load enable. A block that a path
 takes without ``provisional`` must carry the entry's final range. The record
 of a head taken in its arrival cycle must reach the paths in the next cycle,
 a record for any block already steered must pass in its own cycle, and no
-record on the path stream may name the block offered in that cycle. Recovery checks that one source wins per cycle and that the
-resolving offset lies inside the block.
+record on the path stream may name the block offered in that cycle. A P2
+offer must have room, must be taken by every path it goes to and must come
+only while nothing is queued, and a cancelled block must not be a live entry
+in the cancel cycle. Recovery checks that one source wins per cycle and that
+the resolving offset lies inside the block.

@@ -48,6 +48,19 @@ later and is enqueued the cycle after. The block dropped from P3 gets no final
 record and no trace, because it is younger than the entry the restart names
 and the FTQ squashes it in the same cycle.
 
+The enqueue valid (``ftq_enq_valid_o``) waits for the restart and P3's
+override, which come late. The FTQ offers the P2 block to the paths before
+those are known, on ``p2_offer_valid_o``. It is P2's valid register with the
+ITLB's answer and the return stack's registered stall, and it is high
+whenever the enqueue valid is. A block offered but not enqueued is cancelled
+by the FTQ in the next cycle (see :doc:`ftq`, Offer cancel).
+
+P3 also exports the end choice of its block from its registers
+(``p3_choice_valid_o``, ``p3_choice_o``). It holds P3's FTQ pointer, the
+slot views of P3's BTB entry and its ``fall_len``, which is 16 parcels on a
+BTB miss. The micro-op cache forms from it every end that the final
+prediction can choose.
+
 The ITLB is asked once per block, when it leaves P1. P2 holds the block until
 the response and keeps the translation in flops if the FTQ is full. If P2 is
 dropped while the ITLB has not answered, ``itlb_flush_o`` cancels the request.

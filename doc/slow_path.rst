@@ -135,8 +135,18 @@ reset                                      no cancel, S1 is empty
 =========================================  ==========================================
 
 An early redirect or a continuity refusal reaches S1 as a squash without
-``all`` and falls under the two squash rows. A block is never steered in a
+``all`` and falls under the two squash rows. S1 refuses every block in a
 squash cycle, so a squash and a new block never meet in S1.
+
+The FTQ cancels a P2 offer that it did not enqueue in the cycle after the
+offer (``offer_cancel_i``, see :doc:`ftq`, Offer cancel). S1 treats it like
+the cancel above, and the two may arrive in one cycle for different blocks. The cancelled block is provisional and gets no final
+record, so it is always still waiting in S1 and never reaches S2. A copy of
+the same block that S1 takes in the cancel cycle goes into the free entry and
+stays, because a cancel names only the entries held before the edge. For
+example, block B with pointer 12 is taken at t, its request is outstanding at
+t+1 when the cancel for 12 arrives, so S1 drops B, raises ``ic_flush_o`` and
+refuses new blocks for that cycle.
 
 Alignment
 ---------

@@ -464,6 +464,17 @@ late final records, cache misses of up to 13 cycles, back-end squashes with
 ``all``, continuity refusals that drop the S2 block and send it again, and
 three resets.
 
+The random traffic also cancels blocks. About one provisional block in twelve
+is a P2 offer that the FTQ did not enqueue, so the bench raises
+``offer_cancel_i`` for it in the next cycle and offers the same block again
+under the same pointer from that cycle on. On one final record in ten the
+micro-op cache keeps the block and the bench raises ``cancel_valid_i`` in the
+record's cycle. Some blocks are offered a cycle before the record of the
+block ahead, so both cancels come in one cycle. A cancelled block leaves the
+model at once, and ``ic_flush_o`` is expected when its request is still
+outstanding without a response. The entry behind a cancelled head reaches S2
+one cycle later, as in S1.
+
 Where the specification is silent, the bench assumes that a slot of the right
 type but the wrong size on an instruction start is a false slot, and that
 ``jalr`` with ``funct3`` not zero and branches with ``funct3`` 2 or 3 are not
@@ -687,7 +698,11 @@ wrap was reached at least 100 times. The seed is not used.
        while ``uc_tags_ready_i`` is low, and blocks kept on the slow path or
        fetched again after a continuity refusal that do not;
        ``uc_lookup_valid_o`` and ``uc_lookup_start_o`` in every cycle
-       against the lookup rule, with a random P1 block
+       against the lookup rule, with a random P1 block; the P2 offer to
+       both paths or to the slow path alone (cache disabled, refetch,
+       fault) with random ``fast_ready_i``, P2 blocks held for a busy path
+       or a full queue, P2 blocks that are not enqueued, and
+       ``offer_cancel_o`` in every cycle
    * - ``unit_icache``
      - AR format, unique ids and lines, at most 16 outstanding; ``rready``
        and ``inval_ready_o`` high after reset; response data and error flags;
@@ -780,7 +795,9 @@ wrap was reached at least 100 times. The seed is not used.
        on a second half, of the wrong kind and on the entry parcel; early
        redirects held until recovery takes them; ``ic_flush_o`` for dropped
        requests; back-pressure from the queue and the decoders; squashes
-       with and without ``all``
+       with and without ``all``; offer cancels and micro-op cache cancels,
+       alone and in one cycle, with the flush of an outstanding request and
+       a copy of the cancelled block taken in the cancel cycle
    * - ``unit_uc``
      - hit outputs of every offered block, at every parcel offset, across
        two windows and page ends, with the entry parcel; allocation, all 17

@@ -708,6 +708,9 @@ module cu_ifu
         .fast_ready_o        (fast_ready),
         .cancel_valid_o      (uc_cancel_valid),
         .cancel_ptr_o        (uc_cancel_ptr),
+        .offer_cancel_i      (offer_cancel),
+        .p3_choice_valid_i   (p3_choice_valid),
+        .p3_choice_i         (p3_choice),
         .final_valid_i       (path_final_valid),
         .final_i             (path_final),
         .squash_i            (squash),
@@ -784,7 +787,8 @@ module cu_ifu
     logic unused_uc;
     assign unused_uc = ^{uc_enable, uc_lookup_valid, uc_lookup_start, steer_valid, steer_fire,
                          steer_load, steer_next, fast_valid, fast_alloc_ready, ic_kill_valid,
-                         ic_kill_set, ic_kill_way, pd_fill_valid, pd_fill};
+                         ic_kill_set, ic_kill_way, pd_fill_valid, pd_fill, p3_choice_valid,
+                         p3_choice};
   end
 
   // ---------------------------------------------------------------------------
@@ -890,10 +894,6 @@ module cu_ifu
   `CU_COVER(CoverTwoPathSwitches, path_switches > 4'd1)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
-
-  // P3's end choice has no reader yet
-  logic unused_choice;
-  assign unused_choice = ^{p3_choice_valid, p3_choice};
 
   // the build options for units not yet present are accepted and have no effect
   logic unused_build;

@@ -1,11 +1,11 @@
 `include "cu_assert.svh"
 
-// Slow-path stage S1. A block is taken from the steer stage in the cycle its cache
-// request is issued, waits in one of two entries for the response, and leaves for S2
-// with its parcels rotated so that the block start is parcel 0. A provisional block
-// also waits for its final record, and requests again, from the cycle that record
-// arrives, when the final length reaches a half-line that was not read. A half in a
-// faulting page or in a line that PMP denies is not read and faults.
+// Slow-path stage S1. A block is taken from the steer stage whenever one of the two
+// entries is free, normally issues its cache request in the same cycle, waits for the
+// response, and leaves for S2 with its parcels rotated so that the block start is
+// parcel 0. A block whose request cannot go at once keeps it in its entry until the
+// cache takes it. A provisional block also waits for its final record, and requests
+// again when the final length reaches a half-line that was not read.
 module cu_align
   import cu_pkg::*;
 #(
@@ -149,6 +149,7 @@ module cu_align
   logic         [Entries-1:0]                                   ent_req_hi_q;
   logic         [Entries-1:0]                                   ent_data_q;
   logic         [Entries-1:0]                                   ent_reissue_q;
+  logic         [Entries-1:0]                                   ent_unsent_q;
   fetch_block_t [Entries-1:0]                                   ent_blk_q;
   logic         [Entries-1:0][AlignParcels-1:0][ParcelBits-1:0] ent_parcels_q;
   fault_e                                                       ent_fault_lo_q   [Entries];
@@ -162,6 +163,7 @@ module cu_align
   logic         [Entries-1:0]                                   ent_req_hi_d;
   logic         [Entries-1:0]                                   ent_data_d;
   logic         [Entries-1:0]                                   ent_reissue_d;
+  logic         [Entries-1:0]                                   ent_unsent_d;
   fetch_block_t [Entries-1:0]                                   ent_blk_d;
   logic         [Entries-1:0][AlignParcels-1:0][ParcelBits-1:0] ent_parcels_d;
   fault_e                                                       ent_fault_lo_d   [Entries];
@@ -257,18 +259,31 @@ module cu_align
   logic    reissue_any;
   logic    reissue_idx;
   logic    blk_need_any;
+  logic    blk_squashed;
   ic_req_t blk_req;
   ic_req_t reissue_req;
+  logic    unsent_held;
+  logic    unsent_go;
+  logic    unsent_idx;
+  ic_req_t unsent_req;
+  logic    entry_req;
   logic    req_fire;
   logic    blk_fire;
   logic    blk_load;
+  logic    blk_sent;
   logic    reissue_fire;
+  logic    unsent_fire;
   logic    resp_take;
 
   assign entries_full = &ent_valid_q;
   assign tail_idx = ent_valid_q[head_q] ? ~head_q : head_q;
   assign blk_req = make_req(blk_i.start[PageOffsetWidth-1:1], blk_i.len, blk_i.trans);
   assign blk_need_any = blk_req.need_lo;
+
+  // The steer stage offers no head in a squash cycle, but a P2 offer may come. It is
+  // always younger than the block the squash keeps, so it dies on arrival here and the
+  // FTQ's cancel of it in the next cycle finds nothing.
+  assign blk_squashed = dropped(blk_i.ptr, squash_i);
 
   // A re-request is raised in the cycle the final record arrives and held until the
   // cache takes it. One that is held goes first; at most one final record arrives a
@@ -290,24 +305,43 @@ module cu_align
     );
   end
 
-  // A pending re-request goes ahead of new blocks. Nothing is issued in a squash cycle,
-  // because the steer stage offers no block then and a re-request may name a dropped
-  // entry. Nothing is issued while a cancel flushes the outstanding request either,
-  // because the cache takes the flush alone.
-  assign blk_ready_o = !entries_full && !reissue_any && !squash_i.valid && !ic_flush_o &&
-      (ic_req_ready_i || !blk_need_any);
+  // Unsent requests
+  assign unsent_held = |(ent_valid_q & ent_unsent_q);
+  assign unsent_go   = unsent_held && !ent_drop[unsent_idx];
+  assign unsent_idx  = (ent_valid_q[head_q] && ent_unsent_q[head_q]) ? head_q : ~head_q;
+  always_comb begin
+    unsent_req = make_req(
+      ent_blk_q[unsent_idx].start[PageOffsetWidth-1:1],
+      ent_blk_q[unsent_idx].len,
+      ent_blk_q[unsent_idx].trans
+    );
+    unsent_req.need_hi = ent_req_hi_q[unsent_idx];
+  end
+
+  // The ready looks at nothing but occupancy, so the FTQ can offer a P2 block from
+  // registers. A block taken while the port is busy waits unsent in its entry.
+  assign blk_ready_o = !entries_full;
+
+  // Port order: re-request, the oldest unsent block, the offered block. Nothing is
+  // issued in a squash cycle, because a held request may name a dropped entry, nor
+  // while a cancel flushes the outstanding request, because the cache takes the flush
+  // alone. When a cancel drops the oldest unsent block, nothing goes in that cycle,
+  // which keeps the cancel compare off the request mux.
+  assign entry_req = reissue_any || unsent_go;
   assign ic_req_valid_o = !squash_i.valid && !ic_flush_o &&
-      (reissue_any || (blk_valid_i && !entries_full && blk_need_any));
-  assign ic_req_o = reissue_any ? reissue_req : blk_req;
+      (entry_req || (blk_valid_i && !entries_full && !unsent_held && blk_need_any));
+  assign ic_req_o = reissue_any ? reissue_req : unsent_held ? unsent_req : blk_req;
 
   // The request the offered block would make on the slow path. The cache times its
   // fills on this, because blk_valid_i waits on the micro-op cache's hit.
   assign ic_req_may_valid_o = !squash_i.valid && !ic_flush_o &&
-      (reissue_any || (blk_may_valid_i && !entries_full && blk_need_any));
+      (entry_req || (blk_may_valid_i && !entries_full && !unsent_held && blk_need_any));
 
   assign req_fire = ic_req_valid_o && ic_req_ready_i;
   assign reissue_fire = req_fire && reissue_any;
+  assign unsent_fire = req_fire && !reissue_any && unsent_go;
   assign blk_fire = blk_valid_i && blk_ready_o;
+  assign blk_sent = req_fire && !entry_req;
 
   // The free entry takes the offered block whether or not it comes here, so
   // only the valid and pending bits wait for the path choice.
@@ -346,6 +380,7 @@ module cu_align
     ent_req_hi_d   = ent_req_hi_q;
     ent_data_d     = ent_data_q;
     ent_reissue_d  = ent_reissue_q;
+    ent_unsent_d   = ent_unsent_q;
     ent_blk_d      = ent_blk_q;
     ent_parcels_d  = ent_parcels_q;
     ent_fault_lo_d = ent_fault_lo_q;
@@ -386,27 +421,36 @@ module cu_align
     // requests
     if (reissue_fire) begin
       ent_reissue_d[reissue_idx] = 1'b0;
+      ent_unsent_d[reissue_idx]  = 1'b0;
       ent_data_d[reissue_idx]    = 1'b0;
       ent_req_hi_d[reissue_idx]  = 1'b1;
       pending_d                  = 1'b1;
       pending_idx_d              = reissue_idx;
+    end
+    if (unsent_fire) begin
+      ent_unsent_d[unsent_idx] = 1'b0;
+      pending_d                = 1'b1;
+      pending_idx_d            = unsent_idx;
     end
     if (blk_load) begin
       ent_wait_d[tail_idx] = blk_i.provisional;
       ent_req_hi_d[tail_idx] = blk_req.need_hi;
       ent_data_d[tail_idx] = !blk_need_any;
       ent_reissue_d[tail_idx] = 1'b0;
+      ent_unsent_d[tail_idx] = 1'b0;
       ent_blk_d[tail_idx] = blk_i;
       ent_parcels_d[tail_idx] = '0;
       ent_fault_lo_d[tail_idx] = trans_lo_fault(blk_i.trans);
       ent_fault_hi_d[tail_idx] =
           trans_hi_fault(blk_i.start[PageOffsetWidth-1:HalfOffsetWidth], blk_i.trans);
     end
-    if (blk_fire) begin
+    if (blk_fire && !blk_squashed) begin
       ent_valid_d[tail_idx] = 1'b1;
-      if (blk_need_any) begin
+      if (blk_sent) begin
         pending_d     = 1'b1;
         pending_idx_d = tail_idx;
+      end else if (blk_need_any) begin
+        ent_unsent_d[tail_idx] = 1'b1;
       end
     end
 
@@ -425,6 +469,7 @@ module cu_align
       ent_req_hi_q  <= '0;
       ent_data_q    <= '0;
       ent_reissue_q <= '0;
+      ent_unsent_q  <= '0;
       head_q        <= 1'b0;
       pending_q     <= 1'b0;
       pending_idx_q <= 1'b0;
@@ -434,6 +479,7 @@ module cu_align
       ent_req_hi_q  <= ent_req_hi_d;
       ent_data_q    <= ent_data_d;
       ent_reissue_q <= ent_reissue_d;
+      ent_unsent_q  <= ent_unsent_d;
       head_q        <= head_d;
       pending_q     <= pending_d;
       pending_idx_q <= pending_idx_d;
@@ -517,6 +563,7 @@ module cu_align
   `CU_ASSERT(IcOneOutstanding, req_fire |-> (!pending_q || ic_resp_valid_i))
   `CU_ASSERT(NoFlushWithRequest, !(ic_flush_o && ic_req_valid_o))
   `CU_ASSERT(DispatchIntoFree, blk_fire |-> !ent_valid_q[tail_idx])
+  `CU_ASSERT(BlkSentIsOwn, blk_sent |-> blk_fire && blk_need_any && !blk_squashed)
   `CU_ASSERT(LoadIntoFree, blk_load |-> !ent_valid_q[tail_idx])
   `CU_ASSERT(FireLoads, blk_fire |-> blk_load)
   `CU_ASSERT(PendingEntryValid, pending_q |-> ent_valid_q[pending_idx_q])
@@ -549,5 +596,27 @@ module cu_align
   `CU_ASSERT(OfferCancelNotOut, out_valid_o |-> !ent_offer_cancel[head_q])
   `CU_COVER(OfferCancelFlush, ic_flush_o && (|ent_offer_cancel))
   `CU_COVER(OfferCancelReload, (|ent_offer_cancel) && blk_fire && (blk_i.ptr == offer_cancel_i.ptr))
+
+  // A block taken with a registered ready is held in its entry, and keeps its request
+  // there until the port is free. It is never sent twice.
+  logic blk_waits;
+  assign blk_waits = blk_fire && !blk_squashed && blk_need_any && !blk_sent;
+
+  `CU_ASSERT(TakenBlockHeld, blk_fire && !blk_squashed |=> ent_valid_q[$past(tail_idx)])
+  `CU_ASSERT(TakenBlockUnsent, blk_waits |=> ent_unsent_q[$past(tail_idx)])
+  `CU_ASSERT(UnsentHasNoData, (ent_valid_q & ent_unsent_q & ent_data_q) == '0)
+  `CU_ASSERT(UnsentNotPending, pending_q |-> !ent_unsent_q[pending_idx_q])
+  `CU_ASSERT(UnsentNamesLive, unsent_fire |-> ent_valid_q[unsent_idx] && !ent_drop[unsent_idx])
+  `CU_ASSERT(UnsentSentOnce, unsent_fire |=> !ent_unsent_q[$past(unsent_idx)])
+  `CU_ASSERT(SquashDropsArrival, blk_fire && squash_i.valid |-> blk_squashed)
+  `CU_COVER(TakenWaits, blk_waits)
+  `CU_COVER(TakenWaitsCache, blk_fire && !squash_i.valid && blk_need_any && !ic_req_ready_i)
+  `CU_COVER(TakenWaitsReissue, blk_fire && !squash_i.valid && blk_need_any && reissue_any)
+  `CU_COVER(TakenWaitsUnsent, blk_fire && !squash_i.valid && blk_need_any && unsent_held)
+  `CU_COVER(TakenWaitsFlush, blk_fire && blk_need_any && ic_flush_o && !squash_i.valid)
+  `CU_COVER(TakenInSquash, blk_fire && squash_i.valid)
+  `CU_COVER(UnsentSent, unsent_fire)
+  `CU_COVER(UnsentReissued, reissue_fire && ent_unsent_q[reissue_idx])
+  `CU_COVER(UnsentCancelled, |(ent_valid_q & ent_unsent_q & ent_drop) && !squash_i.valid)
 
 endmodule

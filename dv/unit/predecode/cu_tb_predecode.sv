@@ -90,6 +90,9 @@ module cu_tb_predecode;
     bit final_known;
     int final_cycle;
     bit req_hi[$];
+    // taken while the cache port was busy, so the request waits in S1
+    bit unsent;
+    bit load_hi;
     int resp_cycle[$];
     bit resp_hi[$];
     bit in_s2;
@@ -135,6 +138,8 @@ module cu_tb_predecode;
   cu_block offer_victim;
   // the next provisional block taken is cancelled too
   bit victim_next;
+  // a P2 offer in a squash cycle, which the squash drops on arrival
+  bit squash_offer;
 
   // Knobs
   bit noise;
@@ -176,6 +181,13 @@ module cu_tb_predecode;
   int seen_offer_reload = 0;
   int seen_uc_cancel = 0;
   int seen_both_cancels = 0;
+  int seen_waits = 0;
+  int seen_wait_cache = 0;
+  int seen_wait_rereq = 0;
+  int seen_wait_unsent = 0;
+  int seen_unsent_sent = 0;
+  int seen_unsent_rereq = 0;
+  int seen_squash_offer = 0;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -907,6 +919,7 @@ module cu_tb_predecode;
     cu_block s2;
     drive_idle();
     squash_this = 0;
+    squash_offer = 0;
     early_squash = 0;
     back_squash = 0;
     cont_squash = 0;
@@ -967,6 +980,17 @@ module cu_tb_predecode;
       squash_this = 1;
       alloc_ready_i = 0;
       ic_req_ready_i = 0;
+      // The FTQ offers no head now, but a P2 offer may still come, always younger
+      // than the block the squash keeps.
+      if (random_steer && s1_count() < 2 && chance(30)) begin
+        squash_offer = 1;
+        blk_valid_i = 1;
+        blk_may_valid_i = 1;
+        blk_i = random_block(pool_pc()).blk;
+        blk_i.ptr = steer_ptr;
+        blk_i.provisional = 1;
+        blk_i.p2_offer = 1;
+      end
       return;
     end
 
@@ -1026,6 +1050,7 @@ module cu_tb_predecode;
     squash_i.keep_ptr = s2.blk.ptr;
     blk_valid_i = 0;
     blk_may_valid_i = 0;
+    squash_offer = 0;
     ic_req_ready_i = 0;
   endfunction
 
@@ -1036,14 +1061,36 @@ module cu_tb_predecode;
     return s.valid && (s.all || ftq_younger(b.blk.ptr, s.keep_ptr));
   endfunction
 
-  function automatic cu_block rereq_block(bit with_final_now);
+  // an S1 copy that a squash or a cancel of this cycle removes
+  function automatic bit s1_gone(cu_block b);
+    return dropped_by(b, squash_i) || (offer_cancel_i.valid && b.blk.ptr == offer_cancel_i.ptr) ||
+        (cancel_valid_i && b.blk.ptr == cancel_ptr_i);
+  endfunction
+
+  function automatic bit hi_asked(cu_block b);
+    if (b.unsent) return b.load_hi;
+    return b.req_hi.size() > 0 && b.req_hi[$];
+  endfunction
+
+  function automatic cu_block rereq_block();
     foreach (flight[i]) begin
-      if (flight[i].in_s2) continue;
-      if (!(flight[i].final_known || (with_final_now && final_valid_i && flight[i].provisional &&
+      if (flight[i].in_s2 || s1_gone(flight[i])) continue;
+      if (!(flight[i].final_known || (final_valid_i && flight[i].provisional &&
                                       final_i.ptr == flight[i].blk.ptr)))
         continue;
       if (!needs_hi(flight[i].fin, flight[i].fin.len)) continue;
-      if (flight[i].req_hi.size() > 0 && flight[i].req_hi[$]) continue;
+      if (hi_asked(flight[i])) continue;
+      return flight[i];
+    end
+    return null;
+  endfunction
+
+  // The oldest S1 block whose request still waits. With live set it is returned
+  // only when no squash or cancel removes it in this cycle, and then S1 sends it.
+  function automatic cu_block unsent_block(bit live);
+    foreach (flight[i]) begin
+      if (flight[i].in_s2 || !flight[i].unsent) continue;
+      if (live && s1_gone(flight[i])) return null;
       return flight[i];
     end
     return null;
@@ -1108,6 +1155,9 @@ module cu_tb_predecode;
     bit req_hs;
     bit flush_want;
     bit may_want;
+    bit req_want;
+    bit blk_want;
+    cu_block ub;
     logic [MaxBlockInsns-1:0] mask;
 
     s2 = s2_block();
@@ -1201,43 +1251,44 @@ module cu_tb_predecode;
       for (int i = 0; i < MaxBlockInsns; i++) if (insn_valid_o[i]) check_insn(i, e);
     end
 
-    // block handshake
+    // The ready follows S1's occupancy alone. The port serves a re-request first,
+    // then the oldest waiting request, then the offered block.
+    if (blk_ready_o !== (s1_count() < 2))
+      fail($sformatf("blk_ready %b with %0d S1 entries used", blk_ready_o, s1_count()));
     blk_hs = blk_valid_i && blk_ready_o;
     req_hs = ic_req_valid_o && ic_req_ready_i;
-    rb = rereq_block(1);
-    if (blk_hs) begin
-      if (s1_count() >= 2) fail("block accepted with both S1 entries full");
-      if (squash_i.valid) fail("block accepted in a squash cycle");
-      if (rereq_block(0) != null) fail("block accepted ahead of a waiting re-request");
-      if (!lo_blocked(blk_i.trans)) begin
-        if (!ic_req_ready_i) fail("block accepted while the cache is not ready");
-        if (!req_hs) fail("block accepted without its cache request");
-        check_req(blk_i, blk_i.len, 0, "request");
-      end else if (req_hs) begin
-        fail("request for a block whose start page faults");
-      end
-    end else if (req_hs) begin
-      if (rb == null) fail("cache request with no block to serve");
-      check_req(rb.fin, rb.fin.len, 1, "re-request");
-    end
+    rb = rereq_block();
+    ub = unsent_block(1);
     flush_want = out_valid && !ic_resp_valid_i &&
         (dropped_by(out_blk, squash_i) ||
          (offer_cancel_i.valid && out_blk.blk.ptr == offer_cancel_i.ptr) ||
          (cancel_valid_i && out_blk.blk.ptr == cancel_ptr_i));
-    if (blk_valid_i && !blk_ready_o && s1_count() <= 1 && rb == null && !squash_i.valid &&
-        !flush_want && now > hold_until && (ic_req_ready_i || lo_blocked(
-            blk_i.trans
-        )))
-      fail($sformatf("block refused with %0d S1 entries used and the cache ready", s1_count()));
+    blk_want = s1_count() < 2 && unsent_block(0) == null && !lo_blocked(blk_i.trans);
+    req_want = !squash_i.valid && !flush_want && (rb != null || ub != null ||
+                                                  (blk_valid_i && blk_want));
+    if (ic_req_valid_o !== req_want)
+      fail($sformatf(
+           "ic_req_valid %b, expected %b (re-request %b, waiting %b)",
+           ic_req_valid_o,
+           req_want,
+           rb != null,
+           ub != null
+           ));
+    if (blk_hs && s1_count() >= 2) fail("block accepted with both S1 entries full");
+    if (blk_hs && squash_i.valid && !squash_offer) fail("head accepted in a squash cycle");
+    if (req_hs) begin
+      if (rb != null) check_req(rb.fin, rb.fin.len, 1, "re-request");
+      else if (ub != null) check_req(ub.blk, ub.blk.len, 0, "waiting request");
+      else check_req(blk_i, blk_i.len, 0, "request");
+    end
 
     // flush of a dropped request
     if (ic_flush_o !== flush_want)
       fail($sformatf("ic_flush %b, expected %b", ic_flush_o, flush_want));
 
     // the request a block offered to the fast path alone would have made here
-    may_want = ic_req_valid_o || (blk_may_valid_i && !blk_valid_i && !squash_i.valid &&
-                                  !flush_want && s1_count() < 2 && rb == null &&
-                                  !lo_blocked(blk_i.trans));
+    may_want = !squash_i.valid && !flush_want && (rb != null || ub != null ||
+                                                  (blk_may_valid_i && blk_want));
     if (ic_req_may_valid_o !== may_want)
       fail($sformatf("ic_req_may_valid %b, expected %b", ic_req_may_valid_o, may_want));
   endfunction
@@ -1264,6 +1315,7 @@ module cu_tb_predecode;
     cu_block s2;
     cu_block b;
     cu_block rb;
+    cu_block ub;
     bit blk_hs;
     bit req_hs;
     bit resp_ok;
@@ -1274,7 +1326,8 @@ module cu_tb_predecode;
     early_blk = early_squash ? s2 : null;
     blk_hs = blk_valid_i && blk_ready_o;
     req_hs = ic_req_valid_o && ic_req_ready_i;
-    rb = rereq_block(1);
+    rb = rereq_block();
+    ub = unsent_block(1);
     head_gone = 0;
 
     // S2 fires
@@ -1329,12 +1382,27 @@ module cu_tb_predecode;
       out_hi = ic_req_o.need_hi;
       out_due = now + ((noise && $urandom() % 100 >= hit_pct) ? 2 + $urandom() % 12 : 1);
     end
-    if (req_hs && !blk_hs) begin
+    if (req_hs && rb != null) begin
       out_blk = rb;
       rb.req_hi.push_back(ic_req_o.need_hi);
+      seen_unsent_rereq += rb.unsent;
+      rb.unsent = 0;
       seen_rereq++;
+    end else if (req_hs && ub != null) begin
+      out_blk = ub;
+      ub.req_hi.push_back(ic_req_o.need_hi);
+      ub.unsent = 0;
+      seen_unsent_sent++;
     end
-    if (blk_hs) begin
+    if (squash_offer) begin
+      // dropped on arrival, and cancelled by the FTQ in the next cycle
+      if (blk_hs) begin
+        b = new;
+        b.blk = blk_i;
+        offer_victim = b;
+        seen_squash_offer++;
+      end
+    end else if (blk_hs) begin
       b = cur;
       b.blk = blk_i;
       b.disp_cycle = now;
@@ -1345,12 +1413,20 @@ module cu_tb_predecode;
       b.req_hi.delete();
       b.resp_cycle.delete();
       b.resp_hi.delete();
+      b.unsent = 0;
       if (lo_blocked(blk_i.trans)) begin
         b.resp_cycle.push_back(now + 1);
         b.resp_hi.push_back(1);
-      end else begin
+      end else if (req_hs && rb == null && ub == null) begin
         out_blk = b;
         b.req_hi.push_back(ic_req_o.need_hi);
+      end else begin
+        b.unsent  = 1;
+        b.load_hi = needs_hi(blk_i, blk_i.len);
+        seen_waits++;
+        seen_wait_cache += !ic_req_ready_i;
+        seen_wait_rereq += rb != null;
+        seen_wait_unsent += unsent_block(0) != null;
       end
       flight.push_back(b);
       steer_ptr = ftq_inc(blk_i.ptr);
@@ -2056,11 +2132,17 @@ module cu_tb_predecode;
     $display(
         "P2 offers cancelled %0d (request flushed %0d, taken again at once %0d), kept by the fast path %0d, both in one cycle %0d",
         seen_offer_cancel, seen_offer_flush, seen_offer_reload, seen_uc_cancel, seen_both_cancels);
+    $display(
+        "blocks taken with the request held %0d (cache busy %0d, behind a re-request %0d, behind a held request %0d), held requests sent %0d, re-requested %0d, P2 offers dropped on arrival %0d",
+        seen_waits, seen_wait_cache, seen_wait_rereq, seen_wait_unsent, seen_unsent_sent,
+        seen_unsent_rereq, seen_squash_offer);
     if (seen_entry == 0 || seen_empty == 0 || seen_fault_second == 0 || seen_access == 0 ||
         seen_missed == 0 || seen_target == 0 || seen_false == 0 || seen_rereq == 0 ||
         seen_flush == 0 || seen_seventeen == 0 || seen_late_squash == 0 || seen_cont == 0 ||
         seen_fast_offers == 0 || seen_offer_cancel == 0 || seen_offer_flush == 0 ||
-        seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0)
+        seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0 ||
+        seen_waits == 0 || seen_wait_cache == 0 || seen_wait_rereq == 0 || seen_wait_unsent == 0 ||
+        seen_unsent_sent == 0 || seen_squash_offer == 0)
       fail("a case was never reached");
     $display("TEST PASSED");
     $finish;

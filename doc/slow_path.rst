@@ -31,13 +31,34 @@ d+4    deliver   first micro-op leaves the queue
 The fast path delivers three cycles after dispatch, so this stage count is
 fixed. Work that does not fit a stage is moved ahead, never into a new stage.
 
-A block is accepted when S1 has a free entry, no re-request is waiting, the
-cache is ready, and no squash or cancel flush (see Cancel) is in progress. A block whose start page faults
-needs no request and is accepted without the cache. S1 has two entries, so
-``blk_ready_o`` depends only on registered occupancy and not on whether S2
-fires. At one block per cycle S1 holds one block, and the second entry
-absorbs a stall of S2 while the next response arrives. The cache answers one
-request at a time, and its response is written into the entry that issued it.
+A block is accepted whenever S1 has a free entry, so ``blk_ready_o`` is the
+inverse of "both entries valid" and comes straight from S1's flops. The FTQ
+builds the valid of a P2 offer from this ready (see :doc:`ftq`, P2 offer), so
+the ready must not depend on anything that arrives late in the cycle, such as
+a squash, a cancel, a final record, the cache's ready or a field of the
+offered block. At
+one block per cycle S1 holds one block, and the second entry absorbs a stall
+of S2 while the next response arrives. The cache answers one request at a
+time, and its response is written into the entry that issued it.
+
+Normally the accepted block issues its request in the same cycle. When the
+port is not free, the block is held in its entry with its request marked
+unsent (``ent_unsent_q``), and the request goes out later from the entry's
+own registers. The port is not free when
+
+* the cache is not ready (``ic_req_ready_i`` low),
+* a re-request or an older unsent request uses it,
+* a cancel flushes the outstanding request (see Cancel), or
+* a squash comes in the same cycle.
+
+The port serves a re-request first, then the oldest unsent request, then the
+offered block. A block whose start page faults needs no request and holds
+only its fault status. An accepted block therefore waits in S1 for exactly
+the cycles it used to wait at the steer stage when the ready looked at the
+port, and the cache takes its request in the same cycle as before. For
+example, block A misses at t and block B is offered at t+1. B is accepted
+into the second entry with its request unsent, and the cache takes that
+request at t+k, in the cycle A's response arrives.
 
 The free entry loads the offered block in every cycle in which
 ``blk_may_valid_i`` and ``blk_ready_o`` are both high, whether or not the
@@ -70,7 +91,8 @@ For a provisional block the length is the micro-BTB's guess. S1 watches
 ``final_valid_i`` for the block's pointer, replaces the length, slots, taken
 slot and target, and keeps the block until that record has arrived. If the
 final length needs the second half-line and it was not requested, the block
-requests both halves again and ignores the first response. The re-request is
+requests both halves again and ignores the first response. For a block whose
+request is still unsent, this re-request is simply its first request. The re-request is
 raised in the cycle the final record arrives and goes ahead of any new block.
 On a hit the first response also comes in that cycle, so the cache takes the
 re-request at once and the block reaches S2 one cycle late. When the cache is
@@ -86,7 +108,7 @@ slow path. It is formed like ``ic_req_valid_o``, with ``blk_may_valid_i`` in
 place of ``blk_valid_i``. ``blk_may_valid_i`` is the FTQ's offer before the
 path choice (``sp_may_valid_o``), so it is high for blocks that go to the
 fast path too, and it must be high whenever ``blk_valid_i`` is. A re-request
-raises both outputs. The cache holds its fills back on
+and an unsent request raise both outputs. The cache holds its fills back on
 ``ic_req_may_valid_o``, which does not wait on the micro-op cache's hit (see
 :doc:`icache`, Fill choice). For example, a block that hits in the micro-op
 cache and is final goes to the fast path alone. S1 sees ``blk_valid_i`` low
@@ -107,7 +129,8 @@ block never reaches S2. When the range is not covered, the fast path drops
 its copy instead and S1 carries on as for any provisional block.
 
 A cancel never raises a re-request, and it holds back new requests only in
-the cycle it flushes one. The table gives what S1 does in each case.
+the cycle it flushes one or drops the oldest unsent request. The table gives
+what S1 does in each case.
 
 =========================================  ==========================================
 Case in the cancel cycle                   What S1 does
@@ -117,6 +140,9 @@ outstanding, no response                   request of any kind issued in this cy
 response of the cancelled entry arrives    response discarded with the entry, no
                                            flush, other requests may go out
 cancelled entry already holds its data     entry dropped, no flush
+cancelled entry's request is unsent        entry dropped, no flush, and only a
+                                           re-request may be issued in this cycle
+                                           when it was the oldest unsent request
 final length needs the upper half-line     no re-request, the entry is dropped
 that was not read
 the other entry has a re-request waiting   re-request issued unless the cancel
@@ -124,9 +150,8 @@ the other entry has a re-request waiting   re-request issued unless the cancel
 cancelled entry is the head                the other entry, if valid, becomes head
 cancelled entry is the younger one         head stays, the freed entry takes the
                                            next block
-block offered by the steer stage           accepted when an entry is free and no
-                                           flush is raised (both entries full in
-                                           S1 refuses it as usual)
+block offered by the steer stage           accepted when an entry is free, with
+                                           its request unsent if a flush is raised
 squash drops the block                     the fast path raises no cancel, the
                                            squash drops the entry
 squash keeps the block                     cancel and squash both apply, nothing is
@@ -135,8 +160,14 @@ reset                                      no cancel, S1 is empty
 =========================================  ==========================================
 
 An early redirect or a continuity refusal reaches S1 as a squash without
-``all`` and falls under the two squash rows. S1 refuses every block in a
-squash cycle, so a squash and a new block never meet in S1.
+``all`` and falls under the two squash rows.
+
+The FTQ offers no head in a squash cycle, but it does not hold back a P2
+offer for the squash (see :doc:`ftq`, P2 offer), and the ready does not look
+at the squash either. Such a block carries the FTQ's tail pointer, which is
+always younger than the block that any squash keeps. S1 takes it into the
+free entry and applies the squash to it in the same cycle, so the entry stays
+invalid. The offer cancel that names it in the next cycle finds nothing.
 
 The FTQ cancels a P2 offer that it did not enqueue in the cycle after the
 offer (``offer_cancel_i``, see :doc:`ftq`, Offer cancel). S1 treats it like
@@ -145,8 +176,9 @@ record, so it is always still waiting in S1 and never reaches S2. A copy of
 the same block that S1 takes in the cancel cycle goes into the free entry and
 stays, because a cancel names only the entries held before the edge. For
 example, block B with pointer 12 is taken at t, its request is outstanding at
-t+1 when the cancel for 12 arrives, so S1 drops B, raises ``ic_flush_o`` and
-refuses new blocks for that cycle.
+t+1 when the cancel for 12 arrives, so S1 drops B and raises ``ic_flush_o``.
+A block offered at t+1 is accepted with its request unsent, and the request
+goes out at t+2.
 
 Alignment
 ---------
@@ -387,7 +419,8 @@ register to output              +833.8     S2 register into ``insn_o``
 
 The worst slack of each output group was read from the same netlist with
 OpenSTA (``find_timing_paths -to`` on each group, in the flow's ``run``
-target on ``1_synth.odb``).
+target on ``1_synth.odb``). The ``blk_ready_o`` row predates the ready from
+occupancy alone, and the unit has not been synthesized again since.
 
 ======================  ========
 Output group            WC slack

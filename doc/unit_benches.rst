@@ -442,15 +442,19 @@ both arrived, once the older block has left S2. The model then takes the
 entry parcel from the last allocated block and computes the instructions with
 all their fields, the count, ``first_pc``, ``exit_pc``, ``fell_through`` and
 the early redirect. ``alloc_valid_o``, ``early_valid_o`` and ``ic_flush_o``
-are compared in every cycle, and every valid lane field by field. A request
-is checked at its handshake. A block must be accepted when S1 has a free
-entry, the cache is ready and no re-request waits.
+are compared in every cycle, and every valid lane field by field.
+``blk_ready_o`` must be high exactly when S1 has a free entry. The model
+keeps the blocks that were taken while the cache port was busy, and
+``ic_req_valid_o`` is compared in every cycle with the request it expects: a
+re-request first, then the oldest held request, then the offered block. A
+request's fields are checked at its handshake.
 
 In one of ten cycles in which the bench has a block to steer, it offers the
 block to the fast path alone (``blk_may_valid_i`` without ``blk_valid_i``).
 ``ic_req_may_valid_o`` is compared in every cycle with the request S1 would
 then make: high with every request, and for such a block when S1 has a free
-entry, its start does not fault and no squash or flush comes.
+entry and no held request, its start does not fault and no squash or flush
+comes.
 
 Recovery answers an early redirect in the cycle it appears, or up to four
 cycles later while the bench holds ``alloc_ready_i`` low. To answer in the
@@ -473,7 +477,11 @@ record's cycle. Some blocks are offered a cycle before the record of the
 block ahead, so both cancels come in one cycle. A cancelled block leaves the
 model at once, and ``ic_flush_o`` is expected when its request is still
 outstanding without a response. The entry behind a cancelled head reaches S2
-one cycle later, as in S1.
+one cycle later, as in S1. In three of ten squash cycles with a free entry,
+the bench also offers a P2 block under the next pointer, which S1 must drop
+on arrival, and raises ``offer_cancel_i`` for it in the next cycle. The
+bench fails unless blocks were taken with the request held behind a busy
+cache, a re-request and another held request.
 
 Where the specification is silent, the bench assumes that a slot of the right
 type but the wrong size on an instruction start is a false slot, and that
@@ -797,7 +805,9 @@ wrap was reached at least 100 times. The seed is not used.
        requests; back-pressure from the queue and the decoders; squashes
        with and without ``all``; offer cancels and micro-op cache cancels,
        alone and in one cycle, with the flush of an outstanding request and
-       a copy of the cancelled block taken in the cancel cycle
+       a copy of the cancelled block taken in the cancel cycle; the ready
+       from occupancy alone, requests held in S1 while the port is busy,
+       and P2 offers dropped on arrival in a squash cycle
    * - ``unit_uc``
      - hit outputs of every offered block, at every parcel offset, across
        two windows and page ends, with the entry parcel; allocation, all 17

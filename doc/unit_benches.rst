@@ -442,15 +442,19 @@ both arrived, once the older block has left S2. The model then takes the
 entry parcel from the last allocated block and computes the instructions with
 all their fields, the count, ``first_pc``, ``exit_pc``, ``fell_through`` and
 the early redirect. ``alloc_valid_o``, ``early_valid_o`` and ``ic_flush_o``
-are compared in every cycle, and every valid lane field by field. A request
-is checked at its handshake. A block must be accepted when S1 has a free
-entry, the cache is ready and no re-request waits.
+are compared in every cycle, and every valid lane field by field.
+``blk_ready_o`` must be high exactly when S1 has a free entry. The model
+keeps the blocks that were taken while the cache port was busy, and
+``ic_req_valid_o`` is compared in every cycle with the request it expects: a
+re-request first, then the oldest held request, then the offered block. A
+request's fields are checked at its handshake.
 
 In one of ten cycles in which the bench has a block to steer, it offers the
 block to the fast path alone (``blk_may_valid_i`` without ``blk_valid_i``).
 ``ic_req_may_valid_o`` is compared in every cycle with the request S1 would
 then make: high with every request, and for such a block when S1 has a free
-entry, its start does not fault and no squash or flush comes.
+entry and no held request, its start does not fault and no squash or flush
+comes.
 
 Recovery answers an early redirect in the cycle it appears, or up to four
 cycles later while the bench holds ``alloc_ready_i`` low. To answer in the
@@ -463,6 +467,21 @@ target changed or a length changed. It also mixes provisional dispatches
 late final records, cache misses of up to 13 cycles, back-end squashes with
 ``all``, continuity refusals that drop the S2 block and send it again, and
 three resets.
+
+The random traffic also cancels blocks. About one provisional block in twelve
+is a P2 offer that the FTQ did not enqueue, so the bench raises
+``offer_cancel_i`` for it in the next cycle and offers the same block again
+under the same pointer from that cycle on. On one final record in ten the
+micro-op cache keeps the block and the bench raises ``cancel_valid_i`` in the
+record's cycle. Some blocks are offered a cycle before the record of the
+block ahead, so both cancels come in one cycle. A cancelled block leaves the
+model at once, and ``ic_flush_o`` is expected when its request is still
+outstanding without a response. The entry behind a cancelled head reaches S2
+one cycle later, as in S1. In three of ten squash cycles with a free entry,
+the bench also offers a P2 block under the next pointer, which S1 must drop
+on arrival, and raises ``offer_cancel_i`` for it in the next cycle. The
+bench fails unless blocks were taken with the request held behind a busy
+cache, a re-request and another held request.
 
 Where the specification is silent, the bench assumes that a slot of the right
 type but the wrong size on an instruction start is a false slot, and that
@@ -687,7 +706,11 @@ wrap was reached at least 100 times. The seed is not used.
        while ``uc_tags_ready_i`` is low, and blocks kept on the slow path or
        fetched again after a continuity refusal that do not;
        ``uc_lookup_valid_o`` and ``uc_lookup_start_o`` in every cycle
-       against the lookup rule, with a random P1 block
+       against the lookup rule, with a random P1 block; the P2 offer to
+       both paths or to the slow path alone (cache disabled, refetch,
+       fault) with random ``fast_ready_i``, P2 blocks held for a busy path
+       or a full queue, P2 blocks that are not enqueued, and
+       ``offer_cancel_o`` in every cycle
    * - ``unit_icache``
      - AR format, unique ids and lines, at most 16 outstanding; ``rready``
        and ``inval_ready_o`` high after reset; response data and error flags;
@@ -780,7 +803,11 @@ wrap was reached at least 100 times. The seed is not used.
        on a second half, of the wrong kind and on the entry parcel; early
        redirects held until recovery takes them; ``ic_flush_o`` for dropped
        requests; back-pressure from the queue and the decoders; squashes
-       with and without ``all``
+       with and without ``all``; offer cancels and micro-op cache cancels,
+       alone and in one cycle, with the flush of an outstanding request and
+       a copy of the cancelled block taken in the cancel cycle; the ready
+       from occupancy alone, requests held in S1 while the port is busy,
+       and P2 offers dropped on arrival in a squash cycle
    * - ``unit_uc``
      - hit outputs of every offered block, at every parcel offset, across
        two windows and page ends, with the entry parcel; allocation, all 17

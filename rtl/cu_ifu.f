@@ -36,6 +36,7 @@ rtl/uc/cu_uc_fill_lru.sv
 rtl/uc/cu_uc_fill_collect.sv
 rtl/uc/cu_uc_fill_write.sv
 rtl/uc/cu_uc_fill.sv
+rtl/uc/cu_uc_lookup.sv
 rtl/uc/cu_uc_read.sv
 rtl/uc/cu_uc.sv
 rtl/slow/cu_uopq.sv

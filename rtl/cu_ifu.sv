@@ -701,6 +701,9 @@ module cu_ifu
         .fast_ready_o        (fast_ready),
         .cancel_valid_o      (uc_cancel_valid),
         .cancel_ptr_o        (uc_cancel_ptr),
+        .offer_cancel_i      ('0),
+        .p3_choice_valid_i   (p3_choice_valid),
+        .p3_choice_i         (p3_choice),
         .final_valid_i       (path_final_valid),
         .final_i             (path_final),
         .squash_i            (squash),
@@ -725,7 +728,7 @@ module cu_ifu
         .fill_inv_valid_i    (fill_inv_valid),
         .fill_inv_i          (fill_inv),
         .fill_wr_valid_i     (fill_wr_valid),
-        .fill_wr_i           (fill_wr),
+        .fill_wr_i           (uc_fill_with_kinds(fill_wr)),
         .fill_wr_ready_o     (fill_wr_ready),
         .touch_o             (uc_touch),
         .ev_block_o          (ev_uc_block)

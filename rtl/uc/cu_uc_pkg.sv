@@ -125,6 +125,46 @@ package cu_uc_pkg;
   } uc_touch_t;
 
   // ---------------------------------------------------------------------------
+  // Compare results for the read stages
+  // ---------------------------------------------------------------------------
+  // Hit lines of a block's two windows, in window order, as F1 registers them.
+  // Lines of one window never share a parcel, so their masks are merged over the
+  // 32-parcel span. A line is placed from its first parcel and its end alone.
+  typedef struct packed {
+    logic                                                first;
+    logic                                                entry;
+    logic                                                fault;
+    logic                                                stale;
+    logic [1:0][UcMaxWindowLines-1:0]                    slot_valid;
+    logic [1:0][UcMaxWindowLines-1:0][UcWayWidth-1:0]    slot_way;
+    logic [1:0][UcMaxWindowLines-1:0][UcParcelWidth-1:0] slot_first;
+    logic [1:0][UcMaxWindowLines-1:0][UcEndWidth-1:0]    slot_end;
+    logic [UcSpanParcels:0]                              cover_mask;
+    logic [UcSpanParcels-1:0]                            starts;
+    logic [UcSpanParcels-1:0]                            cracks;
+    logic [UcSpanParcels-1:0][BrTypeWidth-1:0]           kinds;
+    logic                                                first_straddles;
+    logic                                                second_starts_zero;
+  } uc_hit_t;
+
+  // A block's coverage and prediction check for one end, from the tags alone.
+  // taken and last are per block parcel, for the instruction that starts there.
+  typedef struct packed {
+    logic                        covered;
+    logic [BlockUopCntWidth-1:0] count;
+    logic [BlockLenWidth-1:0]    exit_len;
+    logic [BlockLenWidth-1:0]    end_len;
+    logic                        fell_through;
+    logic                        straddle;
+    logic                        cut;
+    logic                        cut_false;
+    logic                        cut_mid;
+    logic                        cut_jal;
+    logic [BlockParcels-1:0]     taken;
+    logic [BlockParcels-1:0]     last;
+  } uc_end_t;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic uc_index_t uc_index(logic [PaddrWidth-1:0] addr);
@@ -215,5 +255,190 @@ package cu_uc_pkg;
     end
     return ok;
   endfunction
+
+
+  // Control-transfer type of a stored micro-op, as predecode classifies the
+  // instruction it came from
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic br_type_e uc_uop_kind(uc_uop_t uop);
+    logic rd_link;
+    logic rs1_link;
+    rd_link  = (uop.rd.idx == 5'd1) || (uop.rd.idx == 5'd5);
+    rs1_link = (uop.rs1.idx == 5'd1) || (uop.rs1.idx == 5'd5);
+    unique case (uop.uclass)
+      UcBranch: return BrCond;
+      UcJal:    return rd_link ? BrCall : BrJump;
+      UcJalr: begin
+        if (rd_link) begin
+          return BrIndCall;
+        end
+        return rs1_link ? BrRet : BrInd;
+      end
+      default:  return BrNone;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Kinds of a line from its micro-ops, one per instruction start
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [UcWindowParcels-1:0][BrTypeWidth-1:0] uc_line_kinds(uc_tag_t tag,
+                                                                                uc_line_t line);
+    logic        [UcWindowParcels-1:0][BrTypeWidth-1:0] kinds;
+    int unsigned                                        count;
+    count = $countones(tag.starts) + $countones(tag.cracks);
+    kinds = '0;
+    for (int u = 0; u < UcLineUops; u++) begin
+      if ((u < count) && !line[u].crack_idx) begin
+        kinds[line[u].parcel] = uc_uop_kind(line[u]);
+      end
+    end
+    return kinds;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A line write with the kinds of its micro-ops, for a fill unit that does not
+  // write them itself yet
+  function automatic uc_fill_wr_t uc_fill_with_kinds(uc_fill_wr_t wr);
+    uc_fill_wr_t result;
+    result = wr;
+    result.tag.kinds = uc_line_kinds(wr.tag, wr.line);
+    return result;
+  endfunction
+
+  // Coverage and cut of a block for one end, over the hit lines' masks. The cut
+  // is where predecode would end the block: a predicted slot on a parcel that
+  // is not a control transfer of the slot's type and size, a slot inside a
+  // 32-bit instruction, or a jal or c.j that the block does not predict taken.
+  // A wrong target is left to the check in F2, because it ends the block at
+  // its predicted end anyway. The lines' slots are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic uc_end_t uc_end_check(
+      uc_hit_t hit, logic [UcParcelWidth-1:0] start, logic entry, logic [BlockLenWidth-1:0] len,
+      br_slot_t [NumSlots-1:0] slots, logic taken, logic taken_slot);
+    uc_end_t                         result;
+    logic     [   UcSpanParcels-1:0] wide_span;
+    logic     [      BlockParcels:0] starts_at;
+    logic     [    BlockParcels-1:0] cracks_at;
+    logic     [    BlockParcels-1:0] wide_at;
+    logic     [    BlockParcels-1:0] owned;
+    logic     [      BlockParcels:0] slot_here;
+    logic     [    BlockParcels-1:0] slot_match;
+    logic     [    BlockParcels-1:0] taken_here;
+    logic     [    BlockParcels-1:0] point_jal;
+    logic     [    BlockParcels-1:0] point_false;
+    logic     [    BlockParcels-1:0] point_mid;
+    logic     [    BlockParcels-1:0] found;
+    logic     [    BlockParcels-1:0] deliver;
+    logic     [    BlockParcels-1:0] point_sel;
+    logic                            pre_point;
+    logic                            has_point;
+    logic                            point_taken;
+    logic                            straddle_last;
+    logic                            later;
+    logic     [   BlockLenWidth-1:0] point_end;
+    logic     [BlockUopCntWidth-1:0] count;
+    br_type_e                        kind_at       [BlockParcels];
+
+    // 32-bit starts, from the next parcel of their own line
+    for (int p = 0; p < UcSpanParcels - 1; p++) begin
+      wide_span[p] = hit.starts[p] && hit.cover_mask[p+1] && !hit.starts[p+1];
+    end
+    wide_span[UcWindowParcels-1] = hit.starts[UcWindowParcels-1] && hit.first_straddles;
+    wide_span[UcSpanParcels-1] = 1'b0;
+
+    // Block parcels
+    starts_at = (BlockParcels + 1)'({1'b0, hit.starts} >> start);
+    cracks_at = BlockParcels'(hit.cracks >> start);
+    wide_at = BlockParcels'(wide_span >> start);
+    for (int k = 0; k < BlockParcels; k++) begin
+      kind_at[k] = br_type_e'(hit.kinds[UcPosWidth'(start)+UcPosWidth'(k)]);
+    end
+
+    // Slots and points
+    slot_here[BlockParcels] = 1'b0;
+    for (int k = 0; k < BlockParcels; k++) begin
+      logic in_block;
+      in_block = BlockLenWidth'(k) < len;
+      owned[k] = starts_at[k] && in_block && ((k != 0) || !entry);
+      slot_here[k] = 1'b0;
+      slot_match[k] = 1'b0;
+      for (int s = NumSlots - 1; s >= 0; s--) begin
+        if (slots[s].valid && (slots[s].offset == BlockOffsetWidth'(k)) && in_block) begin
+          slot_here[k] = 1'b1;
+          slot_match[k] = (kind_at[k] != BrNone) && (slots[s].br_type == kind_at[k]) &&
+              (slots[s].rvc == !wide_at[k]);
+        end
+      end
+      taken_here[k] = taken && slots[taken_slot].valid &&
+          (slots[taken_slot].offset == BlockOffsetWidth'(k)) && in_block;
+    end
+    for (int k = 0; k < BlockParcels; k++) begin
+      point_jal[k] = ((kind_at[k] == BrJump) || (kind_at[k] == BrCall)) &&
+          !(taken_here[k] && slot_match[k]);
+      point_mid[k] = !point_jal[k] && wide_at[k] && slot_here[k+1];
+      point_false[k] = !point_jal[k] && !point_mid[k] && slot_here[k] && !slot_match[k];
+    end
+
+    // First point
+    pre_point = entry && slot_here[0];
+    found = owned & (point_jal | point_false | point_mid);
+    for (int k = 0; k < BlockParcels; k++) begin
+      logic [BlockParcels-1:0] below;
+      below = (BlockParcels'(1) << k) - 1'b1;
+      deliver[k] = owned[k] && !pre_point && !(|(found & below));
+      point_sel[k] = deliver[k] && found[k];
+    end
+    has_point = pre_point || (|found);
+
+    // Count and end
+    count = '0;
+    point_end = BlockLenWidth'(1);
+    point_taken = 1'b0;
+    straddle_last = 1'b0;
+    result.cut_false = 1'b0;
+    result.cut_mid = pre_point;
+    result.cut_jal = 1'b0;
+    for (int k = 0; k < BlockParcels; k++) begin
+      if (deliver[k]) begin
+        count = count + BlockUopCntWidth'(1) + BlockUopCntWidth'(cracks_at[k]);
+      end
+      if (point_sel[k]) begin
+        point_end = BlockLenWidth'(k) + (wide_at[k] ? BlockLenWidth'(2) : BlockLenWidth'(1));
+        point_taken = point_jal[k];
+        result.cut_false = point_false[k];
+        result.cut_mid = point_mid[k];
+        result.cut_jal = point_jal[k];
+      end
+      if (owned[k] && wide_at[k] && (BlockLenWidth'(k + 1) == len)) begin
+        straddle_last = 1'b1;
+      end
+    end
+
+    result.covered = uc_covers(hit.cover_mask, hit.starts, hit.first_straddles,
+                               hit.second_starts_zero, start, entry, len);
+    result.count = count;
+    result.cut = has_point;
+    if (has_point) begin
+      result.exit_len = point_end;
+      result.end_len = (point_end > BlockLenWidth'(BlockParcels)) ? BlockLenWidth'(BlockParcels) :
+          point_end;
+      result.fell_through = !point_taken;
+    end else begin
+      result.exit_len = len + BlockLenWidth'(straddle_last);
+      result.end_len = len;
+      result.fell_through = !taken;
+    end
+    result.straddle = result.fell_through && (result.exit_len > result.end_len);
+
+    // Prediction bits of each delivered instruction
+    later = 1'b0;
+    for (int k = BlockParcels - 1; k >= 0; k--) begin
+      result.taken[k] = point_sel[k] ? point_jal[k] : taken_here[k];
+      result.last[k] = deliver[k] && (point_sel[k] || !later);
+      later = later || owned[k];
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,10 +1,11 @@
 `include "cu_assert.svh"
 
-// Read stages of the fast path. F1 takes the hit lines from the data arrays, lines up
-// the block's micro-ops in lanes and rebuilds its parcels, and confirms a provisional
-// block once its final record arrives in a later cycle. F2 runs the same prediction
-// check as predecode on the rebuilt parcels, then allocates the block's placeholders
-// and writes its micro-ops in one go, in FTQ order with the slow path.
+// Read stages of the fast path. F1 takes the hit lines from the data arrays and
+// places the block's micro-ops in lanes from the registered compare, and forms the
+// coverage, micro-op count and prediction check for every end that the final
+// prediction can still choose. A provisional block waits in F1 for its final record,
+// which picks one of those ends. F2 allocates the block's placeholders and writes
+// its micro-ops in one go, in FTQ order with the slow path.
 module cu_uc_read
   import cu_pkg::*;
   import cu_uc_pkg::*;
@@ -14,25 +15,22 @@ module cu_uc_read
     input logic clk_i,
     input logic rst_ni,
 
-    // offered block and its lookup result, and its dispatch
-    input logic steer_valid_i,
-    input logic fire_i,
-    input fetch_block_t block_i,
-    input logic entry_i,
-    input logic [1:0][UcMaxWindowLines-1:0] slot_valid_i,
-    input logic [1:0][UcMaxWindowLines-1:0][UcWayWidth-1:0] slot_way_i,
-    input logic [1:0][UcMaxWindowLines-1:0][UcLineCntWidth-1:0] slot_count_i,
-    input logic [1:0][UcMaxWindowLines-1:0][UcLaneWidth-1:0] slot_base_i,
-    input logic [UcSpanParcels:0] cover_i,
-    input logic [UcSpanParcels-1:0] starts_i,
-    input logic first_straddles_i,
-    input logic second_starts_zero_i,
-    output logic ready_o,
-    output logic hold_o,
-    output logic cancel_valid_o,
-    output ftq_ptr_t cancel_ptr_o,
+    // offered block and its compare, and its dispatch
+    input  logic          steer_valid_i,
+    input  logic          fire_i,
+    input  fetch_block_t  block_i,
+    input  uc_hit_t       hit_i,
+    output logic          ready_o,
+    output logic          hold_o,
+    output logic          cancel_valid_o,
+    output ftq_ptr_t      cancel_ptr_o,
+    input  offer_cancel_t offer_cancel_i,
 
     input uc_line_t [UcBanks-1:0][UcWays-1:0] bank_data_i,
+
+    // ends that P3 can choose for the block it holds
+    input logic        p3_choice_valid_i,
+    input end_choice_t p3_choice_i,
 
     input logic       final_valid_i,
     input ftq_final_t final_i,
@@ -97,44 +95,132 @@ module cu_uc_read
   // ---------------------------------------------------------------------------
   // F1 register
   // ---------------------------------------------------------------------------
-  logic f1_valid_q;
+  logic         f1_valid_q;
+  logic         f1_new_q;
   fetch_block_t f1_block_q;
-  logic f1_entry_q;
-  logic [1:0][UcMaxWindowLines-1:0] f1_slot_valid_q;
-  logic [1:0][UcMaxWindowLines-1:0][UcWayWidth-1:0] f1_slot_way_q;
-  logic [1:0][UcMaxWindowLines-1:0][UcLineCntWidth-1:0] f1_slot_count_q;
-  logic [1:0][UcMaxWindowLines-1:0][UcLaneWidth-1:0] f1_slot_base_q;
-  logic [UcSpanParcels:0] f1_cover_q;
-  logic [UcSpanParcels-1:0] f1_starts_q;
-  logic f1_first_straddles_q;
-  logic f1_second_starts_zero_q;
+  uc_hit_t      f1_hit_q;
+  end_choice_t  f1_choice_q;
+  logic         f1_choice_ok_q;
 
-  logic f1_final_now;
+  logic         f1_final_now;
   fetch_block_t f1_block;
-  logic f1_covered;
-  logic f1_drop;
-  logic f1_move;
-  logic f1_leaves;
-  logic f1_load;
-  logic bounce;
+  logic         f1_dead;
+  logic         f1_cancelled;
+  logic         f1_squashed;
+  logic         f1_drop;
+  logic         f1_move;
+  logic         f1_load;
+  logic         f1_covered;
+  logic         bounce;
+  logic         preempt;
 
-  logic f2_valid_q;
-  logic skid_valid_q;
+  logic         f2_valid_q;
+  logic         skid_valid_q;
 
   assign f1_final_now = f1_valid_q && final_valid_i && (final_i.ptr == f1_block_q.ptr);
   assign f1_block = f1_final_now ? block_final(f1_block_q, final_i) : f1_block_q;
-  assign f1_covered = uc_covers(
-      f1_cover_q,
-      f1_starts_q,
-      f1_first_straddles_q,
-      f1_second_starts_zero_q,
-      f1_block_q.start[UcIndexLow-1:1],
-      f1_entry_q,
-      f1_block.len
-  );
-  assign f1_drop = squash_i.valid && (squash_i.all || ftq_younger(
+
+  // A P2 block leaves F1 in the cycle after its offer when its first instruction
+  // missed, its translation faults or a fill changed its rows after the tag read.
+  // The slow path took it too and keeps it.
+  assign f1_dead = f1_valid_q && f1_block_q.p2_offer &&
+      (!f1_hit_q.first || f1_hit_q.fault || f1_hit_q.stale);
+  assign f1_cancelled = f1_valid_q && offer_cancel_i.valid &&
+      (offer_cancel_i.ptr == f1_block_q.ptr);
+  assign f1_squashed = squash_i.valid && (squash_i.all || ftq_younger(
       f1_block_q.ptr, squash_i.keep_ptr
   ));
+  assign f1_drop = f1_squashed || f1_cancelled || f1_dead;
+
+  // ---------------------------------------------------------------------------
+  // Ends of the F1 block
+  // ---------------------------------------------------------------------------
+  // A provisional block's final record may come late in the cycle straight from
+  // P3, so we check the block for each end that P3 can choose (after slot 0,
+  // after slot 1, or at the recorded fallthrough) from the BTB entry in P3's
+  // registers, and for the range the block already has. The record then only
+  // picks one. P3 holds a P2 block in its F1 cycle and a provisional head in its
+  // steer cycle, so F1 keeps the last entry it saw for its block.
+  typedef enum logic [1:0] {
+    EndSlot0,
+    EndSlot1,
+    EndFall,
+    EndOwn
+  } end_pick_e;
+
+  logic                                                       choice_live;
+  end_choice_t                                                choice;
+  logic                                                       choice_ok;
+  logic        [3:0][BlockLenWidth-1:0]                       end_len;
+  logic        [3:0][     NumSlots-1:0][$bits(br_slot_t)-1:0] end_slots;
+  logic        [3:0]                                          end_taken;
+  logic        [3:0]                                          end_taken_slot;
+  uc_end_t     [3:0]                                          ends;
+  end_pick_e                                                  final_pick;
+  logic                                                       final_match;
+  uc_end_t                                                    f1_end;
+
+  assign choice_live = p3_choice_valid_i && (p3_choice_i.ptr == f1_block_q.ptr);
+  assign choice = choice_live ? p3_choice_i : f1_choice_q;
+  assign choice_ok = choice_live || f1_choice_ok_q;
+
+  always_comb begin
+    end_len[EndSlot0] = cu_pred_pkg::slot_end_len(choice.slots[0].offset, choice.slots[0].rvc);
+    end_slots[EndSlot0] = {br_slot_t'('0), choice.slots[0]};
+    end_taken[EndSlot0] = 1'b1;
+    end_taken_slot[EndSlot0] = 1'b0;
+
+    end_len[EndSlot1] = cu_pred_pkg::slot_end_len(choice.slots[1].offset, choice.slots[1].rvc);
+    end_slots[EndSlot1] = choice.slots;
+    end_taken[EndSlot1] = 1'b1;
+    end_taken_slot[EndSlot1] = 1'b1;
+
+    end_len[EndFall] = choice.fall_len;
+    end_slots[EndFall] = choice.slots;
+    end_taken[EndFall] = 1'b0;
+    end_taken_slot[EndFall] = 1'b0;
+
+    end_len[EndOwn] = f1_block_q.len;
+    end_slots[EndOwn] = f1_block_q.slots;
+    end_taken[EndOwn] = f1_block_q.taken;
+    end_taken_slot[EndOwn] = f1_block_q.taken_slot;
+
+    for (int e = 0; e < 4; e++) begin
+      ends[e] = uc_end_check(
+        f1_hit_q,
+        f1_block_q.start[UcIndexLow-1:1],
+        f1_hit_q.entry,
+        end_len[e],
+        end_slots[e],
+        end_taken[e],
+        end_taken_slot[e]
+      );
+    end
+  end
+
+  // The final record only selects. A range that is none of P3's ends cannot
+  // happen, and would bounce the block to the slow path.
+  always_comb begin
+    if (!final_i.taken) begin
+      final_pick = EndFall;
+    end else if (final_i.taken_slot) begin
+      final_pick = EndSlot1;
+    end else begin
+      final_pick = EndSlot0;
+    end
+    final_match = choice_ok && (final_i.len == end_len[final_pick]) &&
+        (!final_i.taken || choice.slots[final_i.taken_slot].valid);
+  end
+
+  always_comb begin
+    if (f1_final_now) begin
+      f1_end = ends[final_pick];
+      f1_covered = final_match && ends[final_pick].covered;
+    end else begin
+      f1_end = ends[EndOwn];
+      f1_covered = ends[EndOwn].covered;
+    end
+  end
 
   // A provisional block, which the slow path holds too, waits here for its final
   // range. When the range is covered the slow path drops its copy, otherwise we
@@ -145,60 +231,101 @@ module cu_uc_read
   assign cancel_ptr_o = f1_block_q.ptr;
   assign f1_move = f1_valid_q && !f1_drop && !bounce && !f1_block.provisional && !skid_valid_q;
 
-  // F1 is free next cycle when its block has a final range and the skid entry
-  // behind it is empty, or when the final record bounces it. F1 moves into F2
-  // when F2 empties this cycle and into the skid entry otherwise, so the ready
-  // never reads the queue's ready. It leaves out the coverage and the squash
-  // too, and it is low in a few cycles where F1 would empty anyway (a bounce
-  // with the skid entry full), which only costs the offered block a cycle.
-  assign f1_leaves = (!f1_block_q.provisional || f1_final_now) && !skid_valid_q;
-  assign ready_o = !f1_valid_q || f1_leaves;
-  assign hold_o = !ready_o;
+  // F1 can take a block whenever the skid entry behind it is free, and the ready
+  // reads nothing but our registers. A final block moves on in that cycle. A
+  // provisional one whose record has not come gives way to the offered block and
+  // is left to the slow path, because the offered block's read replaces its
+  // lines. That only happens when P3 stalls.
+  assign ready_o = !f1_valid_q || !skid_valid_q || f1_dead;
+  assign f1_load = steer_valid_i && ready_o;
+  assign preempt = f1_load && f1_valid_q && !f1_move && !f1_drop && !bounce;
+
+  // A fill write waits while F1 holds lines it has not used yet
+  assign hold_o = f1_valid_q && !f1_dead && (f1_block_q.provisional || skid_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_new_q <= 1'b0;
+    end else begin
+      f1_new_q <= fire_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
     end else if (fire_i) begin
       f1_valid_q <= 1'b1;
-    end else if (f1_move || f1_drop || bounce) begin
+    end else if (f1_move || f1_drop || bounce || preempt) begin
       f1_valid_q <= 1'b0;
     end
   end
 
   // The data registers take the offered block whenever F1 can take one, so that
   // only f1_valid_q waits for the steer handshake.
-  assign f1_load = steer_valid_i && ready_o;
-
   always_ff @(posedge clk_i) begin
     if (f1_load) begin
-      f1_block_q              <= block_i;
-      f1_entry_q              <= entry_i;
-      f1_slot_valid_q         <= slot_valid_i;
-      f1_slot_way_q           <= slot_way_i;
-      f1_slot_count_q         <= slot_count_i;
-      f1_slot_base_q          <= slot_base_i;
-      f1_cover_q              <= cover_i;
-      f1_starts_q             <= starts_i;
-      f1_first_straddles_q    <= first_straddles_i;
-      f1_second_starts_zero_q <= second_starts_zero_i;
-    end else if (f1_final_now) begin
-      f1_block_q <= f1_block;
+      f1_block_q     <= block_i;
+      f1_hit_q       <= hit_i;
+      f1_choice_q    <= p3_choice_i;
+      f1_choice_ok_q <= p3_choice_valid_i && (p3_choice_i.ptr == block_i.ptr);
+    end else begin
+      if (f1_final_now) begin
+        f1_block_q <= f1_block;
+      end
+      if (choice_live) begin
+        f1_choice_q    <= p3_choice_i;
+        f1_choice_ok_q <= 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // F1 lanes and parcels
   // ---------------------------------------------------------------------------
-  uc_line_t [           1:0][UcMaxWindowLines-1:0] lines;
-  logic     [     Lanes-1:0]                       lane_valid;
-  uc_uop_t  [     Lanes-1:0]                       lane_uop;
-  logic     [     Lanes-1:0][      UcPosWidth-1:0] lane_pos;
-  logic     [BlockParcels:0][      ParcelBits-1:0] parcels;
+  // Each line's first lane and micro-op count come from the registered starts
+  // and cracks while the lines are read.
+  uc_line_t [           1:0][UcMaxWindowLines-1:0]                     lines;
+  logic     [           1:0][UcMaxWindowLines-1:0][   UcLaneWidth-1:0] slot_base;
+  logic     [           1:0][UcMaxWindowLines-1:0][UcLineCntWidth-1:0] slot_count;
+  logic     [     Lanes-1:0]                                           lane_valid;
+  uc_uop_t  [     Lanes-1:0]                                           lane_uop;
+  logic     [     Lanes-1:0][      UcPosWidth-1:0]                     lane_pos;
+  logic     [BlockParcels:0][      ParcelBits-1:0]                     parcels;
+
+  // Cached micro-ops that start before a parcel of the two-window span
+  function automatic logic [UcLaneWidth-1:0] uops_before(logic [UcSpanParcels-1:0] start_mask,
+                                                         logic [UcSpanParcels-1:0] crack_mask,
+                                                         logic [UcSpanParcels:0] parcel);
+    logic [UcLaneWidth-1:0] count;
+    count = '0;
+    for (int p = 0; p < UcSpanParcels; p++) begin
+      if ((UcSpanParcels + 1)'(p) < parcel) begin
+        count = count + UcLaneWidth'(start_mask[p]) + UcLaneWidth'(crack_mask[p]);
+      end
+    end
+    return count;
+  endfunction
 
   always_comb begin
+    logic [UcLaneWidth-1:0] origin;
+    origin = uops_before(f1_hit_q.starts, f1_hit_q.cracks,
+                         (UcSpanParcels + 1)'(f1_block_q.start[UcIndexLow-1:1]));
     for (int i = 0; i < 2; i++) begin
+      logic [UcWindowParcels-1:0] window_starts;
+      logic [UcWindowParcels-1:0] window_cracks;
+      window_starts = f1_hit_q.starts[i*UcWindowParcels+:UcWindowParcels];
+      window_cracks = f1_hit_q.cracks[i*UcWindowParcels+:UcWindowParcels];
       for (int j = 0; j < UcMaxWindowLines; j++) begin
-        lines[i][j] = bank_data_i[f1_block_q.start[UcIndexLow]^1'(i)][f1_slot_way_q[i][j]];
+        logic [UcSpanParcels:0] first;
+        logic [UcWindowParcels-1:0] range;
+        first = (UcSpanParcels + 1)'(f1_hit_q.slot_first[i][j]) +
+            (UcSpanParcels + 1)'(i * UcWindowParcels);
+        range = UcWindowParcels'(uc_range(f1_hit_q.slot_first[i][j], f1_hit_q.slot_end[i][j]));
+        slot_base[i][j] = uops_before(f1_hit_q.starts, f1_hit_q.cracks, first) - origin;
+        slot_count[i][j] =
+            UcLineCntWidth'($countones(window_starts & range) + $countones(window_cracks & range));
+        lines[i][j] = bank_data_i[f1_block_q.start[UcIndexLow]^1'(i)][f1_hit_q.slot_way[i][j]];
       end
     end
   end
@@ -211,9 +338,9 @@ module cu_uc_read
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < UcMaxWindowLines; j++) begin
           logic [UcLaneWidth-1:0] k;
-          k = UcLaneWidth'(n) - f1_slot_base_q[i][j];
-          if (f1_slot_valid_q[i][j] && !k[UcLaneWidth-1] &&
-              (k < UcLaneWidth'(f1_slot_count_q[i][j]))) begin
+          k = UcLaneWidth'(n) - slot_base[i][j];
+          if (f1_hit_q.slot_valid[i][j] && !k[UcLaneWidth-1] &&
+              (k < UcLaneWidth'(slot_count[i][j]))) begin
             lane_valid[n] = 1'b1;
             lane_uop[n]   = lane_uop[n] | lines[i][j][k[UcSlotWidth-1:0]];
             lane_pos[n]   = lane_pos[n] | {1'(i), lines[i][j][k[UcSlotWidth-1:0]].parcel};
@@ -236,7 +363,7 @@ module cu_uc_read
       logic [UcPosWidth:0] at;
       logic                straddled;
       at = (UcPosWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]) + (UcPosWidth + 1)'(q);
-      straddled = f1_first_straddles_q && (at == (UcPosWidth + 1)'(UcWindowParcels));
+      straddled = f1_hit_q.first_straddles && (at == (UcPosWidth + 1)'(UcWindowParcels));
       parcels[q] = '0;
       for (int n = 0; n < Lanes; n++) begin
         if (lane_valid[n] && !lane_uop[n].crack_idx) begin
@@ -258,6 +385,7 @@ module cu_uc_read
   typedef struct packed {
     fetch_block_t                          block;
     logic                                  entry;
+    uc_end_t                               fin;
     logic [Lanes-1:0]                      lane_valid;
     uc_uop_t [Lanes-1:0]                   lane_uop;
     logic [Lanes-1:0][UcPosWidth-1:0]      lane_pos;
@@ -269,6 +397,7 @@ module cu_uc_read
   f2_stage_t                                     f2_in;
   fetch_block_t                                  f2_block_q;
   logic                                          f2_entry_q;
+  uc_end_t                                       f2_end_q;
   logic         [     Lanes-1:0]                 f2_lane_valid_q;
   uc_uop_t      [     Lanes-1:0]                 f2_lane_uop_q;
   logic         [     Lanes-1:0][UcPosWidth-1:0] f2_lane_pos_q;
@@ -283,7 +412,8 @@ module cu_uc_read
   logic                                          early_taken;
 
   assign f1_out.block = f1_block;
-  assign f1_out.entry = f1_entry_q;
+  assign f1_out.entry = f1_hit_q.entry;
+  assign f1_out.fin = f1_end;
   assign f1_out.lane_valid = lane_valid;
   assign f1_out.lane_uop = lane_uop;
   assign f1_out.lane_pos = lane_pos;
@@ -339,6 +469,7 @@ module cu_uc_read
     if (f2_load) begin
       f2_block_q      <= f2_in.block;
       f2_entry_q      <= f2_in.entry;
+      f2_end_q        <= f2_in.fin;
       f2_lane_valid_q <= f2_in.lane_valid;
       f2_lane_uop_q   <= f2_in.lane_uop;
       f2_lane_pos_q   <= f2_in.lane_pos;
@@ -347,8 +478,11 @@ module cu_uc_read
   end
 
   // ---------------------------------------------------------------------------
-  // F2 check, allocation and micro-ops
+  // F2 allocation and micro-ops
   // ---------------------------------------------------------------------------
+  // The count, the ends and each instruction's prediction bits were checked in
+  // F1. The check on the rebuilt parcels stays only for the early redirect,
+  // whose target needs the instruction bytes.
   logic     [BlockUopCntWidth-1:0] pd_count;
   logic     [      VaddrWidth-1:0] pd_first_pc;
   logic     [      VaddrWidth-1:0] pd_exit_pc;
@@ -386,24 +520,32 @@ module cu_uc_read
       .early_o       (early_o)
   );
 
-  assign alloc_valid_o        = f2_valid_q;
-  assign alloc_o.ptr          = f2_block_q.ptr;
-  assign alloc_o.count        = pd_count;
-  assign alloc_o.first_pc     = pd_first_pc;
-  assign alloc_o.exit_pc      = pd_exit_pc;
-  assign alloc_o.fell_through = pd_fell_through;
-  assign alloc_o.from_fast    = 1'b1;
-
-  assign early_valid_o        = pd_early_valid && !f2_early_done_q;
-  assign end_valid_o          = f2_fire;
-  assign end_pc_o             = pd_end_pc;
-  assign end_straddle_o       = pd_straddle;
-  assign ev_block_o           = f2_fire;
-
   // Offsets reach at most 17 parcels past the start, so one incrementer of the
-  // upper bits serves every lane.
+  // upper bits serves every pc.
   logic [VaddrWidth-1:LowWidth] start_up_inc;
   assign start_up_inc = f2_block_q.start[VaddrWidth-1:LowWidth] + 1'b1;
+
+  function automatic logic [VaddrWidth-1:0] pc_at(logic [VaddrWidth-1:0] base,
+                                                  logic [VaddrWidth-1:LowWidth] up_inc,
+                                                  logic [BlockLenWidth-1:0] offset);
+    logic [LowWidth:0] low;
+    low = {1'b0, base[LowWidth-1:0]} + (LowWidth + 1)'({offset, 1'b0});
+    return {(low[LowWidth] ? up_inc : base[VaddrWidth-1:LowWidth]), low[LowWidth-1:0]};
+  endfunction
+
+  assign alloc_valid_o = f2_valid_q;
+  assign alloc_o.ptr = f2_block_q.ptr;
+  assign alloc_o.count = f2_end_q.count;
+  assign alloc_o.first_pc = pc_at(f2_block_q.start, start_up_inc, BlockLenWidth'(f2_entry_q));
+  assign alloc_o.exit_pc = pc_at(f2_block_q.start, start_up_inc, f2_end_q.exit_len);
+  assign alloc_o.fell_through = f2_end_q.fell_through;
+  assign alloc_o.from_fast = 1'b1;
+
+  assign early_valid_o = pd_early_valid && !f2_early_done_q;
+  assign end_valid_o = f2_fire;
+  assign end_pc_o = pc_at(f2_block_q.start, start_up_inc, f2_end_q.end_len);
+  assign end_straddle_o = f2_end_q.straddle;
+  assign ev_block_o = f2_fire;
 
   // The stored parcel was used up in F1.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -414,12 +556,14 @@ module cu_uc_read
       logic    [  UcPosWidth:0] rel;
       logic    [    LowWidth:0] low;
       logic    [VaddrWidth-1:0] pc;
+      logic                     in_block;
       src = f2_lane_uop_q[n];
       rel = (UcPosWidth + 1)'(f2_lane_pos_q[n]) - (UcPosWidth + 1)'(f2_block_q.start[UcIndexLow-1:1]);
       low = {1'b0, f2_block_q.start[LowWidth-1:0]} + (LowWidth + 1)'({rel, 1'b0});
       pc = {
         (low[LowWidth] ? start_up_inc : f2_block_q.start[VaddrWidth-1:LowWidth]), low[LowWidth-1:0]
       };
+      in_block = rel < (UcPosWidth + 1)'(BlockParcels);
 
       uop = '0;
       uop.pc = {{(Xlen - VaddrWidth) {pc[VaddrWidth-1]}}, pc};
@@ -442,21 +586,35 @@ module cu_uc_read
       uop.fault = FaultNone;
       uop.fault_second = 1'b0;
       uop.from_uc = 1'b1;
-      for (int m = 0; m < MaxBlockInsns; m++) begin
-        if (pd_insn_valid[m] && (pd_insn[m].offset == BlockOffsetWidth'(rel)) && src.crack_last) begin
-          uop.pred_taken = pd_insn[m].pred_taken;
-          uop.block_end  = pd_insn[m].block_end;
-        end
-      end
+      uop.pred_taken = in_block && src.crack_last && f2_end_q.taken[BlockOffsetWidth'(rel)];
+      uop.block_end = in_block && src.crack_last && f2_end_q.last[BlockOffsetWidth'(rel)];
       alloc_uops_o[n] = uop;
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The choice's pointer is compared live, and the end's coverage was used in F1.
+  logic unused_fields;
+  assign unused_fields = ^{choice.ptr, f2_end_q.covered};
+
+  // predecode's prediction bits of an instruction, for the check of ours
+  function automatic logic [1:0] pd_bits(logic [MaxBlockInsns-1:0] valid,
+                                         pd_insn_t [MaxBlockInsns-1:0] insn,
+                                         logic [BlockOffsetWidth-1:0] offset);
+    logic [1:0] bits;
+    bits = '0;
+    for (int m = 0; m < MaxBlockInsns; m++) begin
+      if (valid[m] && (insn[m].offset == offset)) begin
+        bits = {insn[m].pred_taken, insn[m].block_end};
+      end
+    end
+    return bits;
+  endfunction
+
   logic [Lanes-1:0] lanes_used;
   always_comb begin
     for (int n = 0; n < Lanes; n++) begin
-      lanes_used[n] = BlockUopCntWidth'(n) < pd_count;
+      lanes_used[n] = BlockUopCntWidth'(n) < f2_end_q.count;
     end
   end
 
@@ -468,7 +626,7 @@ module cu_uc_read
   `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `CU_ASSERT(FireIntoFree, fire_i |-> ready_o)
   `CU_ASSERT(FireLoads, fire_i |-> f1_load)
-  `CU_ASSERT(ReadyEmpties, (f1_valid_q && ready_o) |-> (f1_move || f1_drop || bounce))
+  `CU_ASSERT(LoadEmpties, (f1_valid_q && f1_load) |-> (f1_move || f1_drop || bounce || preempt))
   // a path never takes a final record in the cycle it takes the block
   `CU_ASSERT(NoFinalAtFire, fire_i |-> !(final_valid_i && (final_i.ptr == block_i.ptr)))
   `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid)
@@ -491,9 +649,70 @@ module cu_uc_read
   `CU_ASSERT(EarlyNamesF2, early_valid_o |-> f2_valid_q && (early_o.ptr == f2_block_q.ptr))
   `CU_ASSERT(AllocStable, (alloc_valid_o && !alloc_ready_i && !f2_drop) |=> (f2_valid_q && $stable
                           (alloc_o.ptr)))
+  `CU_ASSERT(P2StaysOnlyOnHit, (f1_valid_q && !f1_new_q && $past(f1_block_q.p2_offer)) |-> $past
+                               (f1_hit_q.first && !f1_hit_q.stale && !f1_hit_q.fault))
+  `CU_ASSERT(CancelledGone, offer_cancel_i.valid |=> !(f1_valid_q && (f1_block_q.ptr == $past
+                            (offer_cancel_i.ptr))) && !(skid_valid_q && (skid_q.block.ptr == $past
+                            (offer_cancel_i.ptr))) && !(f2_valid_q && (f2_block_q.ptr == $past
+                            (offer_cancel_i.ptr))))
+  `CU_ASSERT(
+      CancelNamesF1,
+      offer_cancel_i.valid |-> !(skid_valid_q && (skid_q.block.ptr == offer_cancel_i.ptr)) && !(f2_valid_q && (f2_block_q.ptr == offer_cancel_i.ptr)))
+  `CU_ASSERT(
+      P3HoldsP2Block,
+      (f1_valid_q && f1_new_q && f1_block_q.p2_offer && !f1_drop && p3_choice_valid_i) |-> (p3_choice_i.ptr == f1_block_q.ptr))
+  `CU_ASSERT(FinalIsAnEnd, (f1_final_now && f1_block_q.provisional && !f1_drop) |-> final_match)
+  `CU_ASSERT(FinalSlotsOfEnd,
+             (f1_final_now && final_match) |-> (final_i.slots == end_slots[final_pick]))
+  `CU_ASSERT(OwnRangeCovered,
+             (f1_valid_q && !f1_block_q.provisional && !f1_drop) |-> ends[EndOwn].covered)
+  `CU_ASSERT(
+      CountAsChecked,
+      f2_valid_q |-> (pd_count == f2_end_q.count) && (pd_exit_pc == alloc_o.exit_pc) && (pd_fell_through == f2_end_q.fell_through) && (pd_end_pc == end_pc_o) && (pd_straddle == f2_end_q.straddle) && (pd_first_pc == alloc_o.first_pc))
+  for (genvar n = 0; n < Lanes; n++) begin : g_lane_check
+    `CU_ASSERT(PredBitsAsChecked,
+               (f2_valid_q && lanes_used[n] && alloc_uops_o[n].crack_last) |->
+               ({alloc_uops_o[n].pred_taken, alloc_uops_o[n].block_end} ==
+                pd_bits(
+                   pd_insn_valid, pd_insn, alloc_uops_o[n].offset
+               )))
+  end
+  `CU_ASSERT(CutAsChecked,
+             f2_valid_q |-> (f2_end_q.cut ? pd_early_valid : (!pd_early_valid || early_o.taken)))
+
+  // Every start of a line that F1 uses has the kind of its micro-op
+  for (genvar i = 0; i < 2; i++) begin : g_kinds_check
+    for (genvar j = 0; j < UcMaxWindowLines; j++) begin : g_line
+      for (genvar u = 0; u < UcLineUops; u++) begin : g_uop
+        `CU_ASSERT(KindsOfUops,
+                   (f1_valid_q && !f1_dead && f1_hit_q.slot_valid[i][j] &&
+                    (u < slot_count[i][j]) && !lines[i][j][u].crack_idx) |->
+                   (br_type_e'(f1_hit_q.kinds[UcPosWidth'(i*UcWindowParcels)+UcPosWidth'(lines[i][j][u].parcel)]) ==
+                    uc_uop_kind(
+                       lines[i][j][u]
+                   )))
+      end
+    end
+  end
+
+  `CU_COVER(
+      P2FirstMiss,
+      f1_valid_q && f1_new_q && f1_block_q.p2_offer && !f1_hit_q.first && !f1_hit_q.fault && !f1_hit_q.stale)
+  `CU_COVER(P2HitKept, cancel_valid_o && f1_block_q.p2_offer && (final_i.len == f1_block_q.len))
+  `CU_COVER(P2HitShortened, cancel_valid_o && f1_block_q.p2_offer && (final_i.len < f1_block_q.len))
+  `CU_COVER(P2HitLengthened,
+            cancel_valid_o && f1_block_q.p2_offer && (final_i.len > f1_block_q.len))
+  `CU_COVER(
+      P2LengthenNextWindow,
+      cancel_valid_o && f1_block_q.p2_offer && ((BlockLenWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]) + (BlockLenWidth + 1)'(f1_block_q.len) <= (BlockLenWidth + 1)'(UcWindowParcels)) && ((BlockLenWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]) + (BlockLenWidth + 1)'(final_i.len) > (BlockLenWidth + 1)'(UcWindowParcels)))
+  `CU_COVER(P2OfferCancelled, f1_cancelled)
+  `CU_COVER(P3Preempted, preempt)
+  `CU_COVER(FastCutFalseSlot, f2_fire && f2_end_q.cut_false)
+  `CU_COVER(FastCutMidInsn, f2_fire && f2_end_q.cut_mid)
+  `CU_COVER(FastCutJal, f2_fire && f2_end_q.cut_jal)
   `CU_COVER(CoverBounce, bounce)
   `CU_COVER(CoverCancel, cancel_valid_o)
-  `CU_COVER(CoverFullBlock, f2_fire && (pd_count == BlockUopCntWidth'(MaxBlockUops)))
+  `CU_COVER(Fast17Uops, f2_fire && (f2_end_q.count == BlockUopCntWidth'(MaxBlockUops)))
   `CU_COVER(CoverFastEarly, early_valid_o)
   `CU_COVER(CoverF2Wait, f2_valid_q && !alloc_ready_i)
   `CU_COVER(CoverSkidUsed, skid_load)

@@ -41,6 +41,9 @@ module cu_tb_uc;
   logic                                           fast_ready_o;
   logic                                           cancel_valid_o;
   ftq_ptr_t                                       cancel_ptr_o;
+  offer_cancel_t                                  offer_cancel_i;
+  logic                                           p3_choice_valid_i;
+  end_choice_t                                    p3_choice_i;
   logic                                           final_valid_i;
   ftq_final_t                                     final_i;
   squash_t                                        squash_i;
@@ -92,6 +95,9 @@ module cu_tb_uc;
       .fast_ready_o        (fast_ready_o),
       .cancel_valid_o      (cancel_valid_o),
       .cancel_ptr_o        (cancel_ptr_o),
+      .offer_cancel_i      (offer_cancel_i),
+      .p3_choice_valid_i   (p3_choice_valid_i),
+      .p3_choice_i         (p3_choice_i),
       .final_valid_i       (final_valid_i),
       .final_i             (final_i),
       .squash_i            (squash_i),
@@ -137,6 +143,7 @@ module cu_tb_uc;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
   int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
   int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
+  int unsigned cov_steal_wait, cov_preempt;
 
   function automatic void fail(string msg);
     $display("%0t ERROR cycle %0d: %s", $time, cycle, msg);
@@ -1107,6 +1114,7 @@ module cu_tb_uc;
     bit              do_squash;
     bit              do_all;
     bit              go_fast;
+    bit              offer_p2_now;
     bit              sp_ready;
     bit              fast_hs;
     bit              slow_take;
@@ -1169,6 +1177,7 @@ module cu_tb_uc;
     offer_bank_hit = '0;
     view = null;
     entry = 0;
+    offer_p2_now = 0;
 
     // enable, squashes and fence.i
     if (rand_enable && disable_left == 0 && $urandom() % 1000 < 3) disable_left = 2 + $urandom() % 5;
@@ -1249,6 +1258,16 @@ module cu_tb_uc;
       end
     end
 
+    // P3 holds the oldest block whose record is still to come, with the end
+    // that its record will choose
+    offer_cancel_i = '0;
+    p3_choice_valid_i = fin_q.size() != 0;
+    p3_choice_i = '0;
+    if (fin_q.size() != 0) begin
+      p3_choice_i.ptr = fin_q[0].ptr;
+      p3_choice_i.fall_len = BlockLenWidth'(fin_q[0].len);
+    end
+
     // P3 records of provisional blocks. The FTQ keeps a record for the offered
     // block to itself and passes it on only after the block leaves.
     if (fin_q.size() != 0 && fin_q[0].due <= cycle && offer_valid && fin_q[0].ptr == offer.ptr) begin
@@ -1287,6 +1306,12 @@ module cu_tb_uc;
       else if (read[0] == 0 || read[1] == 0) exp_ready = 0;
       else if (read[0] == 1 && read[1] == 1) exp_ready = 1;
       else exp_ready = tags_ready_o;
+      // a head also waits while a write that has waited its limit may take the arrays
+      if (exp_ready && enable_i && !block_faulty(offer) && !offer_p2_now &&
+          (wr_cur != null || wr_dropped) && cycle - wr_since >= FillWaitLimit) begin
+        exp_ready = tags_ready_o;
+        if (tags_ready_o === 1'b0) cov_steal_wait++;
+      end
       if (tags_ready_o !== exp_ready) begin
         fail($sformatf("block %h start %h: tags_ready_o %b, expected %b", offer.ptr, offer.start,
                        tags_ready_o, exp_ready));
@@ -1527,6 +1552,17 @@ module cu_tb_uc;
             fq.delete(i);
           end
           break;
+        end
+      end
+    end
+
+    // An offered block that F1 takes in, dispatched or not, replaces a
+    // provisional block still waiting there for its record.
+    if (steer_valid_i && fast_ready_o === 1'b1 && !do_squash) begin
+      for (int i = fq.size() - 1; i >= 0; i--) begin
+        if (!fq[i].resolved) begin
+          fq.delete(i);
+          cov_preempt++;
         end
       end
     end

@@ -143,7 +143,8 @@ module cu_tb_uc;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
   int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
   int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
-  int unsigned cov_steal_wait, cov_preempt;
+  int unsigned cov_steal_wait, cov_preempt, cov_p2_dual, cov_p2_stale, cov_p2_kept;
+  int unsigned cov_p2_changed, cov_p2_dropped, cov_p2_cancelled;
 
   function automatic void fail(string msg);
     $display("%0t ERROR cycle %0d: %s", $time, cycle, msg);
@@ -487,6 +488,14 @@ module cu_tb_uc;
     vaddr_t          end_pc;
     bit              straddle;
     bit [UcWays-1:0] used      [2];
+    // A P2 block goes to F1 before its compare. Where the bench is not sure
+    // which rows the compare saw, every reading is a candidate, and F1 keeps
+    // the block under a reading only when its first instruction hit and no
+    // change of its lines in the offer cycle made the compare stale.
+    bit              p2;
+    view_c           cands     [$];
+    int unsigned     cand_entry[$];
+    bit              cand_keep [$];
 
     // expected allocation of the block on its final range
     function void resolve(int unsigned len);
@@ -1110,11 +1119,38 @@ module cu_tb_uc;
     end
   endfunction
 
+  // a line that loses its valid bit in this cycle
+  function automatic bit line_lost(int unsigned b, int unsigned r, int unsigned w);
+    if (!lines[b][r][w].valid) return 0;
+    if (!enable_i || fencei_i) return 1;
+    if (fill_inv_valid_i && fill_inv_i.index.bank == b && fill_inv_i.index.row == r &&
+        fill_inv_i.ways[w]) begin
+      return 1;
+    end
+    for (int port = 0; port < 2; port++) begin
+      int unsigned k = kill_set_i[port];
+      int unsigned prev = (k + IcacheSets - 1) % IcacheSets;
+      if (!kill_valid_i[port]) continue;
+      if (r == k % 32 && lines[b][r][w].owner == kill_way_i[port] &&
+          lines[b][r][w].tag.ptag[0] == k[5]) begin
+        return 1;
+      end
+      if (b == 1 && r == prev % 32 && lines[b][r][w].next_valid &&
+          lines[b][r][w].next_way == kill_way_i[port] && lines[b][r][w].tag.ptag[0] == prev[5]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   task automatic step();
     bit              do_squash;
     bit              do_all;
     bit              go_fast;
     bit              offer_p2_now;
+    view_c           p2_cands        [$];
+    int unsigned     p2_cand_entry   [$];
+    bit              p2_cand_first   [$];
     bit              sp_ready;
     bit              fast_hs;
     bit              slow_take;
@@ -1268,6 +1304,25 @@ module cu_tb_uc;
       p3_choice_i.fall_len = BlockLenWidth'(fin_q[0].len);
     end
 
+    // The FTQ cancels a P2 offer in the next cycle when it did not keep the
+    // block, which is always the case when P3 did not take it. The block's
+    // record never comes then.
+    foreach (fq[i]) begin
+      if (fq[i].p2 && !fq[i].resolved && fq[i].dispatched + 1 == cycle &&
+          (!p3_choice_valid_i || p3_choice_i.ptr != fq[i].blk.ptr || $urandom() % 100 < 5)) begin
+        final_req_t fins[$];
+        offer_cancel_i.valid = 1;
+        offer_cancel_i.ptr = fq[i].blk.ptr;
+        foreach (fin_q[j]) if (fin_q[j].ptr != fq[i].blk.ptr) fins.push_back(fin_q[j]);
+        fin_q = fins;
+        fq.delete(i);
+        // F1 still holds the block's lines in this cycle
+        wr_fast_busy = 1;
+        cov_p2_cancelled++;
+        break;
+      end
+    end
+
     // P3 records of provisional blocks. The FTQ keeps a record for the offered
     // block to itself and passes it on only after the block leaves.
     if (fin_q.size() != 0 && fin_q[0].due <= cycle && offer_valid && fin_q[0].ptr == offer.ptr) begin
@@ -1285,6 +1340,8 @@ module cu_tb_uc;
     if (offer_valid) begin
       steer_valid_i = 1;
       steer_block_i = offer;
+      offer_p2_now = offer_p2 && offer.provisional;
+      steer_block_i.p2_offer = offer_p2_now;
       if (offer_p2) begin
         p2_trans_i = offer.trans;
         p2_len_i = offer.len;
@@ -1297,7 +1354,46 @@ module cu_tb_uc;
     #1;
     exp_first = 0;
     exp_full = 0;
-    if (steer_valid_i) begin
+    p2_cands.delete();
+    p2_cand_entry.delete();
+    p2_cand_first.delete();
+    if (steer_valid_i && offer_p2_now) begin
+      int unsigned s = offer.start[4:1];
+      int unsigned read[2];
+      bit first_now = enable_i && !block_faulty(offer);
+      if (tags_ready_o !== 1'b1 || hit_first_o !== first_now || hit_full_o !== 1'b0) begin
+        fail($sformatf("P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected 1 %b 0",
+                       offer.ptr, offer.start, tags_ready_o, hit_first_o, hit_full_o, first_now));
+      end
+      for (int k = 0; k < 2; k++) read[k] = window_read(block_window(offer, k));
+      lookup_rows(offer.start, offer_row);
+      for (int m = 3; m >= 0; m--) begin
+        view_c v;
+        int unsigned e;
+        if ((read[0] == 0 && m[0]) || (read[0] == 1 && !m[0]) || (read[1] == 0 && m[1]) ||
+            (read[1] == 1 && !m[1])) begin
+          continue;
+        end
+        v = lookup_view(offer, m[1:0]);
+        e = entry_of(v, offer);
+        p2_cands.push_back(v);
+        p2_cand_entry.push_back(e);
+        p2_cand_first.push_back(first_now && v.starts[s+e]);
+        for (int k = 0; k < 2; k++) if (v.ways[k] != 0) offer_bank_hit[v.wpa[k][5]] = 1;
+      end
+      // touches may name the hit ways of any reading
+      view = new();
+      foreach (p2_cands[c]) begin
+        for (int k = 0; k < 2; k++) begin
+          view.wpa[k] = p2_cands[c].wpa[k];
+          view.ways[k] |= p2_cands[c].ways[k];
+        end
+      end
+      cov_p2_dual++;
+      go_fast = hit_first_o === 1'b1;
+      if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
+      fast_valid_i = go_fast && sp_ready;
+    end else if (steer_valid_i) begin
       int unsigned s = offer.start[4:1];
       int unsigned read[2];
       bit matched = 0;
@@ -1537,6 +1633,39 @@ module cu_tb_uc;
     // P3 records reach F1
     if (final_valid_i) begin
       foreach (fq[i]) begin
+        if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr && fq[i].p2) begin
+          int keep = -1;
+          bit may_drop = 0;
+          int unsigned s = fq[i].blk.start[4:1];
+          foreach (fq[i].cands[c]) begin
+            bit covers = fq[i].cands[c].covers(s, fq[i].cand_entry[c], final_i.len);
+            if (fq[i].cand_keep[c] && covers && keep < 0) keep = c;
+            if (!fq[i].cand_keep[c] || !covers) may_drop = 1;
+          end
+          if (cancel_valid_o === 1'b1 && cancel_ptr_o == final_i.ptr) begin
+            if (keep < 0) begin
+              fail($sformatf("P2 block %h start %h len %0d kept, which no reading of its rows allows",
+                             final_i.ptr, fq[i].blk.start, final_i.len));
+              fq.delete(i);
+            end else begin
+              fq[i].view = fq[i].cands[keep];
+              fq[i].entry = fq[i].cand_entry[keep];
+              fq[i].resolve(final_i.len);
+              cancel_q.push_back('{fq[i].blk.ptr, cycle + 1, 0});
+              cov_p2_kept++;
+              if (final_i.len != fq[i].blk.len) cov_p2_changed++;
+            end
+          end else begin
+            if (!may_drop) begin
+              fail($sformatf("P2 block %h start %h len %0d dropped, though it hit", final_i.ptr,
+                             fq[i].blk.start, final_i.len));
+              dump_view(fq[i].cands[0]);
+            end
+            cov_p2_dropped++;
+            fq.delete(i);
+          end
+          break;
+        end
         if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr) begin
           fq[i].resolve(final_i.len);
           if (trace) begin
@@ -1641,13 +1770,15 @@ module cu_tb_uc;
                    enable_i && !fencei_i) begin
         fail($sformatf("line write still waiting after %0d cycles", waited));
       end else if (!wr_grant && !wr_fast_busy && !need && !fast_hs && !tag_grant && !redirect_gap && enable_i &&
-                   !fencei_i && !(offer_bank_hit[fill_wr_i.index.bank] && fast_ready_o === 1'b1)) begin
+                   !fencei_i && !(offer_bank_hit[fill_wr_i.index.bank] && fast_ready_o === 1'b1) &&
+                   !(offer_p2_now && fast_ready_o === 1'b1)) begin
         // a write may also wait for an offered block that hits in its bank while F1 can take it
         fail($sformatf("line write of bank %0d row %0d refused in a free cycle (offered %b, hit banks %b)",
                        fill_wr_i.index.bank, fill_wr_i.index.row, steer_valid_i, offer_bank_hit));
         if (steer_valid_i) dump_view(lookup_view(offer, 2'b11));
       end
-      if (wr_grant && fast_hs && view.ways[fill_wr_i.index.bank != view.wpa[0][5]] != 0) begin
+      if (wr_grant && fast_hs && !offer_p2_now &&
+          view.ways[fill_wr_i.index.bank != view.wpa[0][5]] != 0) begin
         fail("line write granted while the fast path reads its bank");
       end
     end
@@ -1731,6 +1862,22 @@ module cu_tb_uc;
       f.view = view;
       f.entry = entry;
       f.dispatched = cycle;
+      if (offer_p2_now) begin
+        f.p2 = 1;
+        foreach (p2_cands[c]) begin
+          bit stale = wr_grant || fencei_i;
+          for (int k = 0; k < 2; k++) begin
+            uc_index_t idx = uc_index(p2_cands[c].wpa[k]);
+            for (int w = 0; w < UcWays; w++) begin
+              if (p2_cands[c].ways[k][w] && line_lost(idx.bank, idx.row, w)) stale = 1;
+            end
+          end
+          if (stale && p2_cand_first[c]) cov_p2_stale++;
+          f.cands.push_back(p2_cands[c]);
+          f.cand_entry.push_back(p2_cand_entry[c]);
+          f.cand_keep.push_back(p2_cand_first[c] && !stale);
+        end
+      end
       if (!offer.provisional) f.resolve(offer.len);
       fq.push_back(f);
     end
@@ -2501,6 +2648,14 @@ module cu_tb_uc;
     check_cover("resets in traffic", cov_resets);
     check_cover("offer of a P2 block", cov_p2_offer);
     check_cover("P2 start moved earlier", cov_p2_held_start);
+    check_cover("P2 block offered to both paths", cov_p2_dual);
+    check_cover("P2 block kept on the fast path", cov_p2_kept);
+    check_cover("P2 block kept on a changed range", cov_p2_changed);
+    check_cover("P2 block dropped by F1", cov_p2_dropped);
+    check_cover("P2 compare stale", cov_p2_stale);
+    check_cover("P2 offer cancelled", cov_p2_cancelled);
+    check_cover("head waits for a write steal", cov_steal_wait);
+    check_cover("provisional block given way in F1", cov_preempt);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;

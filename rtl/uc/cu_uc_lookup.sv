@@ -488,7 +488,7 @@ module cu_uc_lookup
   `CU_ASSERT(AtMostThreeLines, steer_valid_i |-> (extra_hit == '0))
   `CU_ASSERT(
       ParityCopies,
-      (parity_slots_q == parity_masks_q) && (parity_kinds_q == parity_hits_q) && (parity_slots_q == parity_hits_q))
+      steer_valid_i |-> (parity_slots_q == parity_masks_q) && (parity_kinds_q == parity_hits_q) && (parity_slots_q == parity_hits_q) && (parity_hits_q == copy_offset_q[UcIndexLow]))
 
   // kinds only mark starts
   for (genvar b = 0; b < UcBanks; b++) begin : g_kinds_check

@@ -1119,9 +1119,9 @@ module cu_tb_uc;
     end
   endfunction
 
-  // a line that loses its valid bit in this cycle
+  // A hit line that loses its valid bit in this cycle. The model may have
+  // cleared the bit already, so only the clears are looked at.
   function automatic bit line_lost(int unsigned b, int unsigned r, int unsigned w);
-    if (!lines[b][r][w].valid) return 0;
     if (!enable_i || fencei_i) return 1;
     if (fill_inv_valid_i && fill_inv_i.index.bank == b && fill_inv_i.index.row == r &&
         fill_inv_i.ways[w]) begin

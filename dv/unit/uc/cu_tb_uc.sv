@@ -22,56 +22,56 @@ module cu_tb_uc;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                                           enable_i;
-  logic                                           lookup_valid_i;
-  vaddr_t                                         lookup_start_i;
-  logic                                           steer_valid_i;
-  fetch_block_t                                   steer_block_i;
-  logic                                           steer_fire_i;
-  logic                                           steer_load_i;
-  steer_cmp_t                                     steer_next_i;
-  logic                                           p1_fire_i;
-  logic                      [PageOffsetWidth-1:1] p1_offset_i;
-  trans_t                                         p2_trans_i;
-  logic                      [BlockLenWidth-1:0]  p2_len_i;
-  logic                                           tags_ready_o;
-  logic                                           hit_first_o;
-  logic                                           hit_full_o;
-  logic                                           fast_valid_i;
-  logic                                           fast_ready_o;
-  logic                                           cancel_valid_o;
-  ftq_ptr_t                                       cancel_ptr_o;
-  offer_cancel_t                                  offer_cancel_i;
-  logic                                           p3_choice_valid_i;
-  end_choice_t                                    p3_choice_i;
-  logic                                           final_valid_i;
-  ftq_final_t                                     final_i;
-  squash_t                                        squash_i;
-  logic                                           alloc_valid_o;
-  logic                                           alloc_ready_i;
-  uopq_alloc_t                                    alloc_o;
-  uop_t                      [MaxBlockUops-1:0]   alloc_uops_o;
-  logic                                           end_valid_o;
-  vaddr_t                                         end_pc_o;
-  logic                                           end_straddle_o;
-  logic                                           early_valid_o;
-  early_redirect_t                                early_o;
-  logic                      [             1:0]   kill_valid_i;
-  uc_kill_set_t                                   kill_set_i;
-  uc_kill_way_t                                   kill_way_i;
-  logic                                           fencei_i;
-  logic                                           fill_tag_req_valid_i;
-  uc_index_t                                      fill_tag_req_i;
-  logic                                           fill_tag_req_ready_o;
-  logic                                           fill_tag_rsp_valid_o;
-  uc_tag_rsp_t                                    fill_tag_rsp_o;
-  logic                                           fill_inv_valid_i;
-  uc_inv_t                                        fill_inv_i;
-  logic                                           fill_wr_valid_i;
-  uc_fill_wr_t                                    fill_wr_i;
-  logic                                           fill_wr_ready_o;
-  uc_touch_t                 [             1:0]   touch_o;
-  logic                                           ev_block_o;
+  logic                                  enable_i;
+  logic                                  lookup_valid_i;
+  vaddr_t                                lookup_start_i;
+  logic                                  steer_valid_i;
+  fetch_block_t                          steer_block_i;
+  logic                                  steer_fire_i;
+  logic                                  steer_load_i;
+  steer_cmp_t                            steer_next_i;
+  logic                                  p1_fire_i;
+  logic            [PageOffsetWidth-1:1] p1_offset_i;
+  trans_t                                p2_trans_i;
+  logic            [  BlockLenWidth-1:0] p2_len_i;
+  logic                                  tags_ready_o;
+  logic                                  hit_first_o;
+  logic                                  hit_full_o;
+  logic                                  fast_valid_i;
+  logic                                  fast_ready_o;
+  logic                                  cancel_valid_o;
+  ftq_ptr_t                              cancel_ptr_o;
+  offer_cancel_t                         offer_cancel_i;
+  logic                                  p3_choice_valid_i;
+  end_choice_t                           p3_choice_i;
+  logic                                  final_valid_i;
+  ftq_final_t                            final_i;
+  squash_t                               squash_i;
+  logic                                  alloc_valid_o;
+  logic                                  alloc_ready_i;
+  uopq_alloc_t                           alloc_o;
+  uop_t            [   MaxBlockUops-1:0] alloc_uops_o;
+  logic                                  end_valid_o;
+  vaddr_t                                end_pc_o;
+  logic                                  end_straddle_o;
+  logic                                  early_valid_o;
+  early_redirect_t                       early_o;
+  logic            [                1:0] kill_valid_i;
+  uc_kill_set_t                          kill_set_i;
+  uc_kill_way_t                          kill_way_i;
+  logic                                  fencei_i;
+  logic                                  fill_tag_req_valid_i;
+  uc_index_t                             fill_tag_req_i;
+  logic                                  fill_tag_req_ready_o;
+  logic                                  fill_tag_rsp_valid_o;
+  uc_tag_rsp_t                           fill_tag_rsp_o;
+  logic                                  fill_inv_valid_i;
+  uc_inv_t                               fill_inv_i;
+  logic                                  fill_wr_valid_i;
+  uc_fill_wr_t                           fill_wr_i;
+  logic                                  fill_wr_ready_o;
+  uc_touch_t       [                1:0] touch_o;
+  logic                                  ev_block_o;
 
   cu_uc dut (
       .clk_i               (clk_i),
@@ -165,8 +165,8 @@ module cu_tb_uc;
 
   int unsigned     line_version[longint unsigned];
   layout_t         layout      [longint unsigned];
-  longint unsigned va_page     [Pages];
-  longint unsigned pa_page     [Pages];
+  longint unsigned va_page     [     Pages];
+  longint unsigned pa_page     [     Pages];
   int unsigned     hot_window  [HotWindows];
 
   function automatic longint unsigned mix(longint unsigned a, longint unsigned b,
@@ -203,15 +203,15 @@ module cu_tb_uc;
   // Real encodings, so the fast path's prediction check sees plain code: c.addi
   // or c.slli, addi or add, and AMOs that crack. None is a control transfer.
   function automatic uc_uop_t truth_uop(longint unsigned pa, bit half);
-    int unsigned     size;
-    bit              crack;
-    longint unsigned h;
-    longint unsigned g;
-    logic     [31:0] insn;
-    logic     [ 4:0] rd;
-    logic     [ 5:0] imm6;
-    logic     [ 4:0] funct5;
-    uc_uop_t         u;
+    int unsigned            size;
+    bit                     crack;
+    longint unsigned        h;
+    longint unsigned        g;
+    logic            [31:0] insn;
+    logic            [ 4:0] rd;
+    logic            [ 5:0] imm6;
+    logic            [ 4:0] funct5;
+    uc_uop_t                u;
     truth_insn(pa, size, crack);
     h = mix(pa, version_of(pa), size == 2 ? version_of(pa + 2) : 0, 5);
     g = mix(h, pa, 64'(half) + 3, 5);
@@ -261,7 +261,7 @@ module cu_tb_uc;
   // ---------------------------------------------------------------------------
   // I-cache model: which physical line each way holds
   // ---------------------------------------------------------------------------
-  longint unsigned ic_line[IcacheSets][IcacheWays];
+  longint unsigned ic_line [IcacheSets][IcacheWays];
   bit              ic_valid[IcacheSets][IcacheWays];
 
   function automatic int ic_find(longint unsigned line);
@@ -284,9 +284,9 @@ module cu_tb_uc;
     uc_line_t    data;
   } mline_t;
 
-  mline_t          lines[UcBanks][UcRows][UcWays];
+  mline_t      lines[UcBanks][UcRows][UcWays];
   // bench replacement ages, from touch_o and writes
-  int unsigned     age  [UcBanks][UcRows][UcWays];
+  int unsigned age  [UcBanks][UcRows][UcWays];
 
   function automatic void model_clear_all();
     for (int b = 0; b < UcBanks; b++)
@@ -328,8 +328,8 @@ module cu_tb_uc;
     bit [UcWays-1:0] m = '0;
     uc_index_t idx = uc_index(wpa);
     for (int w = 0; w < UcWays; w++) begin
-      if (lines[idx.bank][idx.row][w].valid &&
-          lines[idx.bank][idx.row][w].tag.ptag == uc_ptag(wpa)) m[w] = 1;
+      if (lines[idx.bank][idx.row][w].valid && lines[idx.bank][idx.row][w].tag.ptag == uc_ptag(wpa))
+        m[w] = 1;
     end
     return m;
   endfunction
@@ -339,13 +339,13 @@ module cu_tb_uc;
   // steer cycle sees them, and the masks over its 32-parcel span.
   // ---------------------------------------------------------------------------
   class view_c;
-    mline_t          l     [2][UcWays];
-    bit [UcWays-1:0] ways  [2];
-    longint unsigned wpa   [2];
-    bit [32:0]       span;
-    bit [31:0]       starts;
-    bit              straddles;
-    bit              zero;
+    mline_t                       l         [2] [UcWays];
+    bit              [UcWays-1:0] ways      [2];
+    longint unsigned              wpa       [2];
+    bit              [      32:0] span;
+    bit              [      31:0] starts;
+    bit                           straddles;
+    bit                           zero;
 
     function void build();
       span = '0;
@@ -379,13 +379,13 @@ module cu_tb_uc;
   // lost to a fill write of its row. Where the specification leaves a read open,
   // the row joins the set and the set is no longer sure, so the bench accepts
   // either answer for the rows in it until the bank is read or taken again.
-  bit [UcRows-1:0] read_rows[2];
-  bit              read_sure[2];
-  bit [UcRows-1:0] hold_rows[2];
-  bit              hold_sure[2];
+  bit [UcRows-1:0] read_rows [2];
+  bit              read_sure [2];
+  bit [UcRows-1:0] hold_rows [2];
+  bit              hold_sure [2];
 
   // the previous steered block fell through, so a start at s + 1 may be the entry
-  bit     prev_fell;
+  bit              prev_fell;
 
   function automatic longint unsigned block_window(fetch_block_t b, int k);
     longint unsigned w0 = (longint'(b.trans.ppn0) << 12) | (longint'(b.start[11:5]) << 5);
@@ -402,7 +402,7 @@ module cu_tb_uc;
   function automatic void lookup_rows(vaddr_t start, output int unsigned row[2]);
     vaddr_t next = start + 32;
     row[start[5]] = start[10:6];
-    row[next[5]] = next[10:6];
+    row[next[5]]  = next[10:6];
   endfunction
 
   // 0: the bank's read registers do not hold the row for this cycle, 1: they do, 2: either
@@ -476,26 +476,26 @@ module cu_tb_uc;
   // Fast-path blocks between dispatch and allocation
   // ---------------------------------------------------------------------------
   class frec_c;
-    fetch_block_t    blk;
-    view_c           view;
-    int unsigned     entry;
-    int unsigned     dispatched;
-    bit              resolved;
-    bit              covered;
-    int unsigned     waited;
-    uopq_alloc_t     alloc;
-    uop_t            uops      [MaxBlockUops];
-    vaddr_t          end_pc;
-    bit              straddle;
-    bit [UcWays-1:0] used      [2];
+    fetch_block_t              blk;
+    view_c                     view;
+    int unsigned               entry;
+    int unsigned               dispatched;
+    bit                        resolved;
+    bit                        covered;
+    int unsigned               waited;
+    uopq_alloc_t               alloc;
+    uop_t                      uops       [MaxBlockUops];
+    vaddr_t                    end_pc;
+    bit                        straddle;
+    bit           [UcWays-1:0] used       [           2];
     // A P2 block goes to F1 before its compare. Where the bench is not sure
     // which rows the compare saw, every reading is a candidate, and F1 keeps
     // the block under a reading only when its first instruction hit and no
     // change of its lines in the offer cycle made the compare stale.
-    bit              p2;
-    view_c           cands     [$];
-    int unsigned     cand_entry[$];
-    bit              cand_keep [$];
+    bit                        p2;
+    view_c                     cands      [           $];
+    int unsigned               cand_entry [           $];
+    bit                        cand_keep  [           $];
 
     // expected allocation of the block on its final range
     function void resolve(int unsigned len);
@@ -504,9 +504,9 @@ module cu_tb_uc;
       int unsigned last_p = 0;
       int unsigned last_size = 0;
       resolved = 1;
-      covered = view.covers(s, entry, len);
-      used[0] = '0;
-      used[1] = '0;
+      covered  = view.covers(s, entry, len);
+      used[0]  = '0;
+      used[1]  = '0;
       if (!covered) return;
       for (int unsigned pos = s + entry; pos < s + len; pos++) begin
         int unsigned k = pos / 16;
@@ -576,8 +576,10 @@ module cu_tb_uc;
     if (a.rd != b.rd || a.rs1 != b.rs1 || a.rs2 != b.rs2 || a.rs3 != b.rs3) s = {s, " regs"};
     if (a.imm != b.imm) s = {s, $sformatf(" imm %h/%h", a.imm, b.imm)};
     if (a.crack_idx != b.crack_idx || a.crack_last != b.crack_last) s = {s, " crack"};
-    if (a.pred_taken != b.pred_taken) s = {s, $sformatf(" pred_taken %0d/%0d", a.pred_taken, b.pred_taken)};
-    if (a.block_end != b.block_end) s = {s, $sformatf(" block_end %0d/%0d", a.block_end, b.block_end)};
+    if (a.pred_taken != b.pred_taken)
+      s = {s, $sformatf(" pred_taken %0d/%0d", a.pred_taken, b.pred_taken)};
+    if (a.block_end != b.block_end)
+      s = {s, $sformatf(" block_end %0d/%0d", a.block_end, b.block_end)};
     if (a.fault != b.fault || a.fault_second != b.fault_second) s = {s, " fault"};
     if (a.from_uc != b.from_uc) s = {s, " from_uc"};
     if (s == "" && a != b) s = " other fields";
@@ -597,25 +599,25 @@ module cu_tb_uc;
   } job_state_e;
 
   class job_c;
-    longint unsigned wpa;
-    uc_index_t       index;
-    int unsigned     owner;
-    int unsigned     line_set;
-    bit              next_valid;
-    int unsigned     next_set;
-    int unsigned     next_way;
-    int unsigned     n;
-    int unsigned     ip        [17];
-    int unsigned     isz       [17];
-    bit              icr       [17];
-    job_state_e      state;
-    int unsigned     since;
-    bit              fast_busy;
-    uc_fill_wr_t     wr        [$];
-    bit [UcWays-1:0] inv;
-    bit              inv_sent;
-    int unsigned     delay;
-    bit              meet;
+    longint unsigned              wpa;
+    uc_index_t                    index;
+    int unsigned                  owner;
+    int unsigned                  line_set;
+    bit                           next_valid;
+    int unsigned                  next_set;
+    int unsigned                  next_way;
+    int unsigned                  n;
+    int unsigned                  ip         [17];
+    int unsigned                  isz        [17];
+    bit                           icr        [17];
+    job_state_e                   state;
+    int unsigned                  since;
+    bit                           fast_busy;
+    uc_fill_wr_t                  wr         [ $];
+    bit              [UcWays-1:0] inv;
+    bit                           inv_sent;
+    int unsigned                  delay;
+    bit                           meet;
   endclass
 
   job_c jobs[$];
@@ -659,7 +661,7 @@ module cu_tb_uc;
       if (!add_kill(0, set, free)) return -1;
     end
     ic_valid[set][free] = 1;
-    ic_line[set][free] = line;
+    ic_line[set][free]  = line;
     return free;
   endfunction
 
@@ -677,7 +679,7 @@ module cu_tb_uc;
       truth_insn(wpa + 2 * p, size, crack);
       // an instruction that crosses a page is never cached
       if (p + size > 16 && ((wpa >> 5) & 127) == 127) break;
-      j.ip[j.n] = p;
+      j.ip[j.n]  = p;
       j.isz[j.n] = size;
       j.icr[j.n] = crack;
       j.n++;
@@ -748,7 +750,8 @@ module cu_tb_uc;
             int unsigned m = chain[a] < chain[b] ? chain[a] : chain[b];
             int unsigned old_a = chain[a];
             int unsigned old_b = chain[b];
-            for (int c = 0; c < UcWays; c++) if (chain[c] == old_a || chain[c] == old_b) chain[c] = m;
+            for (int c = 0; c < UcWays; c++)
+            if (chain[c] == old_a || chain[c] == old_b) chain[c] = m;
           end
         end
       end
@@ -787,7 +790,11 @@ module cu_tb_uc;
       return;
     end
     for (int w = 0; w < UcWays; w++) begin
-      if (kept[w] && (range_mask(rsp.tags[w].first, rsp.tags[w].last_end) & range_mask(fs, fe)) != 0) begin
+      if (kept[w] && (range_mask(
+              rsp.tags[w].first, rsp.tags[w].last_end
+          ) & range_mask(
+              fs, fe
+          )) != 0) begin
         j.state = JobDone;
         return;
       end
@@ -925,89 +932,89 @@ module cu_tb_uc;
     int unsigned due;
   } final_req_t;
 
-  bit              rand_steer;
-  bit              rand_fill;
-  bit              rand_kill;
-  bit              rand_squash;
-  bit              rand_enable;
-  int unsigned     busy_left;
-  int unsigned     ready_pct;
-  int unsigned     sp_ready_pct;
-  int unsigned     prov_pct;
-  int unsigned     fault_pct;
-  int unsigned     late_final_pct;
-  int unsigned     meet_kind;
-  fetch_block_t    offer_q      [$];
-  int unsigned     final_len_q  [$];
-  job_req_t        job_req_q    [$];
-  final_req_t      fin_q        [$];
-  bit              squash_req;
-  bit              squash_all_req;
-  bit              fence_req;
-  job_c            tag_cur;
-  job_c            wr_cur;
-  int unsigned     fin_last_due;
-  int unsigned     disable_left;
+  bit                                 rand_steer;
+  bit                                 rand_fill;
+  bit                                 rand_kill;
+  bit                                 rand_squash;
+  bit                                 rand_enable;
+  int unsigned                        busy_left;
+  int unsigned                        ready_pct;
+  int unsigned                        sp_ready_pct;
+  int unsigned                        prov_pct;
+  int unsigned                        fault_pct;
+  int unsigned                        late_final_pct;
+  int unsigned                        meet_kind;
+  fetch_block_t                       offer_q            [      $];
+  int unsigned                        final_len_q        [      $];
+  job_req_t                           job_req_q          [      $];
+  final_req_t                         fin_q              [      $];
+  bit                                 squash_req;
+  bit                                 squash_all_req;
+  bit                                 fence_req;
+  job_c                               tag_cur;
+  job_c                               wr_cur;
+  int unsigned                        fin_last_due;
+  int unsigned                        disable_left;
 
   // steer state
-  bit              offer_valid;
-  fetch_block_t    offer;
+  bit                                 offer_valid;
+  fetch_block_t                       offer;
   // the offer is the P2 enqueue, whose start the cache copies from P1 and whose
   // range and translation it takes in the offer cycle; p2_offset is P2's start
-  bit              offer_p2;
-  bit              p2_known;
-  logic [PageOffsetWidth-1:1] p2_offset;
-  int unsigned     offer_final_len;
-  bit              offer_fresh;
-  ftq_ptr_t        next_ptr;
-  ftq_ptr_t        last_ptr;
-  bit              last_valid;
+  bit                                 offer_p2;
+  bit                                 p2_known;
+  logic         [PageOffsetWidth-1:1] p2_offset;
+  int unsigned                        offer_final_len;
+  bit                                 offer_fresh;
+  ftq_ptr_t                           next_ptr;
+  ftq_ptr_t                           last_ptr;
+  bit                                 last_valid;
   // block offered after the current one, chosen a cycle ahead so that the lookup
   // can name it
-  bit              upcoming_valid;
-  fetch_block_t    upcoming;
-  int unsigned     upcoming_final_len;
+  bit                                 upcoming_valid;
+  fetch_block_t                       upcoming;
+  int unsigned                        upcoming_final_len;
   // lookups as the FTQ makes them, naming the block after one whose tags are ready
-  bit              rule_lookups;
+  bit                                 rule_lookups;
   // last steer result, for the directed cases
-  bit              last_hit_first;
-  bit              last_hit_full;
-  bit              last_fast;
-  bit              fired_full       [vaddr_t];
-  bit              fired_hold       [vaddr_t];
+  bit                                 last_hit_first;
+  bit                                 last_hit_full;
+  bit                                 last_fast;
+  bit                                 fired_full         [vaddr_t];
+  bit                                 fired_hold         [vaddr_t];
   // bank of last cycle's tag read, and a write into the hold row of a waiting block
-  int              tag_read_bank;
-  bit              hold_written;
+  int                                 tag_read_bank;
+  bit                                 hold_written;
 
   // fill port state
-  bit              rsp_due;
-  uc_index_t       rsp_index;
-  bit [UcWays-1:0] rsp_valid_before;
-  bit [UcWays-1:0] rsp_valid_after;
-  uc_tag_t         rsp_tags         [UcWays];
-  job_c            rsp_job;
-  int unsigned     tag_since;
-  bit              tag_pending;
-  int unsigned     wr_since;
+  bit                                 rsp_due;
+  uc_index_t                          rsp_index;
+  bit           [         UcWays-1:0] rsp_valid_before;
+  bit           [         UcWays-1:0] rsp_valid_after;
+  uc_tag_t                            rsp_tags           [ UcWays];
+  job_c                               rsp_job;
+  int unsigned                        tag_since;
+  bit                                 tag_pending;
+  int unsigned                        wr_since;
   // last cycle with fence.i or the cache disabled, which may hold fill grants back,
   // and the last squash with all, after which the fill port waits two cycles
-  int unsigned     last_clear;
-  int unsigned     last_all;
-  bit              wr_pending;
-  bit              wr_fast_busy;
-  uc_fill_wr_t     wr_last;
+  int unsigned                        last_clear;
+  int unsigned                        last_all;
+  bit                                 wr_pending;
+  bit                                 wr_fast_busy;
+  uc_fill_wr_t                        wr_last;
 
   // allocation port state
-  bit              alloc_held;
-  uopq_alloc_t     alloc_last;
+  bit                                 alloc_held;
+  uopq_alloc_t                        alloc_last;
   typedef struct {
     ftq_ptr_t    ptr;
     int unsigned due;
     bit          optional;
   } cancel_t;
-  cancel_t         cancel_q         [$];
-  uc_touch_t       touch_log        [int unsigned][2];
-  view_c           disp_view        [int unsigned];
+  cancel_t   cancel_q [$];
+  uc_touch_t touch_log[int unsigned] [2];
+  view_c     disp_view[int unsigned];
 
   function automatic fetch_block_t random_block(bit provisional);
     fetch_block_t b = '0;
@@ -1019,7 +1026,7 @@ module cu_tb_uc;
     if ($urandom() % 100 < 70) page = 4 * ($urandom() % 2) + $urandom() % 2;
     else page = $urandom() % Pages;
     win = hot_window[$urandom()%HotWindows];
-    s = $urandom() % 16;
+    s   = $urandom() % 16;
     if ($urandom() % 100 < 50) len = 16 - s + $urandom() % (s + 1);
     else len = 1 + $urandom() % 16;
     if (len > 16) len = 16;
@@ -1080,8 +1087,8 @@ module cu_tb_uc;
     upcoming_valid = 0;
     offer_q.delete();
     final_len_q.delete();
-    next_ptr = ftq_inc(keep);
-    last_ptr = keep;
+    next_ptr  = ftq_inc(keep);
+    last_ptr  = keep;
     prev_fell = 0;
   endfunction
 
@@ -1099,8 +1106,8 @@ module cu_tb_uc;
   function automatic void drive_kills();
     for (int port = 0; port < 2; port++) begin
       kill_valid_i[port] = kill_now[port];
-      kill_set_i[port] = IcacheSetWidth'(kill_cur[port].set);
-      kill_way_i[port] = IcacheWayWidth'(kill_cur[port].way);
+      kill_set_i[port]   = IcacheSetWidth'(kill_cur[port].set);
+      kill_way_i[port]   = IcacheWayWidth'(kill_cur[port].way);
     end
   endfunction
 
@@ -1144,42 +1151,42 @@ module cu_tb_uc;
   endfunction
 
   task automatic step();
-    bit              do_squash;
-    bit              do_all;
-    bit              go_fast;
-    bit              offer_p2_now;
-    view_c           p2_cands        [$];
-    int unsigned     p2_cand_entry   [$];
-    bit              p2_cand_first   [$];
-    bit              sp_ready;
-    bit              fast_hs;
-    bit              slow_take;
-    bit              tag_grant;
-    bit              wr_grant;
-    bit              need;
-    bit              need_open;
-    bit              redirect_gap;
-    bit              busy;
-    int unsigned     lookup_row      [2];
-    bit              exp_first;
-    bit              exp_full;
-    bit              exp_ready;
-    bit              hold;
-    bit              hold_used;
-    bit              wr_dropped;
-    bit [1:0]        offer_bank_hit;
-    bit              look_valid;
-    fetch_block_t    look;
-    int unsigned     held_row        [2];
-    int unsigned     offer_row       [2];
-    bit              next_valid;
-    int unsigned     meet_now;
-    fetch_block_t    next;
-    view_c           view;
-    int unsigned     entry;
-    ftq_ptr_t        keep;
-    bit [UcWays-1:0] valid_then;
-    uc_fill_wr_t     wr;
+    bit                        do_squash;
+    bit                        do_all;
+    bit                        go_fast;
+    bit                        offer_p2_now;
+    view_c                     p2_cands       [$];
+    int unsigned               p2_cand_entry  [$];
+    bit                        p2_cand_first  [$];
+    bit                        sp_ready;
+    bit                        fast_hs;
+    bit                        slow_take;
+    bit                        tag_grant;
+    bit                        wr_grant;
+    bit                        need;
+    bit                        need_open;
+    bit                        redirect_gap;
+    bit                        busy;
+    int unsigned               lookup_row     [2];
+    bit                        exp_first;
+    bit                        exp_full;
+    bit                        exp_ready;
+    bit                        hold;
+    bit                        hold_used;
+    bit                        wr_dropped;
+    bit           [       1:0] offer_bank_hit;
+    bit                        look_valid;
+    fetch_block_t              look;
+    int unsigned               held_row       [2];
+    int unsigned               offer_row      [2];
+    bit                        next_valid;
+    int unsigned               meet_now;
+    fetch_block_t              next;
+    view_c                     view;
+    int unsigned               entry;
+    ftq_ptr_t                  keep;
+    bit           [UcWays-1:0] valid_then;
+    uc_fill_wr_t               wr;
 
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog");
@@ -1216,7 +1223,8 @@ module cu_tb_uc;
     offer_p2_now = 0;
 
     // enable, squashes and fence.i
-    if (rand_enable && disable_left == 0 && $urandom() % 1000 < 3) disable_left = 2 + $urandom() % 5;
+    if (rand_enable && disable_left == 0 && $urandom() % 1000 < 3)
+      disable_left = 2 + $urandom() % 5;
     enable_i = disable_left == 0;
     if (disable_left != 0) disable_left--;
     do_squash = squash_req || squash_all_req || fence_req || (rand_squash && $urandom() % 1000 < 8);
@@ -1258,7 +1266,7 @@ module cu_tb_uc;
     if (tag_cur == null && enable_i && !fencei_i) begin
       foreach (jobs[i]) begin
         if (tag_cur == null && jobs[i].state == JobTag && !row_busy(jobs[i].index)) begin
-          tag_cur = jobs[i];
+          tag_cur   = jobs[i];
           tag_since = cycle;
         end
       end
@@ -1289,8 +1297,8 @@ module cu_tb_uc;
       if (!wr_cur.inv_sent) begin
         fill_inv_valid_i = wr_cur.inv != 0;
         fill_inv_i.index = wr_cur.index;
-        fill_inv_i.ways = wr_cur.inv;
-        wr_cur.inv_sent = 1;
+        fill_inv_i.ways  = wr_cur.inv;
+        wr_cur.inv_sent  = 1;
       end
     end
 
@@ -1312,7 +1320,7 @@ module cu_tb_uc;
           (!p3_choice_valid_i || p3_choice_i.ptr != fq[i].blk.ptr || $urandom() % 100 < 5)) begin
         final_req_t fins[$];
         offer_cancel_i.valid = 1;
-        offer_cancel_i.ptr = fq[i].blk.ptr;
+        offer_cancel_i.ptr   = fq[i].blk.ptr;
         foreach (fin_q[j]) if (fin_q[j].ptr != fq[i].blk.ptr) fins.push_back(fin_q[j]);
         fin_q = fins;
         fq.delete(i);
@@ -1344,7 +1352,7 @@ module cu_tb_uc;
       steer_block_i.p2_offer = offer_p2_now;
       if (offer_p2) begin
         p2_trans_i = offer.trans;
-        p2_len_i = offer.len;
+        p2_len_i   = offer.len;
         cov_p2_offer++;
       end
     end
@@ -1353,7 +1361,7 @@ module cu_tb_uc;
 
     #1;
     exp_first = 0;
-    exp_full = 0;
+    exp_full  = 0;
     p2_cands.delete();
     p2_cand_entry.delete();
     p2_cand_first.delete();
@@ -1362,8 +1370,15 @@ module cu_tb_uc;
       int unsigned read[2];
       bit first_now = enable_i && !block_faulty(offer);
       if (tags_ready_o !== 1'b1 || hit_first_o !== first_now || hit_full_o !== 1'b0) begin
-        fail($sformatf("P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected 1 %b 0",
-                       offer.ptr, offer.start, tags_ready_o, hit_first_o, hit_full_o, first_now));
+        fail($sformatf(
+             "P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected 1 %b 0",
+             offer.ptr,
+             offer.start,
+             tags_ready_o,
+             hit_first_o,
+             hit_full_o,
+             first_now
+             ));
       end
       for (int k = 0; k < 2; k++) read[k] = window_read(block_window(offer, k));
       lookup_rows(offer.start, offer_row);
@@ -1403,14 +1418,21 @@ module cu_tb_uc;
       else if (read[0] == 1 && read[1] == 1) exp_ready = 1;
       else exp_ready = tags_ready_o;
       // a head also waits while a write that has waited its limit may take the arrays
-      if (exp_ready && enable_i && !block_faulty(offer) && !offer_p2_now &&
-          (wr_cur != null || wr_dropped) && cycle - wr_since >= FillWaitLimit) begin
+      if (exp_ready && enable_i && !block_faulty(
+              offer
+          ) && !offer_p2_now && (wr_cur != null || wr_dropped) &&
+              cycle - wr_since >= FillWaitLimit) begin
         exp_ready = tags_ready_o;
         if (tags_ready_o === 1'b0) cov_steal_wait++;
       end
       if (tags_ready_o !== exp_ready) begin
-        fail($sformatf("block %h start %h: tags_ready_o %b, expected %b", offer.ptr, offer.start,
-                       tags_ready_o, exp_ready));
+        fail($sformatf(
+             "block %h start %h: tags_ready_o %b, expected %b",
+             offer.ptr,
+             offer.start,
+             tags_ready_o,
+             exp_ready
+             ));
         dump_view(lookup_view(offer, 2'b11));
       end
 
@@ -1476,12 +1498,19 @@ module cu_tb_uc;
       if (!matched && !hold) begin
         fail($sformatf(
              "block %h start %h len %0d entry %0d: hit_first %b hit_full %b, expected %b %b",
-             offer.ptr, offer.start, offer.len, entry, hit_first_o, hit_full_o, exp_first,
-             exp_full));
+             offer.ptr,
+             offer.start,
+             offer.len,
+             entry,
+             hit_first_o,
+             hit_full_o,
+             exp_first,
+             exp_full
+             ));
         dump_view(view);
       end
       last_hit_first = exp_first;
-      last_hit_full = exp_full;
+      last_hit_full  = exp_full;
       if (hold_used && matched && (exp_first || exp_full)) cov_hold_hit++;
       go_fast = matched && !hold && (offer.provisional ? exp_first : exp_full);
       if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
@@ -1564,7 +1593,7 @@ module cu_tb_uc;
     if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < 30) begin
       steer_next_i.queued = 0;
       if (!p2_known || p2_offset != next.start[PageOffsetWidth-1:1] || $urandom() % 2) begin
-        p1_fire_i = 1;
+        p1_fire_i   = 1;
         p1_offset_i = next.start[PageOffsetWidth-1:1];
       end else begin
         cov_p2_held_start++;
@@ -1618,12 +1647,12 @@ module cu_tb_uc;
       endcase
       drive_kills();
       wr_cur.meet = 1;
-      meet_kind = 0;
+      meet_kind   = 0;
     end
 
     #1;
     tag_grant = fill_tag_req_valid_i && fill_tag_req_ready_o;
-    wr_grant = fill_wr_valid_i && fill_wr_ready_o;
+    wr_grant  = fill_wr_valid_i && fill_wr_ready_o;
     if ((fast_valid_i && fast_ready_o) != fast_hs) fail("fast_ready_o changed within the cycle");
     if (fast_hs) disp_view[cycle] = view;
     if (steer_valid_i && fast_hs && view != null && entry == 1) cov_entry1++;
@@ -1644,11 +1673,15 @@ module cu_tb_uc;
           end
           if (cancel_valid_o === 1'b1 && cancel_ptr_o == final_i.ptr) begin
             if (keep < 0) begin
-              fail($sformatf("P2 block %h start %h len %0d kept, which no reading of its rows allows",
-                             final_i.ptr, fq[i].blk.start, final_i.len));
+              fail($sformatf(
+                   "P2 block %h start %h len %0d kept, which no reading of its rows allows",
+                   final_i.ptr,
+                   fq[i].blk.start,
+                   final_i.len
+                   ));
               fq.delete(i);
             end else begin
-              fq[i].view = fq[i].cands[keep];
+              fq[i].view  = fq[i].cands[keep];
               fq[i].entry = fq[i].cand_entry[keep];
               fq[i].resolve(final_i.len);
               cancel_q.push_back('{fq[i].blk.ptr, cycle + 1, 0});
@@ -1657,8 +1690,12 @@ module cu_tb_uc;
             end
           end else begin
             if (!may_drop) begin
-              fail($sformatf("P2 block %h start %h len %0d dropped, though it hit", final_i.ptr,
-                             fq[i].blk.start, final_i.len));
+              fail($sformatf(
+                   "P2 block %h start %h len %0d dropped, though it hit",
+                   final_i.ptr,
+                   fq[i].blk.start,
+                   final_i.len
+                   ));
               dump_view(fq[i].cands[0]);
             end
             cov_p2_dropped++;
@@ -1704,12 +1741,23 @@ module cu_tb_uc;
         for (int w = 0; w < UcWays; w++) begin
           if (fill_tag_rsp_o.valid[w] != rsp_valid_before[w] &&
               fill_tag_rsp_o.valid[w] != rsp_valid_after[w]) begin
-            fail($sformatf("tag read of bank %0d row %0d: way %0d valid %b, expected %b",
-                           rsp_index.bank, rsp_index.row, w, fill_tag_rsp_o.valid[w],
-                           rsp_valid_after[w]));
+            fail($sformatf(
+                 "tag read of bank %0d row %0d: way %0d valid %b, expected %b",
+                 rsp_index.bank,
+                 rsp_index.row,
+                 w,
+                 fill_tag_rsp_o.valid[w],
+                 rsp_valid_after[w]
+                 ));
           end else if (fill_tag_rsp_o.valid[w] && fill_tag_rsp_o.tags[w] != rsp_tags[w]) begin
-            fail($sformatf("tag read of bank %0d row %0d: way %0d tag %h, expected %h",
-                           rsp_index.bank, rsp_index.row, w, fill_tag_rsp_o.tags[w], rsp_tags[w]));
+            fail($sformatf(
+                 "tag read of bank %0d row %0d: way %0d tag %h, expected %h",
+                 rsp_index.bank,
+                 rsp_index.row,
+                 w,
+                 fill_tag_rsp_o.tags[w],
+                 rsp_tags[w]
+                 ));
           end
         end
         if (rsp_job != null && rsp_job.state == JobRsp) plan(rsp_job, fill_tag_rsp_o);
@@ -1744,7 +1792,8 @@ module cu_tb_uc;
     end
     if (tag_grant && wr_grant) fail("tag read and line write granted in one cycle");
     redirect_gap = last_all != 0 && cycle <= last_all + 2;
-    if (redirect_gap && (tag_grant || wr_grant)) fail("fill grant in the two cycles after a squash with all");
+    if (redirect_gap && (tag_grant || wr_grant))
+      fail("fill grant in the two cycles after a squash with all");
     if (fill_tag_req_valid_i) begin
       int unsigned waited = cycle - tag_since;
       if (tag_grant && busy && waited < FillWaitLimit) begin
@@ -1773,8 +1822,13 @@ module cu_tb_uc;
                    !fencei_i && !(offer_bank_hit[fill_wr_i.index.bank] && fast_ready_o === 1'b1) &&
                    !(offer_p2_now && fast_ready_o === 1'b1)) begin
         // a write may also wait for an offered block that hits in its bank while F1 can take it
-        fail($sformatf("line write of bank %0d row %0d refused in a free cycle (offered %b, hit banks %b)",
-                       fill_wr_i.index.bank, fill_wr_i.index.row, steer_valid_i, offer_bank_hit));
+        fail($sformatf(
+             "line write of bank %0d row %0d refused in a free cycle (offered %b, hit banks %b)",
+             fill_wr_i.index.bank,
+             fill_wr_i.index.row,
+             steer_valid_i,
+             offer_bank_hit
+             ));
         if (steer_valid_i) dump_view(lookup_view(offer, 2'b11));
       end
       if (wr_grant && fast_hs && !offer_p2_now &&
@@ -1824,7 +1878,9 @@ module cu_tb_uc;
       if (kill_valid_i[port]) begin
         int unsigned n = model_kill(kill_set_i[port], kill_way_i[port]);
         foreach (jobs[i]) begin
-          if (jobs[i].state != JobDone && job_hit_by_kill(jobs[i], kill_set_i[port], kill_way_i[port])) begin
+          if (jobs[i].state != JobDone && job_hit_by_kill(
+                  jobs[i], kill_set_i[port], kill_way_i[port]
+              )) begin
             jobs[i].state = JobDone;
           end
         end
@@ -1943,11 +1999,12 @@ module cu_tb_uc;
     end
 
     if (trace) begin
-      $display("%0d: look %b %h tag %b/%b wr %b/%b inv %b steer %b %h hit %b%b fast %b/%b alloc %b/%b kill %b fence %b en %b squash %b",
-               cycle, lookup_valid_i, lookup_start_i, fill_tag_req_valid_i, fill_tag_req_ready_o,
-               fill_wr_valid_i, fill_wr_ready_o, fill_inv_valid_i, steer_valid_i, steer_block_i.start,
-               hit_first_o, hit_full_o, fast_valid_i, fast_ready_o, alloc_valid_o, alloc_ready_i,
-               kill_valid_i, fencei_i, enable_i, squash_i.valid);
+      $display(
+          "%0d: look %b %h tag %b/%b wr %b/%b inv %b steer %b %h hit %b%b fast %b/%b alloc %b/%b kill %b fence %b en %b squash %b",
+          cycle, lookup_valid_i, lookup_start_i, fill_tag_req_valid_i, fill_tag_req_ready_o,
+          fill_wr_valid_i, fill_wr_ready_o, fill_inv_valid_i, steer_valid_i, steer_block_i.start,
+          hit_first_o, hit_full_o, fast_valid_i, fast_ready_o, alloc_valid_o, alloc_ready_i,
+          kill_valid_i, fencei_i, enable_i, squash_i.valid);
       $display("%0d:   wr bank %0d row %0d way %0d, read %h %h %b%b, hold %h %h %b%b", cycle,
                fill_wr_i.index.bank, fill_wr_i.index.row, fill_wr_i.way, read_rows[0], read_rows[1],
                read_sure[0], read_sure[1], hold_rows[0], hold_rows[1], hold_sure[0], hold_sure[1]);
@@ -1961,7 +2018,8 @@ module cu_tb_uc;
     for (int unsigned c = from; c <= from + 2; c++) begin
       if (!touch_log.exists(c)) continue;
       for (int t = 0; t < 2; t++) begin
-        if (touch_log[c][t].valid && touch_log[c][t].index == idx && touch_log[c][t].ways[way]) return 1;
+        if (touch_log[c][t].valid && touch_log[c][t].index == idx && touch_log[c][t].ways[way])
+          return 1;
       end
     end
     return 0;
@@ -1984,10 +2042,15 @@ module cu_tb_uc;
         int unsigned s;
         int later = -1;
         // after a lost block, follow the cache to the block it allocates
-        foreach (fq[i]) if (later < 0 && i > 0 && fq[i].resolved && fq[i].blk.ptr == alloc_o.ptr) later = i;
+        foreach (fq[i])
+        if (later < 0 && i > 0 && fq[i].resolved && fq[i].blk.ptr == alloc_o.ptr) later = i;
         if (fq[0].blk.ptr != alloc_o.ptr && later > 0) begin
-          fail($sformatf("block %h start %h never allocated, block %h allocated", fq[0].blk.ptr,
-                         fq[0].blk.start, alloc_o.ptr));
+          fail($sformatf(
+               "block %h start %h never allocated, block %h allocated",
+               fq[0].blk.ptr,
+               fq[0].blk.start,
+               alloc_o.ptr
+               ));
           repeat (later) void'(fq.pop_front());
         end
         f = fq.pop_front();
@@ -1995,30 +2058,57 @@ module cu_tb_uc;
         if (alloc_o != f.alloc) begin
           fail($sformatf(
                "block %h start %h: alloc ptr %h count %0d first %h exit %h fell %b fast %b, expected %h %0d %h %h %b %b",
-               f.blk.ptr, f.blk.start, alloc_o.ptr, alloc_o.count, alloc_o.first_pc,
-               alloc_o.exit_pc, alloc_o.fell_through, alloc_o.from_fast, f.alloc.ptr,
-               f.alloc.count, f.alloc.first_pc, f.alloc.exit_pc, f.alloc.fell_through,
-               f.alloc.from_fast));
+               f.blk.ptr,
+               f.blk.start,
+               alloc_o.ptr,
+               alloc_o.count,
+               alloc_o.first_pc,
+               alloc_o.exit_pc,
+               alloc_o.fell_through,
+               alloc_o.from_fast,
+               f.alloc.ptr,
+               f.alloc.count,
+               f.alloc.first_pc,
+               f.alloc.exit_pc,
+               f.alloc.fell_through,
+               f.alloc.from_fast
+               ));
           dump_view(f.view);
         end else begin
           for (int i = 0; i < f.alloc.count; i++) begin
             if (alloc_uops_o[i] != f.uops[i]) begin
-              fail($sformatf("block %h start %h len %0d entry %0d: lane %0d differs:%s",
-                             f.blk.ptr, f.blk.start, f.blk.len, f.entry, i,
-                             uop_diff(alloc_uops_o[i], f.uops[i])));
+              fail($sformatf(
+                   "block %h start %h len %0d entry %0d: lane %0d differs:%s",
+                   f.blk.ptr,
+                   f.blk.start,
+                   f.blk.len,
+                   f.entry,
+                   i,
+                   uop_diff(
+                       alloc_uops_o[i], f.uops[i]
+                   )
+                   ));
               break;
             end
           end
         end
         if (!dropped && (end_valid_o !== 1'b1 || end_pc_o != f.end_pc || end_straddle_o != f.straddle)) begin
-          fail($sformatf("block %h: end valid %b pc %h straddle %b, expected 1 %h %b", f.blk.ptr,
-                         end_valid_o, end_pc_o, end_straddle_o, f.end_pc, f.straddle));
+          fail($sformatf(
+               "block %h: end valid %b pc %h straddle %b, expected 1 %h %b",
+               f.blk.ptr,
+               end_valid_o,
+               end_pc_o,
+               end_straddle_o,
+               f.end_pc,
+               f.straddle
+               ));
         end
         for (int k = 0; k < 2; k++) begin
           for (int w = 0; w < UcWays; w++) begin
             if (f.used[k][w] && !touched(f.dispatched, uc_index(f.view.wpa[k]), w)) begin
-              fail($sformatf("block %h read way %0d of window %h without touch_o", f.blk.ptr, w,
-                             f.view.wpa[k]));
+              fail($sformatf(
+                   "block %h read way %0d of window %h without touch_o", f.blk.ptr, w, f.view.wpa[k]
+                   ));
             end
           end
         end
@@ -2075,8 +2165,14 @@ module cu_tb_uc;
         end
       end
       if ((touch_o[t].ways & ~allowed) != 0) begin
-        fail($sformatf("touch_o[%0d] names ways %b of bank %0d row %0d, hit ways %b", t,
-                       touch_o[t].ways, touch_o[t].index.bank, touch_o[t].index.row, allowed));
+        fail($sformatf(
+             "touch_o[%0d] names ways %b of bank %0d row %0d, hit ways %b",
+             t,
+             touch_o[t].ways,
+             touch_o[t].index.bank,
+             touch_o[t].index.row,
+             allowed
+             ));
       end
       for (int w = 0; w < UcWays; w++) begin
         if (touch_o[t].ways[w]) age[touch_o[t].index.bank][touch_o[t].index.row][w] = cycle;
@@ -2109,7 +2205,7 @@ module cu_tb_uc;
     fq.delete();
     jobs.delete();
     tag_cur = null;
-    wr_cur = null;
+    wr_cur  = null;
     rsp_due = 0;
     rsp_job = null;
     cancel_q.delete();
@@ -2172,9 +2268,18 @@ module cu_tb_uc;
           touch_o[1].valid !== 1'b0 || ev_block_o !== 1'b0) begin
         fail($sformatf(
              "during reset: fast_ready %b tag_ready %b wr_ready %b rsp %b alloc %b cancel %b end %b early %b touch %b%b ev %b",
-             fast_ready_o, fill_tag_req_ready_o, fill_wr_ready_o, fill_tag_rsp_valid_o,
-             alloc_valid_o, cancel_valid_o, end_valid_o, early_valid_o, touch_o[0].valid,
-             touch_o[1].valid, ev_block_o));
+             fast_ready_o,
+             fill_tag_req_ready_o,
+             fill_wr_ready_o,
+             fill_tag_rsp_valid_o,
+             alloc_valid_o,
+             cancel_valid_o,
+             end_valid_o,
+             early_valid_o,
+             touch_o[0].valid,
+             touch_o[1].valid,
+             ev_block_o
+             ));
       end
     end
     @(posedge clk_i);
@@ -2235,8 +2340,13 @@ module cu_tb_uc;
     final_len_q.push_back(final_len);
     settle();
     if (expect_full >= 0 && last_hit_full != expect_full[0]) begin
-      fail($sformatf("directed case %s: block %h len %0d should %s", what, b.start, b.len,
-                     expect_full ? "hit" : "miss"));
+      fail($sformatf(
+           "directed case %s: block %h len %0d should %s",
+           what,
+           b.start,
+           b.len,
+           expect_full ? "hit" : "miss"
+           ));
     end
   endtask
 
@@ -2244,7 +2354,8 @@ module cu_tb_uc;
     bit [UcWays-1:0] m = window_ways(wpa);
     uc_index_t idx = uc_index(wpa);
     int unsigned n = 0;
-    for (int w = 0; w < UcWays; w++) if (m[w] && lines[idx.bank][idx.row][w].tag.first == first) n++;
+    for (int w = 0; w < UcWays; w++)
+    if (m[w] && lines[idx.bank][idx.row][w].tag.first == first) n++;
     return n;
   endfunction
 
@@ -2257,7 +2368,8 @@ module cu_tb_uc;
     set_layout(w3, 0);
     fill(w2, 0, 16);
     fill(w3, 1, 16);
-    if ($countones(window_ways(w2)) != 3) fail("directed case 17 micro-ops: window not in three lines");
+    if ($countones(window_ways(w2)) != 3)
+      fail("directed case 17 micro-ops: window not in three lines");
     for (int s = 0; s < 16; s++) begin
       look(make_block(0, 2, s, 16, 0), 16, 1, "every offset, crossing");
       look(make_block(0, 2, s, 1 + $urandom() % (16 - s), 0), 0, 1, "every offset, inside");
@@ -2315,7 +2427,8 @@ module cu_tb_uc;
     look(make_block(5, 8'h3f, 6, 2, 0), 0, 1, "third chain");
     look(make_block(5, 8'h3f, 3, 2, 0), 0, 1, "second chain");
     fill(w, 10, 12);
-    if (lines_from(w, 0) != 0) fail("directed case fourth line: the least recently used chain stays");
+    if (lines_from(w, 0) != 0)
+      fail("directed case fourth line: the least recently used chain stays");
     look(make_block(5, 8'h3f, 0, 2, 0), 0, 0, "evicted chain");
     look(make_block(5, 8'h3f, 3, 2, 0), 0, 1, "kept chain");
     look(make_block(5, 8'h3f, 10, 2, 0), 0, 1, "new chain after eviction");
@@ -2345,7 +2458,8 @@ module cu_tb_uc;
     look(make_block(2, 0, 4, 16, 0), 0, 1, "kill of another way");
     kill_q.push_back('{1, (w0 >> 6) & 63, way});
     wait_cycles(2);
-    if (window_ways(w0) != 0 || window_ways(w1) != 0) fail("directed case owner kill: model kept a line");
+    if (window_ways(w0) != 0 || window_ways(w1) != 0)
+      fail("directed case owner kill: model kept a line");
     look(make_block(2, 0, 4, 4, 0), 0, 0, "low window after its kill");
     look(make_block(2, 1, 4, 4, 0), 0, 0, "high window after its kill");
     look(make_block(2, 8'h3f, 5, 4, 0), 0, 1, "other line after a kill");
@@ -2380,7 +2494,9 @@ module cu_tb_uc;
   task automatic wait_fired(fetch_block_t b, string what);
     int unsigned n = 0;
     vaddr_t start = b.start;
-    while (!fired_full.exists(start)) begin
+    while (!fired_full.exists(
+        start
+    )) begin
       wait_cycles(1);
       if (++n > 80) begin
         fail($sformatf("directed case %s: block %h never steered", what, b.start));
@@ -2575,7 +2691,16 @@ module cu_tb_uc;
     // two runs of four contiguous virtual pages, the second with bit 47 set,
     // on scattered physical pages that include page 0 and tags of all ones
     for (int p = 0; p < Pages; p++) va_page[p] = (p < 4 ? 64'h10 : 64'hFFFFFFFF0) + 64'(p % 4);
-    pa_page = '{64'h0, 64'hFFFFFFFFF, 64'h123, 64'h7A5C3, 64'h1, 64'hFFFFFFFFE, 64'h5555, 64'hAAAAA};
+    pa_page = '{
+        64'h0,
+        64'hFFFFFFFFF,
+        64'h123,
+        64'h7A5C3,
+        64'h1,
+        64'hFFFFFFFFE,
+        64'h5555,
+        64'hAAAAA
+    };
     hot_window = '{0, 1, 2, 3, 8'h3e, 8'h3f, 8'h40, 8'h41, 8'h7e, 8'h7f};
     next_ptr = '0;
     last_ptr = ftq_dec(next_ptr);

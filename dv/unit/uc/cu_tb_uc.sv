@@ -143,6 +143,7 @@ module cu_tb_uc;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
   int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
   int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
+  int unsigned cov_cut_jal, cov_cut_mid, cov_cut_false, cov_cut_none;
   int unsigned cov_steal_wait, cov_preempt, cov_p2_dual, cov_p2_stale, cov_p2_kept;
   int unsigned cov_p2_changed, cov_p2_dropped, cov_p2_cancelled;
 
@@ -158,10 +159,24 @@ module cu_tb_uc;
   // version of its 64-byte line. A line that leaves the I-cache gets a new
   // version, which stands for new bytes. Directed cases may fix the layout.
   // ---------------------------------------------------------------------------
+  // Control transfers of a fixed layout, each jumping 64 bytes ahead
+  typedef enum int {
+    InsnPlain,
+    InsnBeq,
+    InsnCBeqz,
+    InsnJal,
+    InsnCall,
+    InsnCJ,
+    InsnRet
+  } insn_kind_e;
+
   typedef struct {
     int unsigned size[UcWindowParcels];
     bit          crack[UcWindowParcels];
+    insn_kind_e  kind[UcWindowParcels];
   } layout_t;
+
+  localparam int unsigned JumpBytes = 64;
 
   int unsigned     line_version[longint unsigned];
   layout_t         layout      [longint unsigned];
@@ -198,6 +213,23 @@ module cu_tb_uc;
     h = mix(pa, version_of(pa), 1, 0);
     size = (h % 100) < 50 ? 1 : 2;
     crack = size == 2 && ((h >> 8) % 100) < 15;
+  endfunction
+
+  function automatic insn_kind_e truth_kind(longint unsigned pa);
+    longint unsigned window = pa >> 5;
+    if (!layout.exists(window)) return InsnPlain;
+    return layout[window].kind[(pa>>1)&15];
+  endfunction
+
+  // the type predecode gives the instruction, from its kind alone
+  function automatic br_type_e kind_type(insn_kind_e kind);
+    case (kind)
+      InsnBeq, InsnCBeqz: return BrCond;
+      InsnJal, InsnCJ: return BrJump;
+      InsnCall: return BrCall;
+      InsnRet: return BrRet;
+      default: return BrNone;
+    endcase
   endfunction
 
   // Real encodings, so the fast path's prediction check sees plain code: c.addi
@@ -251,6 +283,44 @@ module cu_tb_uc;
     u.imm = g[63:32];
     u.crack_idx = half;
     u.crack_last = !crack || half;
+    case (truth_kind(
+        pa
+    ))
+      InsnBeq: begin
+        u.insn = {1'b0, 6'd2, 5'd9, 5'd8, 3'b000, 4'd0, 1'b0, 7'b1100011};
+        u.uclass = UcBranch;
+        u.fn = FnBeq;
+        u.imm = JumpBytes;
+        u.rd = '0;
+      end
+      InsnCBeqz: begin
+        u.insn = {1'b0, 6'd2, 5'd0, 5'd8, 3'b000, 4'd0, 1'b0, 7'b1100011};
+        u.uclass = UcBranch;
+        u.fn = FnBeq;
+        u.imm = JumpBytes;
+        u.rd = '0;
+      end
+      InsnJal, InsnCall, InsnCJ: begin
+        u.rd = '{
+            idx: truth_kind(pa) == InsnCall ? 5'd1 : 5'd0,
+            valid: truth_kind(pa) == InsnCall,
+            fp: 1'b0
+        };
+        u.insn = {1'b0, 10'd32, 1'b0, 8'd0, u.rd.idx, 7'b1101111};
+        u.uclass = UcJal;
+        u.fn = FnAdd;
+        u.imm = JumpBytes;
+      end
+      InsnRet: begin
+        u.insn = {12'd0, 5'd1, 3'b000, 5'd0, 7'b1100111};
+        u.uclass = UcJalr;
+        u.fn = FnAdd;
+        u.imm = '0;
+        u.rd = '0;
+        u.rs1 = '{idx: 5'd1, valid: 1'b1, fp: 1'b0};
+      end
+      default: ;
+    endcase
     return u;
   endfunction
 
@@ -484,35 +554,146 @@ module cu_tb_uc;
     bit                        covered;
     int unsigned               waited;
     uopq_alloc_t               alloc;
-    uop_t                      uops       [MaxBlockUops];
+    uop_t                      uops         [MaxBlockUops];
     vaddr_t                    end_pc;
     bit                        straddle;
-    bit           [UcWays-1:0] used       [           2];
+    bit           [UcWays-1:0] used         [           2];
+    bit                        early;
+    bit                        early_seen;
+    bit                        early_taken;
+    int unsigned               early_offset;
     // A P2 block goes to F1 before its compare. Where the bench is not sure
     // which rows the compare saw, every reading is a candidate, and F1 keeps
     // the block under a reading only when its first instruction hit and no
     // change of its lines in the offer cycle made the compare stale.
     bit                        p2;
-    view_c                     cands      [           $];
-    int unsigned               cand_entry [           $];
-    bit                        cand_keep  [           $];
+    view_c                     cands        [           $];
+    int unsigned               cand_entry   [           $];
+    bit                        cand_keep    [           $];
 
     // expected allocation of the block on its final range
-    function void resolve(int unsigned len);
+    // size and kind of the instruction at a span parcel, as the bench wrote its line
+    function void insn_at(int unsigned pos, output int unsigned size, output br_type_e kind);
+      int unsigned k = pos / 16;
+      int unsigned p = pos % 16;
+      size = 1;
+      kind = BrNone;
+      for (int w = 0; w < UcWays; w++) begin
+        if (view.ways[k][w] && view.l[k][w].tag.starts[p]) begin
+          int unsigned slot = 0;
+          for (int q = view.l[k][w].tag.first; q < p; q++) begin
+            slot += view.l[k][w].tag.starts[q] + view.l[k][w].tag.cracks[q];
+          end
+          size = view.l[k][w].data[slot].rvc ? 1 : 2;
+          kind = br_type_e'(view.l[k][w].tag.kinds[p]);
+        end
+      end
+    endfunction
+
+    // Expected allocation of the block on its final range. The block ends
+    // where predecode would end it, found from the instruction kinds that the
+    // bench wrote: a predicted slot on an instruction that is not a control
+    // transfer of its type and size, a slot inside a 32-bit instruction, or a
+    // jal or c.j that the block does not predict taken.
+    function void resolve(int unsigned len, br_slot_t [NumSlots-1:0] slots, bit taken,
+                          bit taken_slot, vaddr_t target);
       int unsigned s = blk.start[4:1];
       int unsigned count = 0;
-      int unsigned last_p = 0;
-      int unsigned last_size = 0;
+      int unsigned exit_len = 0;
+      int unsigned end_len = len;
+      bit          fell = !taken;
+      bit          cut = 0;
+      bit          taken_at           [16];
+      bit          last_at            [16];
+      int          last_k = -1;
       resolved = 1;
-      covered  = view.covers(s, entry, len);
-      used[0]  = '0;
-      used[1]  = '0;
+      covered = view.covers(s, entry, len);
+      used[0] = '0;
+      used[1] = '0;
+      early = 0;
+      early_taken = 0;
+      early_offset = 0;
       if (!covered) return;
-      for (int unsigned pos = s + entry; pos < s + len; pos++) begin
+      for (int k = 0; k < 16; k++) begin
+        taken_at[k] = 0;
+        last_at[k]  = 0;
+      end
+
+      // a slot on the second half of the previous block's last instruction
+      if (entry == 1) begin
+        foreach (slots[i]) if (slots[i].valid && slots[i].offset == 0 && len > 0) cut = 1;
+        if (cut) begin
+          early = 1;
+          early_offset = 0;
+          exit_len = 1;
+          end_len = 1;
+          fell = 1;
+        end
+      end
+
+      for (int unsigned k = entry; k < len && !cut; k++) begin
+        int unsigned size;
+        br_type_e kind;
+        bit here;
+        bit next_here;
+        bit match;
+        bit taken_here;
+        bit jal;
+        here = 0;
+        next_here = 0;
+        match = 0;
+        if (!view.starts[s+k]) continue;
+        insn_at(s + k, size, kind);
+        for (int i = NumSlots - 1; i >= 0; i--) begin
+          if (slots[i].valid && slots[i].offset == k) begin
+            here  = 1;
+            match = kind != BrNone && slots[i].br_type == kind && slots[i].rvc == (size == 1);
+          end
+          if (slots[i].valid && slots[i].offset == k + 1 && k + 1 < len) next_here = 1;
+        end
+        taken_here = taken && slots[taken_slot].valid && slots[taken_slot].offset == k;
+        jal = kind == BrJump || kind == BrCall;
+        last_k = k;
+        exit_len = k + size;
+        taken_at[k] = taken_here;
+        if ((jal && !(taken_here && match)) || (size == 2 && next_here) || (here && !match)) begin
+          cut = 1;
+          early = 1;
+          early_offset = k;
+          early_taken = jal && !(taken_here && match);
+          taken_at[k] = early_taken;
+          end_len = exit_len > 16 ? 16 : exit_len;
+          fell = !early_taken;
+          if (early_taken) cov_cut_jal++;
+          else if (size == 2 && next_here) cov_cut_mid++;
+          else cov_cut_false++;
+        end
+      end
+      if (!cut && taken && slots[taken_slot].valid) begin
+        // a wrong target of a taken direct transfer only redirects
+        int unsigned k = slots[taken_slot].offset;
+        int unsigned size;
+        br_type_e kind;
+        insn_at(s + k, size, kind);
+        if (kind != BrNone && target != blk.start + vaddr_t'(2 * k + JumpBytes)) begin
+          if (kind != BrRet) begin
+            early = 1;
+            early_taken = 1;
+            early_offset = k;
+          end
+        end
+      end
+      if (last_k >= 0) last_at[last_k] = 1;
+
+      for (
+          int unsigned pos = s + entry; pos < s + len && last_k >= 0 && pos <= s + last_k; pos++
+      ) begin
         int unsigned k = pos / 16;
         int unsigned p = pos % 16;
-        int found = -1;
-        int unsigned slot = 0;
+        int found;
+        int unsigned slot;
+        found = -1;
+        slot  = 0;
         if (!view.starts[pos]) continue;
         for (int w = 0; w < UcWays; w++) begin
           if (view.ways[k][w] && view.l[k][w].tag.starts[p]) found = w;
@@ -544,22 +725,23 @@ module cu_tb_uc;
           x.crack_last = u.crack_last;
           x.fault = FaultNone;
           x.from_uc = 1;
+          if (u.crack_last) begin
+            x.pred_taken = taken_at[pos-s];
+            x.block_end  = last_at[pos-s];
+          end
           if (count >= MaxBlockUops) $fatal(1, "bench: more than 17 micro-ops");
           uops[count++] = x;
-          last_size = u.rvc ? 1 : 2;
         end
-        last_p = pos;
       end
-      uops[count-1].block_end = 1;
       alloc = '0;
       alloc.ptr = blk.ptr;
       alloc.count = BlockUopCntWidth'(count);
       alloc.first_pc = blk.start + vaddr_t'(2 * entry);
-      alloc.exit_pc = blk.start + vaddr_t'(2 * (last_p + last_size - s));
-      alloc.fell_through = 1;
+      alloc.exit_pc = blk.start + vaddr_t'(2 * exit_len);
+      alloc.fell_through = fell;
       alloc.from_fast = 1;
-      end_pc = blk.start + vaddr_t'(2 * len);
-      straddle = last_p + last_size > s + len;
+      end_pc = blk.start + vaddr_t'(2 * end_len);
+      straddle = fell && exit_len > end_len;
     endfunction
   endclass
 
@@ -894,6 +1076,9 @@ module cu_tb_uc;
       wr.tag.last_end = UcEndWidth'(hi[i]);
       wr.tag.starts = st[i];
       wr.tag.cracks = cr[i];
+      for (int p = 0; p < UcWindowParcels; p++) begin
+        if (st[i][p]) wr.tag.kinds[p] = BrTypeWidth'(kind_type(truth_kind(j.wpa + 2 * p)));
+      end
       wr.owner_way = IcacheWayWidth'(j.owner);
       wr.next_valid = j.next_valid && hi[i] == 17;
       wr.next_way = wr.next_valid ? IcacheWayWidth'(j.next_way) : '0;
@@ -924,13 +1109,31 @@ module cu_tb_uc;
     int unsigned     stop;
   } job_req_t;
 
+  // The BTB entry that P3 holds for a block and the end its final prediction
+  // takes: 0 and 1 after that slot, 2 the fallthrough
+  typedef struct {
+    br_slot_t [NumSlots-1:0] slots;
+    int unsigned             fall_len;
+    int unsigned             pick;
+  } end_spec_t;
+
   typedef struct {
     ftq_ptr_t    ptr;
     vaddr_t      start;
     int unsigned len;
     bit          override;
     int unsigned due;
+    end_spec_t   spec;
   } final_req_t;
+
+  end_spec_t end_spec[vaddr_t];
+
+  function automatic int unsigned spec_len(end_spec_t e);
+    int unsigned len;
+    if (e.pick == 2) return e.fall_len;
+    len = e.slots[e.pick].offset + (e.slots[e.pick].rvc ? 1 : 2);
+    return len > 16 ? 16 : len;
+  endfunction
 
   bit                                 rand_steer;
   bit                                 rand_fill;
@@ -940,6 +1143,8 @@ module cu_tb_uc;
   int unsigned                        busy_left;
   int unsigned                        ready_pct;
   int unsigned                        sp_ready_pct;
+  // share of new blocks offered in their P2 cycle
+  int unsigned                        p2_pct = 30;
   int unsigned                        prov_pct;
   int unsigned                        fault_pct;
   int unsigned                        late_final_pct;
@@ -1309,7 +1514,8 @@ module cu_tb_uc;
     p3_choice_i = '0;
     if (fin_q.size() != 0) begin
       p3_choice_i.ptr = fin_q[0].ptr;
-      p3_choice_i.fall_len = BlockLenWidth'(fin_q[0].len);
+      p3_choice_i.slots = fin_q[0].spec.slots;
+      p3_choice_i.fall_len = BlockLenWidth'(fin_q[0].spec.fall_len);
     end
 
     // The FTQ cancels a P2 offer in the next cycle when it did not keep the
@@ -1343,6 +1549,13 @@ module cu_tb_uc;
       final_i.override = f.override;
       final_i.len = BlockLenWidth'(f.len);
       final_i.target = f.start + vaddr_t'(2 * f.len);
+      final_i.slots = f.spec.slots;
+      if (f.spec.pick != 2) begin
+        final_i.taken = 1;
+        final_i.taken_slot = f.spec.pick == 1;
+        if (f.spec.pick == 0) final_i.slots[1] = '0;
+        final_i.target = f.start + vaddr_t'(2 * f.spec.slots[f.spec.pick].offset + JumpBytes);
+      end
     end
 
     if (offer_valid) begin
@@ -1576,7 +1789,14 @@ module cu_tb_uc;
         if ($urandom() % 100 < late_final_pct) due += 1 + $urandom() % 3;
         if (due <= fin_last_due) due = fin_last_due + 1;
         fin_last_due = due;
-        fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due});
+        begin
+          end_spec_t e = '{slots: '0, fall_len: final_len, pick: 2};
+          if (end_spec.exists(next.start)) begin
+            e = end_spec[next.start];
+            final_len = spec_len(e);
+          end
+          fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due, e});
+        end
       end
     end
     // The copy of the next offer. A block that waits is queued in the FTQ, and
@@ -1590,7 +1810,7 @@ module cu_tb_uc;
     steer_next_i.crosses = next.trans.crosses;
     steer_next_i.ppn1 = next.trans.ppn1;
     steer_next_i.fault = block_faulty(next);
-    if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < 30) begin
+    if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < p2_pct) begin
       steer_next_i.queued = 0;
       if (!p2_known || p2_offset != next.start[PageOffsetWidth-1:1] || $urandom() % 2) begin
         p1_fire_i   = 1;
@@ -1683,7 +1903,8 @@ module cu_tb_uc;
             end else begin
               fq[i].view  = fq[i].cands[keep];
               fq[i].entry = fq[i].cand_entry[keep];
-              fq[i].resolve(final_i.len);
+              fq[i].resolve(final_i.len, final_i.slots, final_i.taken, final_i.taken_slot,
+                            final_i.target);
               cancel_q.push_back('{fq[i].blk.ptr, cycle + 1, 0});
               cov_p2_kept++;
               if (final_i.len != fq[i].blk.len) cov_p2_changed++;
@@ -1704,7 +1925,8 @@ module cu_tb_uc;
           break;
         end
         if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr) begin
-          fq[i].resolve(final_i.len);
+          fq[i].resolve(final_i.len, final_i.slots, final_i.taken, final_i.taken_slot,
+                        final_i.target);
           if (trace) begin
             $display("%0d: final of block %h start %h len %0d -> covered %b", cycle, final_i.ptr,
                      fq[i].blk.start, final_i.len, fq[i].covered);
@@ -1840,6 +2062,7 @@ module cu_tb_uc;
     if (!enable_i || fencei_i) last_clear = cycle;
     if (squash_i.valid && squash_i.all) last_all = cycle;
 
+    check_early();
     check_alloc();
     check_misc();
 
@@ -1934,7 +2157,8 @@ module cu_tb_uc;
           f.cand_keep.push_back(p2_cand_first[c] && !stale);
         end
       end
-      if (!offer.provisional) f.resolve(offer.len);
+      if (!offer.provisional)
+        f.resolve(offer.len, offer.slots, offer.taken, offer.taken_slot, offer.target);
       fq.push_back(f);
     end
     if (steer_fire_i) begin
@@ -2025,6 +2249,28 @@ module cu_tb_uc;
     return 0;
   endfunction
 
+  function automatic void check_early();
+    // an early redirect names the block in F2, the oldest one not allocated yet
+    if (early_valid_o === 1'b1) begin
+      if (fq.size() == 0 || !fq[0].resolved || !fq[0].early || early_o.ptr != fq[0].blk.ptr) begin
+        fail($sformatf("early redirect for block %h", early_o.ptr));
+      end else if (early_o.offset != BlockOffsetWidth'(fq[0].early_offset) ||
+                   early_o.taken != fq[0].early_taken) begin
+        fail($sformatf(
+             "early redirect of block %h at %0d taken %b, expected %0d %b",
+             early_o.ptr,
+             early_o.offset,
+             early_o.taken,
+             fq[0].early_offset,
+             fq[0].early_taken
+             ));
+      end
+      fq[0].early_seen = 1;
+    end else if (early_valid_o !== 1'b0) begin
+      fail("early_valid_o unknown");
+    end
+  endfunction
+
   function automatic void check_alloc();
     bit hs = alloc_valid_o && alloc_ready_i;
     // a block dropped by the squash of its allocation cycle need not report its end
@@ -2054,6 +2300,15 @@ module cu_tb_uc;
           repeat (later) void'(fq.pop_front());
         end
         f = fq.pop_front();
+        if (f.early && !f.early_seen) begin
+          fail($sformatf(
+               "block %h start %h len %0d allocated without its early redirect at %0d",
+               f.blk.ptr,
+               f.blk.start,
+               f.blk.len,
+               f.early_offset
+               ));
+        end
         s = f.blk.start[4:1];
         if (alloc_o != f.alloc) begin
           fail($sformatf(
@@ -2150,7 +2405,7 @@ module cu_tb_uc;
         cancel_q.delete(i);
       end
     end
-    if (early_valid_o !== 1'b0) fail($sformatf("early redirect for block %h", early_o.ptr));
+
 
     // touches come from ways a dispatch of the last three cycles hit
     touch_log[cycle][0] = touch_o[0];
@@ -2599,6 +2854,109 @@ module cu_tb_uc;
   // straddle hit with the AMO's two micro-ops, and blocks that reach further miss.
   // The windows lie outside the random traffic, so their bytes are the same for
   // every seed.
+  // A window with every kind of control transfer, each jumping 64 bytes ahead:
+  // parcels 0, 1 and 7 plain compressed, 2 plain 32-bit, 4 beq, 6 c.beqz,
+  // 8 jal, 10 c.j, 11 plain compressed, 12 a call and 14 a return.
+  function automatic void set_layout_transfers(longint unsigned wpa);
+    layout_t l;
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      l.size[p]  = 1;
+      l.crack[p] = 0;
+      l.kind[p]  = InsnPlain;
+    end
+    foreach (l.size[p]) if (p inside {2, 4, 8, 12, 14}) l.size[p] = 2;
+    l.kind[4] = InsnBeq;
+    l.kind[6] = InsnCBeqz;
+    l.kind[8] = InsnJal;
+    l.kind[10] = InsnCJ;
+    l.kind[12] = InsnCall;
+    l.kind[14] = InsnRet;
+    layout[wpa>>5] = l;
+  endfunction
+
+  function automatic br_slot_t slot_at(int unsigned offset, br_type_e kind, bit rvc);
+    br_slot_t slot;
+    slot.valid = 1;
+    slot.offset = BlockOffsetWidth'(offset);
+    slot.br_type = kind;
+    slot.rvc = rvc;
+    return slot;
+  endfunction
+
+  // a final block with one predicted slot, taken with its real target or not taken
+  function automatic fetch_block_t slot_block(int unsigned s, int unsigned len, br_slot_t slot,
+                                              bit taken);
+    fetch_block_t b = make_block(6, 8'h30, s, len, 0);
+    b.slots[0] = slot;
+    b.taken = taken;
+    if (taken) b.target = b.start + vaddr_t'(2 * (slot.offset - 0) + JumpBytes);
+    return b;
+  endfunction
+
+  // The fast path ends each block where predecode would, with the same early
+  // redirect: slots on a real branch, a plain instruction, a 32-bit
+  // instruction's second half, with the wrong type or the wrong size, and
+  // jumps inside the range that are not predicted.
+  task automatic directed_cuts();
+    longint unsigned w = window_pa(6, 8'h30);
+    int unsigned cuts = cov_cut_jal + cov_cut_mid + cov_cut_false;
+    set_layout_transfers(w);
+    fill(w, 0, 16);
+    look(slot_block(0, 6, slot_at(4, BrCond, 0), 1), 0, 1, "taken branch");
+    look(slot_block(0, 16, slot_at(1, BrCond, 1), 0), 0, 1, "slot on a plain instruction");
+    look(slot_block(0, 16, slot_at(5, BrCond, 0), 0), 0, 1, "slot inside a 32-bit instruction");
+    look(slot_block(0, 8, '0, 0), 0, 1, "branches not predicted");
+    look(slot_block(6, 10, '0, 0), 0, 1, "jal not predicted");
+    look(slot_block(10, 6, '0, 0), 0, 1, "c.j not predicted");
+    look(slot_block(8, 2, slot_at(0, BrJump, 0), 1), 0, 1, "jal predicted");
+    look(slot_block(12, 2, slot_at(0, BrJump, 0), 1), 0, 1, "call predicted as a jump");
+    look(slot_block(4, 2, slot_at(0, BrCond, 1), 1), 0, 1, "branch predicted compressed");
+    look(slot_block(14, 2, slot_at(0, BrRet, 0), 1), 0, 1, "return predicted");
+    look(slot_block(0, 6, slot_at(4, BrCond, 0), 0), 0, 1, "branch predicted not taken");
+    if (cov_cut_jal + cov_cut_mid + cov_cut_false < cuts + 6) begin
+      fail("directed case cuts: blocks were not cut as planned");
+    end
+  endtask
+
+  // Blocks offered in their P2 cycle whose final prediction takes each end of
+  // P3's entry: after the branch at parcel 4, after the jal at parcel 8, or
+  // the fallthrough, shortening, keeping and lengthening the guess. The last
+  // ones are lengthened into a resident next window.
+  task automatic directed_ends();
+    longint unsigned w = window_pa(6, 8'h30);
+    end_spec_t e;
+    int unsigned kept = cov_p2_kept;
+    int unsigned guess[3] = '{4, 6, 12};
+    p2_pct = 100;
+    e.slots[0] = slot_at(4, BrCond, 0);
+    e.slots[1] = slot_at(8, BrJump, 0);
+    e.fall_len = 16;
+    for (int pick = 0; pick < 3; pick++) begin
+      foreach (guess[g]) begin
+        fetch_block_t b = make_block(6, 8'h30, 0, guess[g], 1);
+        e.pick = pick;
+        end_spec[b.start] = e;
+        look(b, 0, -1, "P2 block with P3's ends");
+        end_spec.delete(b.start);
+      end
+    end
+    set_layout(w + 32, 0);
+    set_layout(w + 64, 0);
+    fill(w + 32, 0, 16);
+    fill(w + 64, 0, 16);
+    e.slots = '0;
+    e.fall_len = 8;
+    e.pick = 2;
+    for (int n = 0; n < 3; n++) begin
+      fetch_block_t b = make_block(6, 8'h31, 12, 4, 1);
+      end_spec[b.start] = e;
+      look(b, 0, -1, "P2 block lengthened into the next window");
+      end_spec.delete(b.start);
+    end
+    p2_pct = 30;
+    if (cov_p2_kept == kept) fail("directed case ends: no P2 block kept on the fast path");
+  endtask
+
   task automatic directed_straddle_into_line();
     int unsigned pages[2] = '{6, 7};
     int unsigned wins [2] = '{8'h10, 8'h1b};
@@ -2735,6 +3093,8 @@ module cu_tb_uc;
     settle();
     // after the random traffic, which it would otherwise shift
     directed_straddle_into_line();
+    directed_cuts();
+    directed_ends();
 
     check_cover("new chain", cov_new_chain);
     check_cover("append", cov_append);
@@ -2781,6 +3141,9 @@ module cu_tb_uc;
     check_cover("P2 offer cancelled", cov_p2_cancelled);
     check_cover("head waits for a write steal", cov_steal_wait);
     check_cover("provisional block given way in F1", cov_preempt);
+    check_cover("fast block cut at a jump", cov_cut_jal);
+    check_cover("fast block cut inside an instruction", cov_cut_mid);
+    check_cover("fast block cut at a false slot", cov_cut_false);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;

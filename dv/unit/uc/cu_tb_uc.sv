@@ -1891,6 +1891,10 @@ module cu_tb_uc;
             if (fq[i].cand_keep[c] && covers && keep < 0) keep = c;
             if (!fq[i].cand_keep[c] || !covers) may_drop = 1;
           end
+          // a squash of this cycle drops the block from F1 before its record
+          if (squash_i.valid && (squash_i.all || ftq_younger(final_i.ptr, squash_i.keep_ptr))) begin
+            may_drop = 1;
+          end
           if (cancel_valid_o === 1'b1 && cancel_ptr_o == final_i.ptr) begin
             if (keep < 0) begin
               fail($sformatf(

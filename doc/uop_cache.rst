@@ -23,7 +23,7 @@ so both are looked up in the same cycle.
 =====================  ===============================  ====================
 Array                  Organization                     Implementation
 =====================  ===============================  ====================
-tags                   2 banks x 8 ways, 32 x 78 bits   ``cu_ram_1p``, flops
+tags                   2 banks x 8 ways, 32 x 126 bits  ``cu_ram_1p``, flops
 data                   2 banks x 8 ways, 32 x 888 bits  ``cu_ram_1p``, SRAM
                                                         macros
 valid, owner ways      2 x 32 x 8 entries               flops
@@ -45,6 +45,8 @@ Field          Meaning
                window
 ``starts``     one bit per parcel where an instruction of the line starts
 ``cracks``     one bit per start whose instruction became two micro-ops
+``kinds``      per start, the control-transfer type that predecode gives the
+               instruction (``BrNone`` elsewhere), written by the fill unit
 =============  =================================================================
 
 A line holds ``popcount(starts) + popcount(cracks)`` micro-ops in program
@@ -125,7 +127,16 @@ The compare, slot selection and coverage run separately in each bank, once on
 the read data and once on the hold copy. The row match then picks one result
 per bank and the window parity swaps the two results into window order. We do
 it this way because selecting the tags themselves, by row match or by parity,
-would drive over a thousand multiplexer inputs early in the steer cycle.
+would drive over a thousand multiplexer inputs early in the steer cycle. For
+the same reason each bank's window key is formed when our copy of the block
+loads (see below), so the key goes to the bank and never the bank's tags to
+the key. The parity and the rows are kept in several copies, one per group of
+loads (``parity_slots_q``, ``parity_masks_q``, ``rows_valid_q``,
+``rows_data_q`` and so on).
+
+The compare adds no micro-op counts. It only selects up to three hit lines per
+window and merges their masks, and F1 places the lines from the registered
+result (see "What a hit delivers").
 
 Copy of the offered block
 -------------------------
@@ -142,9 +153,9 @@ When the next block is the P2 enqueue (``queued`` low), the FTQ cannot name
 its fields a cycle early. We then take the start from ``p2_offset_q``, our
 copy of P2's start register, which loads from P1's start on ``p1_fire_i``
 as P2 does, and the range and translation from P2 in the steer cycle
-(``p2_len_i``, ``p2_trans_i``). The P2 translation therefore runs from the
-predictor's P2 registers and the ITLB's output through the compare to the
-hit outputs within the cycle.
+(``p2_len_i``, ``p2_trans_i``). The P2 translation only picks the page
+number of each bank's key, and the compare of such a block ends in F1's
+registers (see "Blocks offered in their P2 cycle").
 
 An assertion checks in every steer cycle that the copy, with the P2 fields
 where they apply, equals the offered block ``steer_block_i``, which the FTQ
@@ -182,17 +193,62 @@ find the coverage for both values of ``e`` and let the previous block's
 taken bit pick one at the end, so the record does not run through the
 compare.
 
+Blocks offered in their P2 cycle
+--------------------------------
+
+A block offered in its P2 cycle (``p2_offer`` set) is not steered by its own
+compare. The FTQ offers it to both paths at once, from registers only, and
+we take it into F1 whenever ``fast_ready_o`` is high. In the offer cycle:
+
+* the compare runs as for a head, on the rows of the start window and of the
+  next window whatever the guessed range, because P3 may lengthen the block,
+* every way of both rows is read, without waiting for the compare, and
+* F1's registers take the compare's result: the hit lines of both windows
+  with their first parcels and ends, the merged starts, cracks, kinds and
+  coverage masks, the entry parcel, whether the first instruction is covered,
+  the fault summary and a stale bit.
+
+In the next cycle F1 drops the block when its first instruction missed, its
+translation faults or the compare is stale. The slow path took the block too
+and delivers it. Otherwise F1 selects the hit ways from the registered result
+and keeps the block, exactly like a provisional head, until the final record
+decides. The slow path drops its copy on ``cancel_valid_o`` exactly when we
+keep it. For example, a redirect in cycle 0 to a resident block A gives its tag
+read in cycle 1, its offer, every-way read and compare in cycle 2, F1 and the
+final record in cycle 3 and the allocation in cycle 4.
+
+The compare is stale when something changes the block's lines between the tag
+read and the data read. Changes before the offer cycle are seen already,
+because the valid bits are read live and a fill write leaves the held tags of
+its row unusable. In the offer cycle we mark the compare stale when:
+
+* a line write is granted in either bank. It takes a way's port from the
+  every-way read. An ordinary write waits while a P2 block is offered and F1
+  can take it, so only a write that has waited its limit gets there,
+* a hit way loses its valid bit to a kill, an invalidation or a disable, or
+* fence.i arrives.
+
+``offer_cancel_i`` names, in the cycle after the offer, a P2 block that the
+FTQ did not keep (an override of the block ahead, a redirect or no
+translation). F1 drops it, it never reaches F2, and its replacement touch is
+withheld, so the fill unit never ages a way for it.
+
+``tags_ready_o``, ``hit_first_o`` and ``hit_full_o`` only serve heads. For a
+P2 block they read 1, ``enable_i`` and no fault, and 0, which asks the
+current FTQ for exactly the offer to both paths.
+
 Steer stage and path choice
 ---------------------------
 
-A block with any fault status (``fault0``, ``fault1``, either PMP deny) always
-takes the slow path. Otherwise:
+This section covers heads, which the FTQ steers by their compare. A block
+with any fault status (``fault0``, ``fault1``, either PMP deny) always takes
+the slow path. Otherwise:
 
 * a block steered from the queue with its final range goes to the fast path
   when its whole range is covered (``hit_full_o``),
-* a provisional block, which still carries the micro-BTB's guess of its
-  range (steered at P2, or a head whose final record is not registered yet),
-  goes to the fast path when its first instruction is covered
+* a provisional head, which still carries the micro-BTB's guess of its
+  range because its final record is not registered yet, goes to the fast
+  path when its first instruction is covered
   (``hit_first_o``), because the guess is often short after a redirect.
   ``hit_first_o`` only asks whether an instruction of a hit line starts at
   ``s + e``, whatever the guessed length, so a one-parcel block whose parcel
@@ -215,12 +271,14 @@ exactly as for a block steered to it alone.
 F1 handshake
 ------------
 
-F1's ready (``fast_ready_o``) comes from the read stages' own registers
-(F1's valid and provisional bits and the valid bit of a skid entry), the
-final record of the cycle and a fill write steal. It never reads the
-micro-op queue's ready. F1 is ready when it is empty, or when its block has a
-final range and the skid entry is empty. A provisional block whose record
-bounces it also empties F1, so the ready leaves out the coverage.
+F1's ready (``fast_ready_o``) reads nothing but the read stages' own
+registers, because the FTQ offers a P2 block from registers. F1 is ready when
+it is empty, when the skid entry behind it is empty, or when it holds a P2
+block that it drops in this cycle. A block with a final range then moves on.
+A provisional block whose record has not come gives way to the offered block
+and is left to the slow path, because the offered block's read replaces its
+lines. This only happens when P3 stalls, since a P2 block's record comes in
+its F1 cycle and a provisional head's record in the cycle after it was taken.
 
 The skid entry sits between F1 and F2 and holds what F1 hands to F2 (the
 block, the entry parcel, the 17 lanes and the rebuilt parcels). A block
@@ -235,12 +293,11 @@ streaming the skid entry stays empty and F1 moves straight into F2, so the
 rate stays at one block a cycle and no cycle is added to a redirect or a
 path switch.
 
-F1's data registers (the block, the entry parcel, the slot valid bits, ways,
-counts and bases, the cover and the starts) load from the offered block in
-every cycle that a block is offered and F1 is ready, whatever the FTQ
-chooses. Only ``f1_valid_q`` follows the dispatch. The data read of the
-offered block's hit lines is also enabled by the compare and F1's ready
-rather than by the dispatch, and it is repeated while the block waits.
+F1's data registers (the block, the registered compare and P3's entry for
+the block) load from the offered block in every cycle that a block is offered
+and F1 is ready, whatever the FTQ chooses. Only ``f1_valid_q`` follows the
+dispatch. The data read of a head's hit lines, or of every way for a P2
+block, is also enabled by F1's ready rather than by the dispatch.
 
 Fast-path timing
 ----------------
@@ -251,11 +308,12 @@ Counted from the steer cycle ``d`` of a fast-path block:
 Cycle      Work
 =========  ====================================================================
 ``d - 1``  tag read of both windows' rows (P1 for a block steered at P2)
-``d``      tag compare, coverage, dispatch, data read of the hit ways
+``d``      tag compare, coverage, dispatch, data read of the hit ways (every
+           way for a P2 block)
 ``d + 1``  F1: final record, line select, micro-ops into 17 lanes, parcels
-           rebuilt
-``d + 2``  F2: prediction check, placeholder allocation and write of all
-           micro-ops of the block in one cycle
+           rebuilt, count and cut for every end
+``d + 2``  F2: placeholder allocation and write of all micro-ops of the block
+           in one cycle, early redirect
 ``d + 3``  first micro-op can leave the queue
 =========  ====================================================================
 
@@ -284,11 +342,13 @@ which is why a provisional block only needs its first instruction cached.
 What a hit delivers
 -------------------
 
-F1 selects up to three hit lines per window (lowest way first) and gives
+F1 takes up to three hit lines per window (lowest way first) and gives
 every micro-op a lane, counted from the first micro-op at or after the block
 start. Lane ``n`` takes slot ``n - base`` of the line whose ``base`` (the
 number of cached micro-ops between the block start and the line's first
-instruction) places it there. Up to 17 micro-ops (``MaxBlockUops``) are
+instruction) places it there. The bases and each line's micro-op count are
+summed in F1 from the registered starts and cracks while the lines are read,
+so no sum follows the compare. Up to 17 micro-ops (``MaxBlockUops``) are
 selected, which covers 15 compressed instructions and an AMO at parcel 15.
 
 F1 also rebuilds the block's parcels from the lanes, each parcel from the low
@@ -307,15 +367,47 @@ For example, with an AMO at parcel 15 of the first window and a line from
 parcel 0 in the second, the block ``[2, 14)`` allocates both halves of the
 AMO, and the block ``[2, 16)`` is not covered.
 
-F2 runs the same check as predecode (``cu_pdcheck``) on the rebuilt parcels.
-It finds the micro-op count, the first and exit PCs for the continuity check
-and the straddle into the next block, sets ``pred_taken`` and ``block_end``,
-and cuts the block at the first instruction that disagrees with the
-prediction. A predicted-taken slot that is not a control transfer of its type
-at an instruction start, and an unpredicted ``jal`` or ``j``, raise the same
-early redirect as on the slow path. The early redirects of F2 and predecode
-are merged by ``cu_early_arb``, where the older FTQ pointer wins, before
-recovery.
+Where a block ends comes from the tags alone. F1 cuts the block where
+predecode would, at the first instruction with:
+
+* a predicted slot on a parcel whose ``kinds`` entry is not a control
+  transfer of the slot's type, or whose size (32-bit when the next parcel of
+  its line is no start) differs from the slot's,
+* a predicted slot on its second half, or
+* a ``jal`` or ``c.j`` (``kinds`` ``BrJump`` or ``BrCall``) that the block
+  does not predict taken.
+
+From the cut F1 finds the micro-op count, the exit and end of the block, its
+straddle into the next block and each instruction's ``pred_taken`` and
+``block_end``. A predicted target that is wrong only redirects, because such a
+block ends at its predicted end anyway. F2 still runs ``cu_pdcheck`` on the
+rebuilt parcels for the early redirect, whose target needs the instruction
+bytes, and an assertion checks that both agree on the count, the PCs and the
+cut. The early redirects of F2 and predecode are merged by ``cu_early_arb``,
+where the older FTQ pointer wins, before recovery.
+
+Ends of a provisional block
+---------------------------
+
+A P2 block's final record comes from P3 late in its F1 cycle, too late for a
+count and a check behind it. P3 holds that block in the same cycle, and its
+BTB entry (``p3_choice_i``, from P3's registers) allows only three ends:
+after slot 0, after slot 1 (``slot_end_len`` of the slot), and the recorded
+fallthrough, which is 16 parcels on a BTB miss. F1 checks the block for each
+of them and for the range it has, and the final record only selects one
+(taken and ``taken_slot``) and compares its length. The selected result goes
+into F2, and the coverage of the selected end decides between
+``cancel_valid_o`` and a bounce. A record that matches none of the ends drops
+the block to the slow path, which an assertion rules out.
+
+A provisional head's P3 cycle is its steer cycle, so F1 keeps the entry that
+it saw for its block and follows P3 while P3 still holds the block.
+
+For example, a P2 block at parcel 0 guessed as 4 parcels, with a branch slot
+at parcel 4 and a ``jal`` slot at parcel 8, is checked for 6 and 10 parcels,
+for the fallthrough, and for 4. If P3 takes the branch, the block is
+lengthened to 6 parcels and allocated with the micro-ops up to the branch.
+
 
 Every micro-op written by the fast path has:
 
@@ -380,7 +472,9 @@ Fill access
 -----------
 
 The fill unit reads the tags of one bank row, invalidates ways (valid bits
-only, always accepted) and writes lines (tag, eight micro-ops and owner ways).
+only, always accepted) and writes lines (tag with its kinds, eight micro-ops
+and owner ways). Until the fill unit writes the kinds itself, the top level
+derives them from each line write's micro-ops (``uc_fill_with_kinds``).
 Tag reads and line writes are granted in cycles when the lookup does not use
 the arrays. The lookup reads the arrays unless both rows it names are already
 held (in the output registers or in the hold copies, see "Lookup"), so a fill
@@ -390,16 +484,18 @@ holds its read row, and a block offered then whose row was only there waits
 with ``tags_ready_o`` low while its rows are read again. The hold copies and
 the other bank keep their rows. A request that has waited seven cycles is
 granted in the next one, and the lookup of that cycle is lost (its block waits
-a cycle in the steer stage). A line write is never granted while F1 holds read
-data that it has not used yet.
+a cycle in the steer stage). In a cycle where a line write has waited its
+limit, a head is held too (``tags_ready_o`` low), so no head is read under a
+write, while a P2 block is taken and its compare goes stale. A line write is
+never granted while F1 holds read data that it has not used yet.
 
-A line write also waits while a block is offered that F1 could take and that
-hits in the bank of the write, because the hit lines of that block are read in
-that cycle whether or not the FTQ dispatches it. The dispatch itself does not
-hold a write back, so a line can be written into one bank while a fast block
-reads the other, and the grant never waits for the FTQ's path choice. A steal
-after seven cycles is not held back by an offered block (``fast_ready_o`` is
-low in that cycle).
+A line write also waits while a head is offered that F1 could take and that
+hits in the bank of the write, or a P2 block is offered that F1 could take,
+because those lines are read in that cycle whether or not the FTQ dispatches
+the block. The dispatch itself does not hold a write back, so a line can be
+written into one bank while a head reads the other, and the grant never waits
+for the FTQ's path choice. A steal after seven cycles is not held back by an
+offered block.
 
 ``touch_o`` names the hit ways of each fast dispatch in the cycle after the
 dispatch, for the fill unit's replacement ages. The register keeps the steer
@@ -448,14 +544,19 @@ Port                       Dir   Meaning
 ``p1_offset_i``                  P2's start
 ``p2_trans_i``,            in    translation and range of the P2 enqueue,
 ``p2_len_i``                     used when it is offered in its own cycle
-``tags_ready_o``           out   the offered block's rows are held, so the
-                                 two hit outputs are meaningful
+``tags_ready_o``           out   the offered head's rows are held and no write
+                                 may take the arrays, so the two hit outputs
+                                 are meaningful
 ``hit_first_o``            out   first instruction of the offered block covered
 ``hit_full_o``             out   whole range of the offered block covered
-``fast_valid_i``,          in,   dispatch to the fast path
-``fast_ready_o``           out
+``fast_valid_i``,          in,   dispatch to the fast path, ready from our
+``fast_ready_o``           out   registers only
 ``cancel_valid_o``,        out   the F1 block's final range is covered, so the
 ``cancel_ptr_o``                 slow path drops its copy of that block
+``offer_cancel_i``         in    a P2 offer of the last cycle that the FTQ did
+                                 not keep
+``p3_choice_valid_i``,     in    block in P3 and its BTB entry, from P3's
+``p3_choice_i``                  registers
 ``final_valid_i``,         in    final records from the FTQ, never one for a
 ``final_i``                      block in its steer cycle
 ``squash_i``               in    squash broadcast
@@ -480,8 +581,9 @@ Assertions
 ----------
 
 The cache checks that its copy equals the offered block, that a data read of
-a bank, row and way had no fill write and no kill of that way since its tags
-were read (shadow bits per way follow the read register and the hold copy),
+a hit way had no fill write and no kill of that way since its tags were read
+(shadow bits per way follow the read register and the hold copy), that a P2
+block's hit way written or lost in its read cycle marked the compare stale,
 that no block with a fault is dispatched to the fast path, that a fast
 dispatch always has its first instruction covered, that a window has at most
 three hit lines and that they are disjoint, that fill grants exclude each
@@ -493,7 +595,14 @@ F2, that F1 empties whenever it is ready, that the skid entry holds a final
 block between F2's and F1's in FTQ order and keeps it while F2 waits, that F1
 never moves while the skid entry is full, that no final record names the
 block in its dispatch cycle, that every lane below the count is filled, and
-that an early redirect names the F2 block. The FTQ checks that a block handed
+that an early redirect names the F2 block. For P2 blocks and the ends, the
+read stages check that a P2 block stays in F1 past its offer only when its
+first instruction hit and its compare was neither stale nor faulty, that a
+cancelled offer is in no stage after the cancel cycle, that P3 holds a P2
+block in its F1 cycle, that every final record is one of P3's ends with that
+end's slots, that F2's count, PCs, prediction bits and cut equal
+``cu_pdcheck``'s, and that every start of a line that F1 uses has the kind of
+its micro-op (``uc_uop_kind``). The FTQ checks that a block handed
 to both paths is taken by both in the same cycle, and the micro-op queue that
 allocations follow FTQ order. The aligner checks that a cancel finds a block
 waiting for its final range.
@@ -506,8 +615,9 @@ rather than handed over by the steer stage, and a wrong guess costs a
 continuity redirect. A provisional fast-path block waits for the slow path to
 have room, and a block steered while F1 is full waits for F1.
 
-F1's data registers load on the offer, but the slot bases are computed in
-the steer cycle from the hit lines' starts and cracks, so the compare still
-reaches them. Moving that count into F1 needs the slot's first parcel and the
-crack mask at the read stages' inputs. The translation of a block offered at
-P2 also reaches the compare from outside the unit.
+The translation of a block offered at P2 still reaches the compare from
+outside the unit, but only the compare's registers in F1 follow it. The
+cancel of the slow path's copy (``cancel_valid_o``) is formed in the final
+record's cycle from P3's entry and the record, so it is a path through the
+unit. A provisional block whose record is late gives way to the next offered
+block, which costs a switch only when P3 stalls.

@@ -477,6 +477,7 @@ module cu_uc
       .cancel_valid_o   (cancel_valid_o),
       .cancel_ptr_o     (cancel_ptr_o),
       .offer_cancel_i   (offer_cancel_i),
+      .write_i          (fill_wr_grant),
       .bank_data_i      (data_rdata),
       .p3_choice_valid_i(p3_choice_valid_i),
       .p3_choice_i      (p3_choice_i),

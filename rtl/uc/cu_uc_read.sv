@@ -25,6 +25,7 @@ module cu_uc_read
     output logic          cancel_valid_o,
     output ftq_ptr_t      cancel_ptr_o,
     input  offer_cancel_t offer_cancel_i,
+    input  logic          write_i,
 
     input uc_line_t [UcBanks-1:0][UcWays-1:0] bank_data_i,
 
@@ -238,10 +239,12 @@ module cu_uc_read
   // lines. That only happens when P3 stalls.
   assign ready_o = !f1_valid_q || !skid_valid_q || f1_dead;
   assign f1_load = steer_valid_i && ready_o;
-  assign preempt = f1_load && f1_valid_q && !f1_move && !f1_drop && !bounce;
+  assign preempt = (f1_load || write_i) && f1_valid_q && !f1_move && !f1_drop && !bounce;
 
-  // A fill write waits while F1 holds lines it has not used yet
-  assign hold_o = f1_valid_q && !f1_dead && (f1_block_q.provisional || skid_valid_q);
+  // A fill write waits while a final block in F1 holds lines it has not used
+  // yet. A provisional block lets it through and gives way like above when its
+  // record has not come, because a write may change the read data.
+  assign hold_o = f1_valid_q && !f1_dead && skid_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -627,6 +630,7 @@ module cu_uc_read
   `CU_ASSERT(FireIntoFree, fire_i |-> ready_o)
   `CU_ASSERT(FireLoads, fire_i |-> f1_load)
   `CU_ASSERT(LoadEmpties, (f1_valid_q && f1_load) |-> (f1_move || f1_drop || bounce || preempt))
+  `CU_ASSERT(WriteSparesF1, (write_i && f1_valid_q) |-> (f1_move || f1_drop || bounce || preempt))
   // a path never takes a final record in the cycle it takes the block
   `CU_ASSERT(NoFinalAtFire, fire_i |-> !(final_valid_i && (final_i.ptr == block_i.ptr)))
   `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid)

@@ -1948,9 +1948,10 @@ module cu_tb_uc;
       end
     end
 
-    // An offered block that F1 takes in, dispatched or not, replaces a
-    // provisional block still waiting there for its record.
-    if (steer_valid_i && fast_ready_o === 1'b1 && !do_squash) begin
+    // An offered block that F1 takes in, dispatched or not, or a line write
+    // that may change the read data replaces a provisional block still
+    // waiting there for its record.
+    if (((steer_valid_i && fast_ready_o === 1'b1) || wr_grant) && !do_squash) begin
       for (int i = fq.size() - 1; i >= 0; i--) begin
         if (!fq[i].resolved) begin
           fq.delete(i);

@@ -277,7 +277,8 @@ it is empty, when the skid entry behind it is empty, or when it holds a P2
 block that it drops in this cycle. A block with a final range then moves on.
 A provisional block whose record has not come gives way to the offered block
 and is left to the slow path, because the offered block's read replaces its
-lines. This only happens when P3 stalls, since a P2 block's record comes in
+lines. A line write in that cycle does the same. This only happens when P3
+stalls, since a P2 block's record comes in
 its F1 cycle and a provisional head's record in the cycle after it was taken.
 
 The skid entry sits between F1 and F2 and holds what F1 hands to F2 (the
@@ -486,8 +487,12 @@ the other bank keep their rows. A request that has waited seven cycles is
 granted in the next one, and the lookup of that cycle is lost (its block waits
 a cycle in the steer stage). In a cycle where a line write has waited its
 limit, a head is held too (``tags_ready_o`` low), so no head is read under a
-write, while a P2 block is taken and its compare goes stale. A line write is
-never granted while F1 holds read data that it has not used yet.
+write, while a P2 block is taken and its compare goes stale. A line write
+waits while F1 holds a final block that cannot move on (the skid entry is
+full), because the write may change the read data. A provisional block in F1
+lets the write through and gives way to the slow path if its record has not
+come in that cycle. Holding writes for provisional blocks as well would keep
+every fill out while P2 blocks stream through F1.
 
 A line write also waits while a head is offered that F1 could take and that
 hits in the bank of the write, or a P2 block is offered that F1 could take,

@@ -297,10 +297,10 @@ taken and nothing is held. ``sp_valid_o`` then depends on ``sp_ready_i`` and
 ``fast_ready_i``, which is safe because neither ready depends on its valid.
 The micro-op cache drops the block from F1 in the next cycle when its
 registered compare shows that the first instruction missed, and the slow
-path keeps its copy (see :doc:`uop_cache`). Note that both readies still
-carry live terms. The slow path's ready includes the squash, a re-request
-raised by a final record of the cycle and the cache's ready, and the micro-op
-cache's ready includes F1's final record.
+path keeps its copy (see :doc:`uop_cache`). Both readies come from their
+path's registers. The slow path's ready is the occupancy of S1's two entries
+(see :doc:`slow_path`), and the micro-op cache's ready is the occupancy of
+F1 and its skid entry.
 
 ``steer_valid_o`` is high for the P2 block whenever it has room, offered or
 not, so the micro-op cache keeps its rows for the next cycle, when the block

@@ -633,7 +633,7 @@ module cu_uc_read
   `CU_ASSERT(WriteSparesF1, (write_i && f1_valid_q) |-> (f1_move || f1_drop || bounce || preempt))
   // a path never takes a final record in the cycle it takes the block
   `CU_ASSERT(NoFinalAtFire, fire_i |-> !(final_valid_i && (final_i.ptr == block_i.ptr)))
-  `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid)
+  `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid || block_i.p2_offer)
   `CU_ASSERT(F2OlderThanF1, f1_valid_q && f2_valid_q |-> ftq_younger(f1_block_q.ptr, f2_block_q.ptr
                             ))
   `CU_ASSERT(SkidBehindF2, skid_valid_q |-> f2_valid_q && ftq_younger(skid_q.block.ptr,

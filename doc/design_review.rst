@@ -324,6 +324,76 @@ rather than the function. The fixes changed no budget of the plan.
        from the cache's inputs through the compare to its hit outputs.
      - ``cu_uc`` timed alone with the port delays (:doc:`synthesis`).
 
+Review of the P2 offer
+----------------------
+
+The joined timing still missed the clock on a block offered in its P2
+cycle after two attempts on the steer head structure, so such a block is now
+offered to both paths from registers and steered by its registered compare
+in the next cycle. The change was read against the requirements and the plan
+in the same way before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Final range late in F1. A redirect at cycle 0 goes to resident block
+       A, which is offered at 2 and sits in F1 at 3 while P3 forms its final
+       range late in that cycle. A count and prediction check that need the
+       final range before F2 are registered at 4, F2 allocates at 5 and the
+       first micro-op leaves at 6, on every fast P2 block, with no margin.
+     - high (target)
+     - F1 forms the coverage, count and check for every end that P3 can
+       choose (after either slot, the fallthrough, start + 32) from the BTB
+       entry that P2 returned, and F2 and the slow path select among them
+       with the registered final choice.
+     - ``uc_redirect_latency`` and ``uc_redirect_branchy`` at the limit of 6,
+       ``offer_final_range`` and ``offer_lengthen`` (P3 shortens, keeps and
+       lengthens P2 blocks), and ``unit_uc``.
+   * - Fill over a registered compare. P2 block X registers a hit in way 5
+       of row R at cycle 2. A fill that has waited its limit takes the arrays
+       at the P2 edge and writes way 5, so X's data read of that macro does
+       not happen, and at 3 F1 selects way 5 and delivers another window's
+       micro-ops under X's PCs.
+     - high
+     - A fill write to either row between a P2 block's tag read and its data
+       read marks the registered compare stale. F1 drops the block and the
+       slow path keeps its copy.
+     - ``race_p2_fill``, ``race_p2_evict``, ``race_p2_inval`` and
+       ``race_p2_fencei`` with their ``_burst`` rows, the assertions
+       ``ReadSinceTags`` and ``P2ReadUnchanged``, and ``unit_uc``.
+   * - Guessed range limits the rows. A redirect goes to byte 20 of a window,
+       the micro-BTB guesses an end at byte 28, and P3 lengthens the block
+       into the next window, which is resident. Only the first window was
+       compared and read, so the block goes down the slow path and adds a
+       switch.
+     - medium (target)
+     - A P2 block compares and reads the rows of its start window and of the
+       next window whatever its guessed range. The two rows lie in different
+       banks.
+     - ``offer_lengthen`` and ``offer_lengthen_burst`` (every block from the
+       micro-op cache), and the path-switch measurement of ``uc_switch``.
+   * - Seventeen micro-ops on the fast path. The plan's micro-op cache
+       section selected up to 16 micro-ops while a block holds up to 17, so a
+       cached block of 17 would lose the AMO's second micro-op.
+     - medium
+     - The fast-path selection, F1's placement and the queue write are sized
+       for 17.
+     - ``uc_amo_17``, ``uc_amo_17_burst``, ``uc_amo_17_redirect`` and
+       ``uc_amo_17_redirect_burst`` (the 17-micro-op block hit on the fast
+       path).
+   * - P2 offer without FTQ room. 30 blocks in the back end and 18 queued
+       fill the FTQ while both paths are idle. A valid P2 block would be
+       dispatched with no entry, under the oldest entry's index.
+     - medium
+     - The P2 offer valid includes the FTQ's registered room.
+     - ``steer_ftq_full``, ``offer_ftq_full`` and ``offer_ftq_full_burst``, and
+       the FTQ property ``P2OfferRoom`` proved unbounded in ``make formal``.
+
 Review of the integrated design
 -------------------------------
 

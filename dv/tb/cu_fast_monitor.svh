@@ -2,9 +2,10 @@
 // path-switch bubbles, micro-op cache inclusion, and their cover points
 class cu_fast_monitor;
 
-  // a micro-op cache read can be this many micro-ops ahead of an invalidation
-  // and still be delivered: the 64-entry queue and two fast-path stages of 17
-  localparam int InFlightUops = 128;
+  // An eviction we infer from the fills of a set takes effect at the install,
+  // which follows the last beat by up to six cycles (selection, then at most
+  // four refusals by fetch) when no other fill waits.
+  localparam int InstallWait = 6;
   // a switch this close to an L2 request may be waiting on a miss
   localparam int MissGuard = 16;
   // Installs of this many other lines into a set evict a line that the
@@ -31,7 +32,6 @@ class cu_fast_monitor;
   typedef struct {
     bit [1:0] waiting;
     longint   cycle;
-    longint   uops;
     // the back end held micro-op cache hits of the line at the kill
     bit       stalled;
   } kill_t;
@@ -129,14 +129,13 @@ class cu_fast_monitor;
   int switch_over;
   string switch_first;
 
-  // inclusion: line fills, kills and the redirects and micro-ops after them
+  // inclusion: line fills, kills and the redirects after them
   longint fill_at[longint unsigned];
   longint gone_at[longint unsigned];
-  longint gone_uops[longint unsigned];
+  // first cycle in which a micro-op cache read must miss the line
+  longint killed_at[longint unsigned];
   longint fence_cycle;
-  longint fence_uops;
   longint last_redirect;
-  longint uops_delivered;
   longint unsigned ar_line[NumMshrs];
   bit ar_stale[NumMshrs];
   bit ar_error[NumMshrs];
@@ -156,6 +155,15 @@ class cu_fast_monitor;
   // cycle in which each block start was last delivered whole from the micro-op cache
   longint uc_start_at[longint unsigned];
   int uc_replaced;
+
+  // inclusion probe: a kill the design never saw, on a line it keeps hitting
+  int probe;
+  bit probe_armed;
+  longint unsigned probe_line;
+  longint probe_at;
+  int probe_caught;
+  int probe_passed;
+  int expect_probe_caught;
 
   // steer stage estimates from the trace and commit ports
   bit have_trace;
@@ -232,6 +240,8 @@ class cu_fast_monitor;
     expect_ftq_from_empty = get("expect_ftq_from_empty", 0);
     expect_continuity = get("expect_continuity", 0);
     expect_install_held = get("expect_install_held", 0);
+    probe = get("uc_inclusion_probe", 0);
+    expect_probe_caught = get("expect_probe_caught", 0);
     if (cfg.paging_mode != 0) inclusion = 0;
     reset();
   endfunction
@@ -261,13 +271,12 @@ class cu_fast_monitor;
     gone_at.delete();
     set_lines.delete();
     fills_since_read.delete();
-    gone_uops.delete();
+    killed_at.delete();
     cached_windows.delete();
     kills.delete();
+    probe_armed = 0;
     fence_cycle = -1;
-    fence_uops = 0;
     last_redirect = -1;
-    uops_delivered = 0;
     foreach (ar_stale[i]) ar_stale[i] = 0;
     traced.delete();
     mpki_started = 0;
@@ -296,19 +305,25 @@ class cu_fast_monitor;
     return !gone_at.exists(line) || fill_at[line] > gone_at[line];
   endfunction
 
-  // true when every micro-op read from this line now was read after it went
-  function bit line_armed(longint unsigned line);
-    longint since;
-    longint since_uops;
-    if (line_present(line)) return 0;
-    since = fence_cycle;
-    since_uops = fence_uops;
-    if (gone_at.exists(line) && gone_at[line] > since) begin
-      since = gone_at[line];
-      since_uops = gone_uops[line];
-    end
+  // A block enters the FTQ one cycle before its trace record and is steered no
+  // earlier, so a block traced two cycles after a kill read the arrays after
+  // it. A block traced before that may have been steered before the kill, and
+  // it may then wait behind older blocks for any number of cycles. A back-end
+  // redirect after the kill flushes every block read before it.
+  function bit read_after(longint since, uop_t u);
     return (last_redirect >= since && now > last_redirect) ||
-        uops_delivered - since_uops >= InFlightUops;
+        traced_at[backend.trace.key(u.ftq)] >= since + 2;
+  endfunction
+
+  function longint kill_cycle(longint unsigned line);
+    if (killed_at.exists(line) && killed_at[line] > fence_cycle) return killed_at[line];
+    return fence_cycle;
+  endfunction
+
+  // true when this micro-op was read from a line that had gone
+  function bit line_armed(longint unsigned line, uop_t u);
+    if (line_present(line)) return 0;
+    return read_after(kill_cycle(line), u);
   endfunction
 
   // the back end holds delivery with a micro-op cache hit of the line waiting
@@ -337,17 +352,16 @@ class cu_fast_monitor;
 
   // An invalidation or a known eviction is a kill, which the windows of the
   // line must follow. A request only proves that the line had gone.
-  function void line_gone(longint unsigned line, bit kill);
+  function void line_gone(longint unsigned line, bit kill, longint effective);
     if (kill && line_present(line) && !kills.exists(line) && cached_windows.exists(line) &&
         cached_windows[line] == 2'b11) begin
       kills[line].waiting = 2'b11;
-      kills[line].cycle = now;
-      kills[line].uops = uops_delivered;
+      kills[line].cycle = effective;
       kills[line].stalled = hits_held(line);
     end
     cached_windows.delete(line);
     gone_at[line]   = now;
-    gone_uops[line] = uops_delivered;
+    killed_at[line] = effective;
   endfunction
 
   function void line_read(longint unsigned line);
@@ -368,7 +382,7 @@ class cu_fast_monitor;
       fills_since_read[other]++;
       if (fills_since_read[other] == EvictFills && line_present(other)) begin
         evictions_known++;
-        line_gone(other, 1);
+        line_gone(other, 1, now + InstallWait);
       end
     end
   endfunction
@@ -379,7 +393,7 @@ class cu_fast_monitor;
       ar_line[vif.ar.id] = longint'(vif.ar.addr) >> 6;
       ar_stale[vif.ar.id] = 0;
       ar_error[vif.ar.id] = 0;
-      line_gone(longint'(vif.ar.addr) >> 6, 0);
+      line_gone(longint'(vif.ar.addr) >> 6, 0, now);
       last_ar_cycle = now;
     end
     if (vif.rvalid && vif.rready) begin
@@ -395,7 +409,7 @@ class cu_fast_monitor;
       longint unsigned line;
       int set;
       line = longint'(vif.inval_addr) >> 6;
-      line_gone(line, 1);
+      line_gone(line, 1, now);
       foreach (ar_line[i]) if (ar_line[i] == line) ar_stale[i] = 1;
       // a freed way takes the next install, so the counts of the set start again
       set = int'(line % IcacheSets);
@@ -411,10 +425,12 @@ class cu_fast_monitor;
     lines[1] = (pc + (u.rvc ? 1 : 3)) >> 6;
     foreach (lines[i]) begin
       if (i == 1 && lines[1] == lines[0]) break;
-      if (u.from_uc && line_armed(lines[i]))
+      if (u.from_uc && line_armed(lines[i], u))
         fail($sformatf(
-             "micro-op cache hit on line %h, which left the instruction cache: %s",
+             "micro-op cache hit on line %h, which left the instruction cache at cycle %0d, by a block traced at cycle %0d: %s",
              lines[i] << 6,
+             kill_cycle(lines[i]),
+             traced_at[backend.trace.key(u.ftq)],
              cu_backend::uop_text(
                  u
              )
@@ -433,8 +449,7 @@ class cu_fast_monitor;
     line = pc >> 6;
     half = int'(pc[5]);
     if (kills.exists(line) && kills[line].waiting[half]) begin
-      armed = (last_redirect >= kills[line].cycle && now > last_redirect) ||
-          uops_delivered - kills[line].uops >= InFlightUops;
+      armed = read_after(kills[line].cycle, u);
       if (!u.from_uc) begin
         kill_checks++;
         kills[line].waiting[half] = 1'b0;
@@ -451,6 +466,35 @@ class cu_fast_monitor;
     if (u.from_uc && line_present(line)) begin
       if (!cached_windows.exists(line)) cached_windows[line] = 2'b00;
       cached_windows[line][half] = 1'b1;
+    end
+  endfunction
+
+  // Take the line of a micro-op cache hit as killed now, without telling the
+  // design. Its next hit by a block read after that is what a lost kill looks
+  // like, and it must arm the check.
+  function void run_probe(uop_t u);
+    longint unsigned line;
+    if (!u.from_uc || u.uclass == UcFault) return;
+    line = longint'(u.pc[47:0]) >> 6;
+    if (!probe_armed) begin
+      if (!line_present(line)) return;
+      probe_armed = 1;
+      probe_line = line;
+      probe_at = now;
+      return;
+    end
+    if (line != probe_line) return;
+
+    // a redirect since then refetches everything, which shows nothing new
+    if (last_redirect >= probe_at) begin
+      probe_armed = 0;
+      return;
+    end
+    if (read_after(probe_at, u)) begin
+      probe_caught++;
+      probe_armed = 0;
+    end else begin
+      probe_passed++;
     end
   endfunction
 
@@ -563,7 +607,6 @@ class cu_fast_monitor;
   endfunction
 
   function void take_uop(uop_t u, bit correct);
-    uops_delivered++;
     if (no_false_taken != 0 && u.pred_taken && !is_transfer(u) && u.uclass != UcFault)
       fail({"predicted taken on an instruction that is no control transfer: ",
             cu_backend::uop_text(u)});
@@ -582,6 +625,7 @@ class cu_fast_monitor;
         line_read(longint'(u.pc[47:0]) >> 6);
         line_read((longint'(u.pc[47:0]) + (u.rvc ? 1 : 3)) >> 6);
       end
+      if (probe != 0) run_probe(u);
     end
     if (!correct) return;
     note_early_end(u);
@@ -724,7 +768,6 @@ class cu_fast_monitor;
         cached_windows.delete();
         kills.delete();
         fence_cycle = now;
-        fence_uops  = uops_delivered;
         foreach (ar_stale[i]) ar_stale[i] = 1;
       end
       last_redirect = now;
@@ -883,6 +926,10 @@ class cu_fast_monitor;
       $display(
           "fast path: %0d windows refetched after a kill, %0d lines with both windows killed, %0d kills with a later hit first, %0d evictions known",
           kill_checks, kill_both, kill_hits, evictions_known);
+    if (inclusion != 0 && probe != 0)
+      $display(
+          "inclusion probe: %0d hits read after a kill the design never saw, %0d read before it and passed over",
+          probe_caught, probe_passed);
     $display(
         "steer: %0d overrides after an override with delivery held, %0d kills, %0d installs in the set and %0d fence.i with hits held, %0d starts refetched from the slow path",
         override_stall, kill_stalled, install_held, fencei_stalled, uc_replaced);
@@ -914,6 +961,7 @@ class cu_fast_monitor;
     expect_count("override after an override with delivery held", override_stall,
                  expect_override_stall);
     expect_count("kill with hits held", kill_stalled, expect_kill_stalled);
+    expect_count("inclusion probe hits read after the kill", probe_caught, expect_probe_caught);
     expect_count("fence.i with hits held", fencei_stalled, expect_fencei_stalled);
     expect_count("install in the set with hits held", install_held, expect_install_held);
     expect_count("start refetched from the slow path", uc_replaced, expect_uc_replaced);

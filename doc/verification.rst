@@ -910,10 +910,17 @@ Inclusion (``+uc_inclusion=1``, Bare mode)
   has then chosen it, provided nothing else of the set was read between the
   installs, so only ``uc_kill_evict``, whose sweep reads each line once, uses
   this rule. A ``from_uc`` micro-op whose first or last byte lies in a
-  line that has left is a failure, once a back-end redirect came after the
-  line left or 128 micro-ops have been delivered since. The 128 allow for
-  micro-ops read before the kill and still waiting in the 64-entry queue and
-  the fast-path stages.
+  line that has left is a failure once a back-end redirect came after the
+  line left, or when its block was traced two or more cycles after the line
+  left. A block traced earlier may have been steered before the kill, and it
+  may then wait in the queue for any time (see :doc:`interface`, "Line
+  invalidation"). Note that the trace is the only bound on the steer time at
+  the ports, so a block traced before the kill but steered after it is not
+  caught. A lost kill is still caught once blocks traced after it reach the
+  cache. ``+uc_inclusion_probe=1`` treats a hot line as killed without telling
+  the design and counts the hits the rule would fail
+  (``+expect_probe_caught``), which shows that the rule still catches a read
+  after a kill.
 
 Resident loops (``+resident_from``, ``+resident_to``)
   Inside the window every correct-path micro-op must have ``from_uc`` set.
@@ -1070,8 +1077,8 @@ instruction cache from "Inclusion".
 #. For each of the two windows, the next correct-path micro-op delivered
    from it has ``from_uc`` clear. A ``from_uc`` micro-op of the window that
    comes before it ends the record without a count, unless it was still in
-   flight at the kill (no back-end redirect since the kill and fewer than 128
-   micro-ops delivered since).
+   flight at the kill (no back-end redirect since the kill and traced less
+   than two cycles after it).
 
 The point counts once for each line that completes the third step for both
 windows. A ``fence.i`` redirect drops the records open at that moment,
@@ -1287,6 +1294,9 @@ Test                            Checks
 ``steer_set_fill_burst``        the same with stalls of 1 to 8 cycles
 ``steer_kill_inval_held``       ``uc_kill`` with invalidations and 50 % stalls;
                                 inclusion, ``kill_both``, ``kill_stalled``
+``uc_inclusion_probe``          ``uc_kill`` with 50 % stalls and a kill that
+                                the design never saw; hits caught,
+                                ``probe_caught``
 ``steer_evict_held``            a resident loop with a learned exit, then 17
                                 lines of its instruction cache set, prefetched
                                 while its last passes wait behind 60 % stalls;

@@ -300,7 +300,9 @@ registered compare shows that the first instruction missed, and the slow
 path keeps its copy (see :doc:`uop_cache`). Both readies come from their
 path's registers. The slow path's ready is the occupancy of S1's two entries
 (see :doc:`slow_path`), and the micro-op cache's ready is the occupancy of
-F1 and its skid entry.
+F1 and its skid entry. The micro-op cache also lowers its ready while the
+P2 block's rows are not held in its tag registers, so such a block becomes
+the head and waits for its tags like any other head.
 
 ``steer_valid_o`` is high for the P2 block whenever it has room, offered or
 not, so the micro-op cache keeps its rows for the next cycle, when the block

@@ -233,9 +233,30 @@ FTQ did not keep (an override of the block ahead, a redirect or no
 translation). F1 drops it, it never reaches F2, and its replacement touch is
 withheld, so the fill unit never ages a way for it.
 
-``tags_ready_o``, ``hit_first_o`` and ``hit_full_o`` only serve heads. For a
-P2 block they read 1, ``enable_i`` and no fault, and 0, which asks the
-current FTQ for exactly the offer to both paths.
+The compare of a P2 block is only worth registering when both of its rows
+are held. We therefore lower ``fast_ready_o`` while our copy is a P2 block
+whose rows are not both held (``rows_ok`` low), which is a compare of row
+registers and so still comes from our registers. The FTQ then does not offer
+the block in P2. It becomes the head, and ``tags_ready_o`` is low for it, so
+the lookup reads its rows and the head is steered by its compare in the next
+cycle. This costs one cycle, as it does for a head whose rows were lost.
+
+Taking the block anyway would be worse. Its first instruction or the next
+window would miss, so the block would go down the slow path, and the slow
+path's copy of a resident window starts a fill whose tag read can take the
+rows of a later block. For example, in a loop of two 48-byte blocks that
+never leaves the cache, a fill tag read that waited its limit takes the
+lookup of block B in cycle ``t``. Offered in P2 at ``t + 1``, B would miss,
+its fill's tag read would wait seven cycles and take the lookup of the next
+B, and one block in every 14 cycles would be fetched on the slow path. A
+block that P3 lengthens into the next window bounces in the same way when
+only the next window's row was lost.
+
+``hit_first_o`` and ``hit_full_o`` only serve heads. For a P2 block they
+read ``enable_i`` and no fault, and 0, which asks the current FTQ for exactly
+the offer to both paths. ``tags_ready_o`` of a P2 block is high when its
+rows are held or the cache is disabled, so it is always high for a P2 block
+that is offered.
 
 Steer stage and path choice
 ---------------------------
@@ -271,10 +292,11 @@ exactly as for a block steered to it alone.
 F1 handshake
 ------------
 
-F1's ready (``fast_ready_o``) reads nothing but the read stages' own
-registers, because the FTQ offers a P2 block from registers. F1 is ready when
-it is empty, when the skid entry behind it is empty, or when it holds a P2
-block that it drops in this cycle. A block with a final range then moves on.
+F1's ready (``fast_ready_o``) reads nothing but our own registers, because
+the FTQ offers a P2 block from registers. F1 is ready when it is empty, when
+the skid entry behind it is empty, or when it holds a P2 block that it drops
+in this cycle, and only while ``rows_ok`` is high (see "Blocks offered in
+their P2 cycle"). A block with a final range then moves on.
 A provisional block whose record has not come gives way to the offered block
 and is left to the slow path, because the offered block's read replaces its
 lines. A line write in that cycle does the same. This only happens when P3

@@ -323,6 +323,7 @@ module cu_uc
   logic    [UcBanks-1:0]                 hold_match;
   logic    [UcBanks-1:0][    UcWays-1:0] bank_hit;
   logic    [        1:0][    UcWays-1:0] hit_way;
+  logic                                  rows_ok;
   logic                                  lookup_tags_ready;
   uc_hit_t                               lookup_hit;
   uc_hit_t                               hit;
@@ -368,6 +369,7 @@ module cu_uc
       .capture_o      (capture),
       .hold_ok_o      (hold_ok_q),
       .hold_row_o     (hold_row_q),
+      .rows_ok_o      (rows_ok),
       .tags_ready_o   (lookup_tags_ready),
       .hit_first_o    (hit_first_o),
       .hit_full_o     (hit_full_o),
@@ -472,6 +474,7 @@ module cu_uc
       .fire_i           (fast_fire),
       .block_i          (steer_block_i),
       .hit_i            (hit),
+      .rows_ok_i        (rows_ok),
       .ready_o          (read_ready),
       .hold_o           (read_hold),
       .cancel_valid_o   (cancel_valid_o),

@@ -53,6 +53,7 @@ module cu_uc_lookup
     output logic [UcBanks-1:0] hold_ok_o,
     output logic [UcBanks-1:0][UcRowWidth-1:0] hold_row_o,
 
+    output logic    rows_ok_o,
     output logic    tags_ready_o,
     output logic    hit_first_o,
     output logic    hit_full_o,
@@ -436,12 +437,19 @@ module cu_uc_lookup
 
   // A head whose rows were not read, or were overwritten by a fill access, is
   // held for a cycle while the lookup reads them again. Sending it down the slow
-  // path instead would start a fill of lines that are already there. A P2 block
-  // is never held: it always goes to both paths and F1 decides from the
-  // registered compare, so its outputs only ask the FTQ for that offer.
+  // path instead would start a fill of lines that are already there, and that
+  // fill's tag read would push a later block out in the same way.
+  //
+  // A P2 block is offered from registers, so F1's ready drops when the copy is a
+  // P2 block whose rows are not both held. The block then becomes the head, and
+  // its low tags_ready_o makes the lookup read its rows for that cycle. Rows of
+  // an offered P2 block are always held, and its other outputs only ask the FTQ
+  // for the offer to both paths.
+  assign rows_ok_o = copy_queued_q || (&(read_match | hold_match));
+
   always_comb begin
     if (p2_offer_o) begin
-      tags_ready_o = 1'b1;
+      tags_ready_o = !enable_i || (&(read_match | hold_match));
       hit_first_o  = enable_i && !p2_fault;
       hit_full_o   = 1'b0;
     end else begin

@@ -20,6 +20,7 @@ module cu_uc_read
     input  logic          fire_i,
     input  fetch_block_t  block_i,
     input  uc_hit_t       hit_i,
+    input  logic          rows_ok_i,
     output logic          ready_o,
     output logic          hold_o,
     output logic          cancel_valid_o,
@@ -237,7 +238,11 @@ module cu_uc_read
   // provisional one whose record has not come gives way to the offered block and
   // is left to the slow path, because the offered block's read replaces its
   // lines. That only happens when P3 stalls.
-  assign ready_o = !f1_valid_q || !skid_valid_q || f1_dead;
+  //
+  // A P2 block whose rows the lookup lost to a fill is not taken. It would miss
+  // or bounce, and its slow-path copy would start a fill whose tag read loses
+  // the next block's rows in turn.
+  assign ready_o = (!f1_valid_q || !skid_valid_q || f1_dead) && rows_ok_i;
   assign f1_load = steer_valid_i && ready_o;
   assign preempt = (f1_load || write_i) && f1_valid_q && !f1_move && !f1_drop && !bounce;
 

@@ -145,6 +145,7 @@ module cu_tb_uc;
   int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
   int unsigned cov_cut_jal, cov_cut_mid, cov_cut_false, cov_cut_none;
   int unsigned cov_steal_wait, cov_preempt, cov_p2_dual, cov_p2_stale, cov_p2_kept;
+  int unsigned cov_p2_rows_lost;
   int unsigned cov_p2_changed, cov_p2_dropped, cov_p2_cancelled;
 
   function automatic void fail(string msg);
@@ -1582,18 +1583,41 @@ module cu_tb_uc;
       int unsigned s = offer.start[4:1];
       int unsigned read[2];
       bit first_now = enable_i && !block_faulty(offer);
-      if (tags_ready_o !== 1'b1 || hit_first_o !== first_now || hit_full_o !== 1'b0) begin
+      bit rows_lost;
+      bit exp_tags;
+      for (int k = 0; k < 2; k++) read[k] = window_read(block_window(offer, k));
+
+      // a P2 block whose rows are not both held is not taken, and waits as the head
+      rows_lost = enable_i && (read[0] == 0 || read[1] == 0);
+      if (!enable_i || (read[0] == 1 && read[1] == 1)) exp_tags = 1;
+      else if (rows_lost) exp_tags = 0;
+      else exp_tags = tags_ready_o;
+      if (tags_ready_o !== exp_tags || hit_first_o !== first_now || hit_full_o !== 1'b0) begin
         fail($sformatf(
-             "P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected 1 %b 0",
+             "P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected %b %b 0",
              offer.ptr,
              offer.start,
              tags_ready_o,
              hit_first_o,
              hit_full_o,
+             exp_tags,
              first_now
              ));
       end
-      for (int k = 0; k < 2; k++) read[k] = window_read(block_window(offer, k));
+      if (rows_lost) begin
+        cov_p2_rows_lost++;
+        if (fast_ready_o !== 1'b0) begin
+          fail($sformatf(
+               "P2 block %h start %h: fast_ready_o %b with rows not held",
+               offer.ptr,
+               offer.start,
+               fast_ready_o
+               ));
+        end
+      end
+      if (tags_ready_o === 1'b1 && enable_i) begin
+        for (int k = 0; k < 2; k++) if (read[k] == 2) read[k] = 1;
+      end
       lookup_rows(offer.start, offer_row);
       for (int m = 3; m >= 0; m--) begin
         view_c v;
@@ -3139,6 +3163,7 @@ module cu_tb_uc;
     check_cover("offer of a P2 block", cov_p2_offer);
     check_cover("P2 start moved earlier", cov_p2_held_start);
     check_cover("P2 block offered to both paths", cov_p2_dual);
+    check_cover("P2 block held back for its rows", cov_p2_rows_lost);
     check_cover("P2 block kept on the fast path", cov_p2_kept);
     check_cover("P2 block kept on a changed range", cov_p2_changed);
     check_cover("P2 block dropped by F1", cov_p2_dropped);

@@ -516,12 +516,46 @@ A fast block puts lane ``l`` into entry ``tail + l``. We rotate its 17 lanes
 by the low three bits of the tail, so bank ``b`` sees lane
 ``(b - tail) mod 8``, the lane eight after it and, in the bank of the tail,
 lane 16. Each entry takes the group given by its distance from the tail,
-divided by eight. The decoders may write any eight allocated entries in any
-order, because the entries of a fast block can lie between two slow blocks
-that are decoded in the same cycle. Every entry therefore keeps all eight
-decoder lanes as sources, and it chooses among eleven sources in all instead
-of 25. The two paths never write the same entry in one cycle (a fast block
-takes only free entries), so the sources are merged without priority.
+divided by eight.
+
+The decoders are not rotated. Their eight write ports of one cycle can hold
+instructions of several slow blocks, and a fast block may have been allocated
+between any two of them. Take six one-instruction slow blocks, each followed
+by a fast block of seven micro-ops. Their slots lie eight apart, so all six
+writes land in one bank, one per row. We have not bounded how many short
+blocks the decoders' ring can hold at once at the slow path's real rate. The
+interface rules only ask for distinct, allocated and unfilled entries, which
+allows a write to every row of a bank at once, and ``unit_uopq`` drives such
+patterns. Routing the
+decoder ports to banks by slot would therefore still need eight ports per
+bank, so every entry keeps all eight decoder ports as sources, and it
+chooses among eleven sources in all. The two paths never write the same entry
+in one cycle (a fast block takes only free entries), so the sources are
+merged without priority.
+
+Each bank is an instance of ``cu_uopq_bank``, which holds the bank's eight
+entries, their write select and the read mux, so a bank can be laid out on
+its own. ``cu_uopq`` decodes the slots, the fast groups and the head into
+one-hot row selects for every bank. Inside the bank the write inputs pass
+only the row's source select on their way to the entry flops, and the read
+output comes from the flops through the row mux alone. The flag array, the
+filled bits and the late flags stay in ``cu_uopq``.
+
+==================  =========  ==================================================
+Port                Width      Use
+==================  =========  ==================================================
+``slow_entry_i``    8 x 196    micro-op of each decoder port
+``slow_row_i``      8 x 8      decoder port that writes each row, if any
+``fast_entry_i``    3 x 196    fast lanes rotated into the bank, by group
+``fast_row_i``      8 x 3      fast group that writes each row, if any
+``read_row_i``      8          row that delivery reads, one-hot
+``read_entry_o``    196        micro-op of that row
+==================  =========  ==================================================
+
+The row count is the queue depth divided by eight, so the formal harness's
+queues of 32 and 8 entries have banks of four rows and of one row. The
+assertions ``ReadOneRow`` and ``OneWriterPerRow`` check the selects in every
+bank.
 
 The entries do not hold ``pred_taken`` and ``block_end``. Both flags live in
 a flag array of their own, because a fast block's flags come out of its
@@ -532,7 +566,7 @@ into each micro-op.
 ==================  ===========================  ====================================
 Register            Size                         Contents
 ==================  ===========================  ====================================
-``mem_q``           64 x 196 bits                micro-op without the two flags
+``mem_q``           8 x 196 bits in each bank    micro-op without the two flags
                                                  (``uopq_entry_t``)
 ``flags_q``         64 x 2 bits                  ``pred_taken`` and ``block_end``
 ``filled_q``        64 bits                      entry written

@@ -39,5 +39,6 @@ rtl/uc/cu_uc_fill_write.sv
 rtl/uc/cu_uc_fill.sv
 rtl/uc/cu_uc_read.sv
 rtl/uc/cu_uc.sv
+rtl/slow/cu_uopq_bank.sv
 rtl/slow/cu_uopq.sv
 rtl/cu_ifu.sv

@@ -24,10 +24,10 @@ cover: smtbmc yices
 cover8: smtbmc yices
 
 [script]
-bmc: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=32 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
-cover: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=32 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
-bmc8: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
-cover8: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
+bmc: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=32 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq_bank.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
+cover: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=32 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq_bank.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
+bmc8: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq_bank.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
+cover8: read_slang -DFORMAL -DCU_SYNTHESIS -DCU_UOPQ_DEPTH=8 -DCU_FTQ_DEPTH=4 cu_pkg.sv cu_uopq_pkg.sv cu_uopq_bank.sv cu_uopq.sv cu_uopq_props.sv cu_uopq_formal.sv --top cu_uopq_formal
 prep -top cu_uopq_formal
 # Cut the micro-op payload down to the bits the properties read before the
 # AIG is built, or the unused fields of every entry dominate the run time. The
@@ -38,11 +38,12 @@ memory_map -formal
 opt -fast
 simplemap
 opt_clean
-rename -hide w:dut.mem_q* w:dut.tail_after_q*
+rename -hide w:dut.g_bank*.mem_q* w:dut.tail_after_q*
 
 [files]
 ../../rtl/pkg/cu_pkg.sv
 ../../rtl/slow/cu_uopq_pkg.sv
+../../rtl/slow/cu_uopq_bank.sv
 ../../rtl/slow/cu_uopq.sv
 ../../rtl/include/cu_assert.svh
 ../unit/uopq/cu_uopq_props.sv

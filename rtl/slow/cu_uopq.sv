@@ -4,9 +4,9 @@
 // path at predecode and from the fast path with all their micro-ops at once. The
 // decoders fill slow-path placeholders in any order, and up to eight filled entries
 // leave from the head each cycle, stopping at the first unfilled one. Entries are
-// interleaved over eight banks by index, so each delivery lane reads one bank and each
-// entry picks among few sources. At allocation we also check that a block starts where
-// the previous one fell through to, and refuse it when it does not.
+// interleaved over eight cu_uopq_bank instances by index, so each delivery lane reads
+// one bank. At allocation we also check that a block starts where the previous one
+// fell through to, and refuse it when it does not.
 module cu_uopq
   import cu_pkg::*;
   import cu_uopq_pkg::*;
@@ -57,20 +57,19 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  uopq_ptr_t                    head_q;
-  uopq_ptr_t                    tail_q;
-  logic        [ UopqDepth-1:0] filled_q;
-  uopq_entry_t [ UopqDepth-1:0] mem_q;
-  logic                         stop_q;
-  logic                         prev_ft_q;
-  logic        [VaddrWidth-1:0] prev_exit_q;
-  logic                         last_valid_q;
-  ftq_ptr_t                     last_ptr_q;
-  ftq_ptr_t                     next_ptr_q;
-  uopq_ptr_t                    tail_after_q [FtqDepth];
+  uopq_ptr_t                  head_q;
+  uopq_ptr_t                  tail_q;
+  logic      [ UopqDepth-1:0] filled_q;
+  logic                       stop_q;
+  logic                       prev_ft_q;
+  logic      [VaddrWidth-1:0] prev_exit_q;
+  logic                       last_valid_q;
+  ftq_ptr_t                   last_ptr_q;
+  ftq_ptr_t                   next_ptr_q;
+  uopq_ptr_t                  tail_after_q [FtqDepth];
 
-  logic        [  PtrWidth-1:0] used;
-  logic        [  PtrWidth-1:0] room;
+  logic      [  PtrWidth-1:0] used;
+  logic      [  PtrWidth-1:0] room;
 
   assign used = ptr_bits(tail_q) - ptr_bits(head_q);
   assign room = PtrWidth'(UopqDepth) - used;
@@ -182,13 +181,11 @@ module cu_uopq
   // Entry writes
   // ---------------------------------------------------------------------------
   // Every entry keeps all eight decoder lanes as sources, because the decoders may
-  // skip a fast block between two slow ones and so write any eight entries. A fast
-  // block takes only free entries and the decoders only allocated ones, so the
-  // sources are merged without priority (FastWriteAlone).
+  // skip fast blocks between slow ones and so write any eight allocated entries. A
+  // fast block takes only free entries and the decoders only allocated ones
+  // (FastWriteAlone), so the banks merge the sources without priority.
   uopq_entry_t [DecodeWriteWidth-1:0]                       lane_entry;
   logic        [       UopqDepth-1:0][DecodeWriteWidth-1:0] slow_hit;
-  uopq_entry_t [       UopqDepth-1:0]                       entry_d;
-  logic        [       UopqDepth-1:0]                       entry_write;
 
   always_comb begin
     for (int w = 0; w < DecodeWriteWidth; w++) begin
@@ -201,18 +198,36 @@ module cu_uopq
     end
   end
 
+  // row selects by bank
+  uopq_entry_t [UopqBanks-1:0][UopqFastGroups-1:0]                       fast_entry;
+  logic        [UopqBanks-1:0][  UopqBankRows-1:0][DecodeWriteWidth-1:0] slow_row;
+  logic        [UopqBanks-1:0][  UopqBankRows-1:0][  UopqFastGroups-1:0] fast_row;
+  logic        [UopqBanks-1:0][  UopqBankRows-1:0]                       read_row;
+  uopq_entry_t [UopqBanks-1:0]                                           read_entry;
+
   always_comb begin
-    for (int i = 0; i < UopqDepth; i++) begin
-      entry_d[i] = '0;
-      for (int w = 0; w < DecodeWriteWidth; w++) begin
-        entry_d[i] = entry_d[i] | (lane_entry[w] & {$bits(uopq_entry_t) {slow_hit[i][w]}});
-      end
+    for (int b = 0; b < UopqBanks; b++) begin
       for (int g = 0; g < UopqFastGroups; g++) begin
-        entry_d[i] = entry_d[i] |
-            (uopq_entry(fast_bank[i%UopqBanks][g]) & {$bits(uopq_entry_t) {fast_hit[i][g]}});
+        fast_entry[b][g] = uopq_entry(fast_bank[b][g]);
       end
-      entry_write[i] = (slow_hit[i] != '0) || fast_mask[i];
+      for (int r = 0; r < UopqBankRows; r++) begin
+        slow_row[b][r] = slow_hit[r*UopqBanks+b];
+        fast_row[b][r] = fast_hit[r*UopqBanks+b];
+      end
     end
+  end
+
+  for (genvar b = 0; b < UopqBanks; b++) begin : g_bank
+    cu_uopq_bank u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .slow_entry_i(lane_entry),
+        .slow_row_i  (slow_row[b]),
+        .fast_entry_i(fast_entry[b]),
+        .fast_row_i  (fast_row[b]),
+        .read_row_i  (read_row[b]),
+        .read_entry_o(read_entry[b])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -262,22 +277,27 @@ module cu_uopq
 
   always_comb begin
     for (int b = 0; b < UopqBanks; b++) begin
-      logic                            late;
-      uopq_flags_t                     stored;
-      logic        [UopqBankWidth-1:0] offset;
+      logic [UopqBankWidth-1:0] offset;
       offset = UopqBankWidth'(b) - head_q.idx[UopqBankWidth-1:0];
       bank_idx[b] = head_q.idx + UopqIdxWidth'(offset);
+      for (int r = 0; r < UopqBankRows; r++) begin
+        read_row[b][r] = (bank_idx[b] >> UopqBankWidth) == UopqIdxWidth'(r);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < UopqBanks; b++) begin
+      logic        late;
+      uopq_flags_t stored;
       bank_read[b] = '0;
+      bank_read[b].entry = read_entry[b];
       late = 1'b0;
       stored = '0;
       for (int r = 0; r < UopqBankRows; r++) begin
-        logic row;
-        row = (bank_idx[b] >> UopqBankWidth) == UopqIdxWidth'(r);
-        bank_read[b].entry = bank_read[b].entry |
-            (mem_q[r*UopqBanks+b] & {$bits(uopq_entry_t) {row}});
-        bank_read[b].filled = bank_read[b].filled | (filled_q[r*UopqBanks+b] && row);
-        late = late | (late_mask_q[r*UopqBanks+b] && row);
-        stored = stored | (flags_q[r*UopqBanks+b] & {$bits(uopq_flags_t) {row}});
+        bank_read[b].filled = bank_read[b].filled | (filled_q[r*UopqBanks+b] && read_row[b][r]);
+        late = late | (late_mask_q[r*UopqBanks+b] && read_row[b][r]);
+        stored = stored | (flags_q[r*UopqBanks+b] & {$bits(uopq_flags_t) {read_row[b][r]}});
       end
       bank_read[b].flags = late ? late_flags(late_flags_q[b], bank_idx[b] - late_tail_q) : stored;
     end
@@ -421,12 +441,9 @@ module cu_uopq
 
   assign next_ptr_d = alloc_fire ? ftq_inc(alloc.ptr) : next_ptr_q;
 
-  // micro-op payloads and the block table need no reset
+  // flags, late flags and the block table need no reset
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < UopqDepth; i++) begin
-      if (entry_write[i]) begin
-        mem_q[i] <= entry_d[i];
-      end
       if (flags_write[i]) begin
         flags_q[i] <= flags_d[i];
       end

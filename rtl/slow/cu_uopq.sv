@@ -148,31 +148,35 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // Fast lanes by bank
   // ---------------------------------------------------------------------------
-  // Lane l of a fast block lands in bank (tail + l) mod 8. We rotate the lanes by
-  // the tail, so bank b sees lane (b - tail) mod 8 and the lanes 8 and 16 after it,
-  // and an entry picks among these three by its distance from the tail.
-  uop_t [UopqBanks-1:0][UopqFastGroups-1:0] fast_bank;
+  // Lane l of a fast block lands in bank (tail + l) mod 8, so bank b takes lane
+  // (b - tail) mod 8 of every group of eight lanes, and an entry picks among these
+  // groups by its distance from the tail. The banks select their own lanes with a
+  // one-hot offset, and only the flags are selected here.
+  logic        [   UopqBanks-1:0][     UopqBanks-1:0] fast_offset;
+  uopq_entry_t [MaxBlockUops-1:0]                     fast_entry;
+  uopq_flags_t [   UopqBanks-1:0][UopqFastGroups-1:0] fast_flags;
 
-  // barrel rotate, one stage per bit of the tail
   always_comb begin
-    uop_t [UopqFastGroups-1:0][UopqBanks-1:0] lanes;
-    uop_t [UopqFastGroups-1:0][UopqBanks-1:0] moved;
-    for (int g = 0; g < UopqFastGroups; g++) begin
-      for (int l = 0; l < UopqBanks; l++) begin
-        lanes[g][l] = (g * UopqBanks + l < MaxBlockUops) ? fast_uops_i[g*UopqBanks+l] : '0;
-      end
+    uopq_flags_t [UopqFastGroups*UopqBanks-1:0] lane_flags;
+    for (int l = 0; l < MaxBlockUops; l++) begin
+      fast_entry[l] = uopq_entry(fast_uops_i[l]);
     end
-    for (int s = 0; s < UopqBankWidth; s++) begin
-      for (int g = 0; g < UopqFastGroups; g++) begin
-        for (int b = 0; b < UopqBanks; b++) begin
-          moved[g][b] = tail_q.idx[s] ? lanes[g][(b+UopqBanks-(1<<s))%UopqBanks] : lanes[g][b];
-        end
-      end
-      lanes = moved;
+    for (int l = 0; l < UopqFastGroups * UopqBanks; l++) begin
+      lane_flags[l] = (l < MaxBlockUops) ?
+          {fast_uops_i[l].pred_taken, fast_uops_i[l].block_end} : '0;
     end
     for (int b = 0; b < UopqBanks; b++) begin
+      logic [UopqBankWidth-1:0] offset;
+      offset = UopqBankWidth'(b) - tail_q.idx[UopqBankWidth-1:0];
+      for (int k = 0; k < UopqBanks; k++) begin
+        fast_offset[b][k] = offset == UopqBankWidth'(k);
+      end
       for (int g = 0; g < UopqFastGroups; g++) begin
-        fast_bank[b][g] = lanes[g][b];
+        fast_flags[b][g] = '0;
+        for (int k = 0; k < UopqBanks; k++) begin
+          fast_flags[b][g] = fast_flags[b][g] |
+              (lane_flags[g*UopqBanks+k] & {$bits(uopq_flags_t) {fast_offset[b][k]}});
+        end
       end
     end
   end
@@ -199,17 +203,13 @@ module cu_uopq
   end
 
   // row selects by bank
-  uopq_entry_t [UopqBanks-1:0][UopqFastGroups-1:0]                       fast_entry;
-  logic        [UopqBanks-1:0][  UopqBankRows-1:0][DecodeWriteWidth-1:0] slow_row;
-  logic        [UopqBanks-1:0][  UopqBankRows-1:0][  UopqFastGroups-1:0] fast_row;
-  logic        [UopqBanks-1:0][  UopqBankRows-1:0]                       read_row;
-  uopq_entry_t [UopqBanks-1:0]                                           read_entry;
+  logic        [UopqBanks-1:0][UopqBankRows-1:0][DecodeWriteWidth-1:0] slow_row;
+  logic        [UopqBanks-1:0][UopqBankRows-1:0][  UopqFastGroups-1:0] fast_row;
+  logic        [UopqBanks-1:0][UopqBankRows-1:0]                       read_row;
+  uopq_entry_t [UopqBanks-1:0]                                         read_entry;
 
   always_comb begin
     for (int b = 0; b < UopqBanks; b++) begin
-      for (int g = 0; g < UopqFastGroups; g++) begin
-        fast_entry[b][g] = uopq_entry(fast_bank[b][g]);
-      end
       for (int r = 0; r < UopqBankRows; r++) begin
         slow_row[b][r] = slow_hit[r*UopqBanks+b];
         fast_row[b][r] = fast_hit[r*UopqBanks+b];
@@ -219,14 +219,15 @@ module cu_uopq
 
   for (genvar b = 0; b < UopqBanks; b++) begin : g_bank
     cu_uopq_bank u_bank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .slow_entry_i(lane_entry),
-        .slow_row_i  (slow_row[b]),
-        .fast_entry_i(fast_entry[b]),
-        .fast_row_i  (fast_row[b]),
-        .read_row_i  (read_row[b]),
-        .read_entry_o(read_entry[b])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .slow_entry_i (lane_entry),
+        .slow_row_i   (slow_row[b]),
+        .fast_entry_i (fast_entry),
+        .fast_offset_i(fast_offset[b]),
+        .fast_row_i   (fast_row[b]),
+        .read_row_i   (read_row[b]),
+        .read_entry_o (read_entry[b])
     );
   end
 
@@ -235,7 +236,7 @@ module cu_uopq
   // ---------------------------------------------------------------------------
   // A fast block's predicted-taken and block-end flags come out of the cache's
   // prediction check at the end of the cycle, so they are registered here with
-  // the block's placeholders, already rotated by bank, and written into the flag
+  // the block's placeholders, already sorted by bank, and written into the flag
   // array one cycle after the allocation. In that cycle delivery takes them from
   // the register, so a fast block still leaves in the cycle after its allocation.
   uopq_flags_t [   UopqDepth-1:0]                     flags_q;
@@ -450,10 +451,7 @@ module cu_uopq
     end
     for (int b = 0; b < UopqBanks; b++) begin
       for (int g = 0; g < UopqFastGroups; g++) begin
-        late_flags_q[b][g] <= '{
-            pred_taken: fast_bank[b][g].pred_taken,
-            block_end: fast_bank[b][g].block_end
-        };
+        late_flags_q[b][g] <= fast_flags[b][g];
       end
     end
     late_tail_q <= tail_q.idx;

@@ -512,13 +512,16 @@ example, lanes 0 to 2 come from row 1 of banks 5 to 7 and lanes 3 to 7 from
 row 2 of banks 0 to 4. A lane therefore picks one of eight banks, each of
 which has picked one of eight rows, instead of one of 64 entries.
 
-A fast block puts lane ``l`` into entry ``tail + l``. We rotate its 17 lanes
-by the low three bits of the tail, so bank ``b`` sees lane
-``(b - tail) mod 8``, the lane eight after it and, in the bank of the tail,
-lane 16. Each entry takes the group given by its distance from the tail,
-divided by eight.
+A fast block puts lane ``l`` into entry ``tail + l``. We split its 17 lanes
+into groups of eight, and bank ``b`` takes lane ``(b - tail) mod 8`` of each
+group, which is that lane, the lane eight after it and, in the bank of the
+tail, lane 16. Each bank picks these lanes itself with a one-hot offset
+decoded from the low three bits of the tail, and each entry then takes the
+group given by its distance from the tail, divided by eight. With the tail at
+13, for example, bank 5 takes lanes 0 and 8 (and lane 16, which only its row
+of entry 29 uses), and bank 4 takes lanes 7 and 15.
 
-The decoders are not rotated. Their eight write ports of one cycle can hold
+The decoder ports are not sorted by bank. Their writes of one cycle can hold
 instructions of several slow blocks, and a fast block may have been allocated
 between any two of them. Take six one-instruction slow blocks, each followed
 by a fast block of seven micro-ops. Their slots lie eight apart, so all six
@@ -526,27 +529,28 @@ writes land in one bank, one per row. We have not bounded how many short
 blocks the decoders' ring can hold at once at the slow path's real rate. The
 interface rules only ask for distinct, allocated and unfilled entries, which
 allows a write to every row of a bank at once, and ``unit_uopq`` drives such
-patterns. Routing the
-decoder ports to banks by slot would therefore still need eight ports per
-bank, so every entry keeps all eight decoder ports as sources, and it
-chooses among eleven sources in all. The two paths never write the same entry
-in one cycle (a fast block takes only free entries), so the sources are
-merged without priority.
+patterns. Routing the decoder ports to banks by slot would therefore still
+need eight ports per bank, so every entry keeps all eight decoder ports as
+sources, and it chooses among eleven sources in all. The two paths never
+write the same entry in one cycle (a fast block takes only free entries), so
+the sources are merged without priority.
 
 Each bank is an instance of ``cu_uopq_bank``, which holds the bank's eight
 entries, their write select and the read mux, so a bank can be laid out on
-its own. ``cu_uopq`` decodes the slots, the fast groups and the head into
-one-hot row selects for every bank. Inside the bank the write inputs pass
-only the row's source select on their way to the entry flops, and the read
-output comes from the flops through the row mux alone. The flag array, the
-filled bits and the late flags stay in ``cu_uopq``.
+its own. ``cu_uopq`` decodes the slots, the fast groups, the tail and the
+head into one-hot selects for every bank from its own registers and inputs.
+Inside the bank the write inputs pass only the lane and row selects on their
+way to the entry flops, and the read output comes from the flops through the
+row mux alone. The flag array, the filled bits and the late flags stay in
+``cu_uopq``, which selects the fast flags by bank the same way.
 
 ==================  =========  ==================================================
 Port                Width      Use
 ==================  =========  ==================================================
 ``slow_entry_i``    8 x 196    micro-op of each decoder port
 ``slow_row_i``      8 x 8      decoder port that writes each row, if any
-``fast_entry_i``    3 x 196    fast lanes rotated into the bank, by group
+``fast_entry_i``    17 x 196   micro-op of each fast lane
+``fast_offset_i``   8          lane of each group that the bank takes, one-hot
 ``fast_row_i``      8 x 3      fast group that writes each row, if any
 ``read_row_i``      8          row that delivery reads, one-hot
 ``read_entry_o``    196        micro-op of that row
@@ -554,8 +558,8 @@ Port                Width      Use
 
 The row count is the queue depth divided by eight, so the formal harness's
 queues of 32 and 8 entries have banks of four rows and of one row. The
-assertions ``ReadOneRow`` and ``OneWriterPerRow`` check the selects in every
-bank.
+assertions ``ReadOneRow``, ``FastOneOffset`` and ``OneWriterPerRow`` check
+the selects in every bank.
 
 The entries do not hold ``pred_taken`` and ``block_end``. Both flags live in
 a flag array of their own, because a fast block's flags come out of its
@@ -571,11 +575,32 @@ Register            Size                         Contents
 ``flags_q``         64 x 2 bits                  ``pred_taken`` and ``block_end``
 ``filled_q``        64 bits                      entry written
 ``late_flags_q``    8 banks x 3 groups x 2 bits  flags of the fast block allocated
-                                                 in the previous cycle, rotated by
+                                                 in the previous cycle, selected by
                                                  bank
 ``late_mask_q``     64 bits                      entries of that fast block
 ``tail_after_q``    one pointer per FTQ entry    tail after the block's allocation
 ==================  ===========================  ====================================
+
+The queue alone maps to more cells than one layout run holds, so it is laid
+out as its modules. The sizes below come from synthesis with the port delays
+kept (``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <module>``, ideal
+clock, no wires). The last row maps ``cu_uopq`` with the banks as black boxes
+and counts them as eight cells. That netlist does not link, so it was not
+timed. No layout has been run.
+
+======================================  =======  ======  ========  ========  =======  =======
+Module                                  Cells    Flops   WC setup  BC setup  WC hold  BC hold
+======================================  =======  ======  ========  ========  =======  =======
+``cu_uopq_bank``                        20,022   1,568   +850.4    +961.6    +89.0    +32.4
+``cu_uopq`` with its banks              221,820  13,276  +627.9    +848.1    +59.0    +16.4
+``cu_uopq`` with the banks as boxes     21,303   732     not run   not run   not run  not run
+======================================  =======  ======  ========  ========  =======  =======
+
+Slacks are in ps. The worst path of a bank runs straight through it, from
+``read_row_i`` to ``read_entry_o`` (212 ps of logic against about 1,062 ps),
+and its write inputs reach the entry flops with 1,578 ps to spare. The worst
+path of the whole queue is the fast block's FTQ pointer compare into
+``cont_valid_o``, which does not pass a bank.
 
 Continuity check
 ----------------

@@ -178,7 +178,12 @@ M60  M42  hist     the decrement of a useful counter, now applied a cycle late  
                    from the table's pending change
 M61  M59  uc_fill  the empty test of the trimmed fill, which no longer drops a    proof
                    fill around a kept chain
+M62  M35  uc       F1's lane test of a hit line, which now reads the line from   uc_k_copy
+                   the registered compare of the P2 offer
 ===  ===  =======  ============================================================  ==============
+
+M62 came back in the same way when the P2 offer rewrote the line of M35,
+and ``uc_k_copy`` killed it.
 
 M07 and M08 (the return stack's rewind and its pre-freed operations) and M52
 (the NA4 match of ``cu_pmp``) stay out, because their logic is gone: the

@@ -772,6 +772,49 @@ joined netlist was not timed after the fixes. Whether the reset net and the
 fill choice are off the failing paths between units is therefore not shown
 yet.
 
+Unit timing of the P2 offer
+---------------------------
+
+A block offered in its P2 cycle now goes to both paths from registered
+terms, and the micro-op cache registers its compare for F1 (:doc:`ftq`,
+:doc:`uop_cache`). Every unit that the change touched was mapped again on its
+own with its port delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh
+<unit>``), once each, on the integrated RTL before the last fixes to the
+micro-op cache's read stages, with ``NUM_CORES`` of 1 or 2 on a machine shared
+with other synthesis runs and simulator builds. ``cu_uopq`` ran on its banked
+storage alone and ``cu_uc_fill`` on the fill unit that writes the line kinds,
+before the two were merged with the rest. Slack is in ps.
+
+================  =======  ======  ========  ========  =======  =======  ===================================================
+Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst path (WC)
+================  =======  ======  ========  ========  =======  =======  ===================================================
+``cu_ftq``        245,504  28,945  +54.0     +576.5    +62.7    +18.0    ``final_i`` to ``pf_len_o``, straight through
+``cu_pred``       142,225  20,558  +212.3    +652.0    +54.0    +14.2    ``tage_p3_taken_i`` to ``tage_p1_fire_o``,
+                                                                         straight through
+``cu_predecode``  61,834   2,019   +66.5     +580.1    +63.9    +19.5    ``final_i`` to ``ic_req_o``, straight through
+``cu_uopq``       213,267  13,276  +745.8    +908.7    +60.8    +17.4    ``fast_i`` to ``cont_o``, straight through
+``cu_uopq``       221,820  13,276  +627.9    +848.1    +59.0    +16.4    ``fast_i`` into ``cont_valid_o``, straight through
+                                                                         (with the bank modules)
+``cu_uopq_bank``  20,022   1,568   +850.4    +961.6    +89.0    +32.4    ``read_row_i`` to ``read_entry_o``, straight through
+``cu_uc_fill``    155,488  10,536  +131.3    +1,458.7  +68.1    +22.5    a collector record into the window queue's dead
+                                                                         bits
+================  =======  ======  ========  ========  =======  =======  ===================================================
+
+``cu_uc`` has no figure for this change. Its run was started on the
+integrated RTL and was lost after about 80 minutes in technology mapping,
+when the shell that had started it was restarted, and there was no time to
+run it again. Its previous figure (-865.8 ps at WC, "Second round of unit
+timing") is of the structure before the P2 offer. The micro-op queue still
+maps to more cells than one layout run holds, so it was split into eight
+``cu_uopq_bank`` modules, each of which fits (:doc:`slow_path`, "Queue
+storage"). The bank figures are from the bank alone, and the whole unit's
+from a flattened run of ``cu_uopq`` with its banks.
+
+The joined timing (``make synth-units``) was not run on this RTL, because a
+run of the whole design takes about 93 minutes on a free machine and did not
+fit after the unit runs. The last joined figures are those of "Joined timing
+after the cut paths" above, on the RTL before the P2 offer.
+
 Earlier runs
 ------------
 

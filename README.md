@@ -45,9 +45,11 @@ prefetcher walks the queue ahead of the decode path.
 - 32-entry return stack with a committed stack and a speculative store,
   repaired exactly from checkpoints (a restart push into a full store waits
   for a commit).
-- 48-entry fetch target queue that steers blocks from a head register, with
-  provisional dispatch at P2 or from the head to either path,
-  commit-time training through an update buffer with arbitration into the
+- 48-entry fetch target queue. A block with nothing older queued is offered
+  to both paths in its P2 cycle from registered terms and cancelled a cycle
+  later if the queue does not keep it. Queued blocks are steered from a head
+  register by the micro-op cache's compare, provisionally until their final
+  range is known. Commit-time training through an update buffer with arbitration into the
   one-port arrays.
 - Redirect and recovery control for back-end redirects (mispredict, trap,
   trap return, fence.i, sfence.vma, CSR writes), early redirects from
@@ -71,13 +73,16 @@ prefetcher walks the queue ahead of the decode path.
   eight micro-ops, up to three lines per window in chains), PC-indexed by
   physical 32-byte window and inclusive of the instruction cache, with a fill
   unit that builds lines from the slow path's micro-ops. A hit reads up to 17
-  micro-ops in one cycle.
+  micro-ops in one cycle. Each line keeps the control-transfer kind of every
+  instruction start, so the fast path finds where the prediction check cuts
+  a block, and its micro-op count, from the tags.
 - Predecode and align with straddles across block, line and page boundaries,
   per-page and per-line fault status and second-half faults.
 - Six RV64GC decoders (RV64IMAFD, C, Zicsr, Zifencei) with RVC expansion and
   AMO cracking into the internal micro-op format.
 - 64-entry micro-op queue with in-order placeholders from both paths,
-  out-of-order fill and in-order delivery of eight micro-ops a cycle.
+  out-of-order fill and in-order delivery of eight micro-ops a cycle, stored
+  in eight banks by entry index.
 - Register unit (satp and PMP shadows, control register, sixteen event
   counters) with the C header `sw/cu_ifu_regs.h`.
 
@@ -152,11 +157,14 @@ Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
 
 - The seed sweep outside CI (`SEEDS=40 dv/run_tests.sh`, `doc/verification.rst`,
-  "Seed sweep") ran the random top-level tests, the reduced build's rows and
-  the random rows of the other builds on the final micro-op queue (1,120
-  runs, all passed) and `unit_uopq` (100 seeds), but not `indirect_no_table`
-  and not the other unit benches, which were last swept before the queue's
-  changes.
+  "Seed sweep") was not repeated on the RTL with the P2 offer. It last ran
+  before it, on the random top-level tests, the reduced build's rows and the
+  random rows of the other builds (1,120 runs, all passed) and `unit_uopq`
+  (100 seeds), but not on `indirect_no_table` or the other unit benches. On
+  the new RTL only the changed units' benches ran on more seeds
+  (`unit_uopq` 40, `unit_ftq`, `unit_predecode`, `unit_uc` and
+  `unit_uc_fill` 5 to 18 each) and the new top-level rows on 5 more seeds
+  each before the units were merged.
 
 - One cover point is not hit (`make coverage`): `cu_pred.RasBlockWithoutStall`,
   the P2 hold on a registered possible push that the exact return-stack
@@ -189,7 +197,17 @@ Every failing test and missed cover point is listed in
   its allocation output. abc maps without a delay target, because the flow's abc script
   ignores the period Yosys passes it, and buffers a high-fanout net as a
   chain of buffers. Placement and the flow's buffering were not run on the
-  joined netlist.
+  joined netlist. These figures are of the RTL before the P2 offer, which
+  now sends a block offered in its P2 cycle to both paths from registered
+  terms and registers the micro-op cache's compare of it for F1. That change
+  was timed only unit by unit (`doc/synthesis.rst`, "Unit timing of the P2
+  offer"): `cu_ftq` +54.0 ps, `cu_pred` +212.3 ps, `cu_predecode` +66.5 ps,
+  `cu_uc_fill` +131.3 ps and `cu_uopq` +627.9 ps at WC, with positive hold
+  slack. `cu_uc` was not timed on it (its run was lost), and the joined
+  timing was not run on it, so it is not known whether the misses above are
+  gone. The micro-op cache still forms its cancel of the slow path's copy in
+  the final record's cycle, a path straight through the unit, rather than
+  from the registered end choice.
 - Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
   size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
   `cu_ras`, the first and the last on their RTL before their outputs were
@@ -206,7 +224,11 @@ Every failing test and missed cover point is listed in
   and `cu_uc_fill` map to 61,551 to 137,712 cells even reduced, `cu_uopq`
   is not reduced (its depth must be a power of two, and 32 was left out to
   keep room for two blocks of 17 micro-ops), and
-  `cu_uc` and `cu_decode` have no reduced size yet. None of these was laid
+  `cu_uc` and `cu_decode` have no reduced size yet. The micro-op queue maps
+  to 221,820 cells even with its banked storage, because every entry must
+  take any of the eight decoder lanes, so it is split into eight
+  `cu_uopq_bank` modules of 20,022 cells each, which meet their port delays
+  alone. None of these was laid
   out.
 - Netlist checks (`doc/netlist.rst`): the full-size netlist of the current
   RTL leaves reset with every control output known when started from X in
@@ -226,6 +248,21 @@ Every failing test and missed cover point is listed in
   of a chain of flops in Verilator where the platform's models lose some
   (`make netlist-cells`), but no netlist has run with them, so the cause is
   not shown on the reduced netlists.
+- The top-level inclusion check allows a micro-op cache hit on a line that
+  has left the instruction cache when its block was traced less than two
+  cycles after the kill, because a block steered before the kill may wait in
+  the queue for any time and the trace is the only bound on the steer time
+  at the ports. A block traced before a kill but steered after it is
+  therefore not caught (`doc/verification.rst`, "Inclusion").
+- A block that the fast path bounces to the slow path on its final range
+  left at dispatch + 5 in `offer_final_range` on the RTL before the P2 offer,
+  a cycle later than `doc/uop_cache.rst` gives, and one fast-to-slow switch
+  there cost two bubbles because its block was steered a cycle late from the
+  head. The budget counts only blocks steered in consecutive cycles, so no
+  test fails, and neither case was examined.
+- The fill collector still drops a complete window when the lane refused for
+  room starts the next block and nothing is squashed. That costs hit rate
+  only.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -1377,23 +1377,23 @@ counts come from the lags above and say the same about exactness as the
 ``steer_*`` points. The cover points of ``cu_ftq`` and ``cu_uc`` that name the
 P2 offer are meant to be hit by these rows:
 
-==================================  ==============================================
-Cover point                         Rows
-==================================  ==============================================
-``cu_ftq.P2OfferBoth``              every ``offer_*`` row
-``cu_ftq.P2OfferCancelOverride``    ``offer_cancel``, ``offer_final_range``,
-                                    ``offer_lengthen`` and their burst rows
-``cu_ftq.P2OfferCancelRedirect``    ``offer_cancel``, ``offer_first_miss``
-``cu_ftq.P2HeldFastBusy``           ``offer_not_ready`` and every burst row
-``cu_ftq.P2HeldSlowBusy``           ``offer_not_ready``, ``offer_ftq_full``
-``cu_ftq.P2HeldFull``               ``offer_ftq_full``, ``offer_ftq_full_burst``
-``cu_uc.P2FirstMiss``               ``offer_first_miss``, ``offer_first_miss_burst``
-``cu_uc.P2HitKept``                 ``offer_final_range``, ``offer_lengthen``
-``cu_uc.P2HitShortened``            ``offer_final_range``, ``offer_lengthen``
-``cu_uc.P2HitLengthened``           ``offer_final_range``, ``offer_lengthen``
-``cu_uc.P2LengthenNextWindow``      ``offer_lengthen``
-``cu_uc.P2OfferCancelled``          ``offer_cancel``, ``offer_cancel_burst``
-==================================  ==============================================
+=====================================  ==============================================
+Cover point                            Rows
+=====================================  ==============================================
+``cu_ftq.P2OfferBoth``                 every ``offer_*`` row
+``cu_ftq.P2OfferCancelOverride``       ``offer_cancel``, ``offer_final_range``,
+                                       ``offer_lengthen`` and their burst rows
+``cu_ftq.P2OfferCancelRedirect``       ``offer_cancel``, ``offer_first_miss``
+``cu_ftq.P2HeldFastBusy``              ``offer_not_ready`` and every burst row
+``cu_ftq.P2HeldSlowBusy``              ``offer_not_ready``, ``offer_ftq_full``
+``cu_ftq.P2HeldFull``                  ``offer_ftq_full``, ``offer_ftq_full_burst``
+``cu_uc_read.P2FirstMiss``             ``offer_first_miss``, ``offer_first_miss_burst``
+``cu_uc_read.P2HitKept``               ``offer_final_range``, ``offer_lengthen``
+``cu_uc_read.P2HitShortened``          ``offer_final_range``, ``offer_lengthen``
+``cu_uc_read.P2HitLengthened``         ``offer_final_range``, ``offer_lengthen``
+``cu_uc_read.P2LengthenNextWindow``    ``offer_lengthen``
+``cu_uc_read.P2OfferCancelled``        ``offer_cancel``, ``offer_cancel_burst``
+=====================================  ==============================================
 
 No row is built to offer a P2 block to the slow path alone, so
 ``cu_ftq.P2OfferSlowOnly`` is left to the other tests.

@@ -31,13 +31,34 @@ d+4    deliver   first micro-op leaves the queue
 The fast path delivers three cycles after dispatch, so this stage count is
 fixed. Work that does not fit a stage is moved ahead, never into a new stage.
 
-A block is accepted when S1 has a free entry, no re-request is waiting, the
-cache is ready, and no squash or cancel flush (see Cancel) is in progress. A block whose start page faults
-needs no request and is accepted without the cache. S1 has two entries, so
-``blk_ready_o`` depends only on registered occupancy and not on whether S2
-fires. At one block per cycle S1 holds one block, and the second entry
-absorbs a stall of S2 while the next response arrives. The cache answers one
-request at a time, and its response is written into the entry that issued it.
+A block is accepted whenever S1 has a free entry, so ``blk_ready_o`` is the
+inverse of "both entries valid" and comes straight from S1's flops. The FTQ
+builds the valid of a P2 offer from this ready (see :doc:`ftq`, P2 offer), so
+the ready must not depend on anything that arrives late in the cycle, such as
+a squash, a cancel, a final record, the cache's ready or a field of the
+offered block. At
+one block per cycle S1 holds one block, and the second entry absorbs a stall
+of S2 while the next response arrives. The cache answers one request at a
+time, and its response is written into the entry that issued it.
+
+Normally the accepted block issues its request in the same cycle. When the
+port is not free, the block is held in its entry with its request marked
+unsent (``ent_unsent_q``), and the request goes out later from the entry's
+own registers. The port is not free when
+
+* the cache is not ready (``ic_req_ready_i`` low),
+* a re-request or an older unsent request uses it,
+* a cancel flushes the outstanding request (see Cancel), or
+* a squash comes in the same cycle.
+
+The port serves a re-request first, then the oldest unsent request, then the
+offered block. A block whose start page faults needs no request and holds
+only its fault status. An accepted block therefore waits in S1 for exactly
+the cycles it used to wait at the steer stage when the ready looked at the
+port, and the cache takes its request in the same cycle as before. For
+example, block A misses at t and block B is offered at t+1. B is accepted
+into the second entry with its request unsent, and the cache takes that
+request at t+k, in the cycle A's response arrives.
 
 The free entry loads the offered block in every cycle in which
 ``blk_may_valid_i`` and ``blk_ready_o`` are both high, whether or not the
@@ -70,7 +91,8 @@ For a provisional block the length is the micro-BTB's guess. S1 watches
 ``final_valid_i`` for the block's pointer, replaces the length, slots, taken
 slot and target, and keeps the block until that record has arrived. If the
 final length needs the second half-line and it was not requested, the block
-requests both halves again and ignores the first response. The re-request is
+requests both halves again and ignores the first response. For a block whose
+request is still unsent, this re-request is simply its first request. The re-request is
 raised in the cycle the final record arrives and goes ahead of any new block.
 On a hit the first response also comes in that cycle, so the cache takes the
 re-request at once and the block reaches S2 one cycle late. When the cache is
@@ -86,7 +108,7 @@ slow path. It is formed like ``ic_req_valid_o``, with ``blk_may_valid_i`` in
 place of ``blk_valid_i``. ``blk_may_valid_i`` is the FTQ's offer before the
 path choice (``sp_may_valid_o``), so it is high for blocks that go to the
 fast path too, and it must be high whenever ``blk_valid_i`` is. A re-request
-raises both outputs. The cache holds its fills back on
+and an unsent request raise both outputs. The cache holds its fills back on
 ``ic_req_may_valid_o``, which does not wait on the micro-op cache's hit (see
 :doc:`icache`, Fill choice). For example, a block that hits in the micro-op
 cache and is final goes to the fast path alone. S1 sees ``blk_valid_i`` low
@@ -107,7 +129,8 @@ block never reaches S2. When the range is not covered, the fast path drops
 its copy instead and S1 carries on as for any provisional block.
 
 A cancel never raises a re-request, and it holds back new requests only in
-the cycle it flushes one. The table gives what S1 does in each case.
+the cycle it flushes one or drops the oldest unsent request. The table gives
+what S1 does in each case.
 
 =========================================  ==========================================
 Case in the cancel cycle                   What S1 does
@@ -117,6 +140,9 @@ outstanding, no response                   request of any kind issued in this cy
 response of the cancelled entry arrives    response discarded with the entry, no
                                            flush, other requests may go out
 cancelled entry already holds its data     entry dropped, no flush
+cancelled entry's request is unsent        entry dropped, no flush, and only a
+                                           re-request may be issued in this cycle
+                                           when it was the oldest unsent request
 final length needs the upper half-line     no re-request, the entry is dropped
 that was not read
 the other entry has a re-request waiting   re-request issued unless the cancel
@@ -124,9 +150,8 @@ the other entry has a re-request waiting   re-request issued unless the cancel
 cancelled entry is the head                the other entry, if valid, becomes head
 cancelled entry is the younger one         head stays, the freed entry takes the
                                            next block
-block offered by the steer stage           accepted when an entry is free and no
-                                           flush is raised (both entries full in
-                                           S1 refuses it as usual)
+block offered by the steer stage           accepted when an entry is free, with
+                                           its request unsent if a flush is raised
 squash drops the block                     the fast path raises no cancel, the
                                            squash drops the entry
 squash keeps the block                     cancel and squash both apply, nothing is
@@ -135,8 +160,25 @@ reset                                      no cancel, S1 is empty
 =========================================  ==========================================
 
 An early redirect or a continuity refusal reaches S1 as a squash without
-``all`` and falls under the two squash rows. A block is never steered in a
-squash cycle, so a squash and a new block never meet in S1.
+``all`` and falls under the two squash rows.
+
+The FTQ offers no head in a squash cycle, but it does not hold back a P2
+offer for the squash (see :doc:`ftq`, P2 offer), and the ready does not look
+at the squash either. Such a block carries the FTQ's tail pointer, which is
+always younger than the block that any squash keeps. S1 takes it into the
+free entry and applies the squash to it in the same cycle, so the entry stays
+invalid. The offer cancel that names it in the next cycle finds nothing.
+
+The FTQ cancels a P2 offer that it did not enqueue in the cycle after the
+offer (``offer_cancel_i``, see :doc:`ftq`, Offer cancel). S1 treats it like
+the cancel above, and the two may arrive in one cycle for different blocks. The cancelled block is provisional and gets no final
+record, so it is always still waiting in S1 and never reaches S2. A copy of
+the same block that S1 takes in the cancel cycle goes into the free entry and
+stays, because a cancel names only the entries held before the edge. For
+example, block B with pointer 12 is taken at t, its request is outstanding at
+t+1 when the cancel for 12 arrives, so S1 drops B and raises ``ic_flush_o``.
+A block offered at t+1 is accepted with its request unsent, and the request
+goes out at t+2.
 
 Alignment
 ---------
@@ -377,7 +419,8 @@ register to output              +833.8     S2 register into ``insn_o``
 
 The worst slack of each output group was read from the same netlist with
 OpenSTA (``find_timing_paths -to`` on each group, in the flow's ``run``
-target on ``1_synth.odb``).
+target on ``1_synth.odb``). The ``blk_ready_o`` row predates the ready from
+occupancy alone, and the unit has not been synthesized again since.
 
 ======================  ========
 Output group            WC slack
@@ -512,16 +555,54 @@ example, lanes 0 to 2 come from row 1 of banks 5 to 7 and lanes 3 to 7 from
 row 2 of banks 0 to 4. A lane therefore picks one of eight banks, each of
 which has picked one of eight rows, instead of one of 64 entries.
 
-A fast block puts lane ``l`` into entry ``tail + l``. We rotate its 17 lanes
-by the low three bits of the tail, so bank ``b`` sees lane
-``(b - tail) mod 8``, the lane eight after it and, in the bank of the tail,
-lane 16. Each entry takes the group given by its distance from the tail,
-divided by eight. The decoders may write any eight allocated entries in any
-order, because the entries of a fast block can lie between two slow blocks
-that are decoded in the same cycle. Every entry therefore keeps all eight
-decoder lanes as sources, and it chooses among eleven sources in all instead
-of 25. The two paths never write the same entry in one cycle (a fast block
-takes only free entries), so the sources are merged without priority.
+A fast block puts lane ``l`` into entry ``tail + l``. We split its 17 lanes
+into groups of eight, and bank ``b`` takes lane ``(b - tail) mod 8`` of each
+group, which is that lane, the lane eight after it and, in the bank of the
+tail, lane 16. Each bank picks these lanes itself with a one-hot offset
+decoded from the low three bits of the tail, and each entry then takes the
+group given by its distance from the tail, divided by eight. With the tail at
+13, for example, bank 5 takes lanes 0 and 8 (and lane 16, which only its row
+of entry 29 uses), and bank 4 takes lanes 7 and 15.
+
+The decoder ports are not sorted by bank. Their writes of one cycle can hold
+instructions of several slow blocks, and a fast block may have been allocated
+between any two of them. Take six one-instruction slow blocks, each followed
+by a fast block of seven micro-ops. Their slots lie eight apart, so all six
+writes land in one bank, one per row. We have not bounded how many short
+blocks the decoders' ring can hold at once at the slow path's real rate. The
+interface rules only ask for distinct, allocated and unfilled entries, which
+allows a write to every row of a bank at once, and ``unit_uopq`` drives such
+patterns. Routing the decoder ports to banks by slot would therefore still
+need eight ports per bank, so every entry keeps all eight decoder ports as
+sources, and it chooses among eleven sources in all. The two paths never
+write the same entry in one cycle (a fast block takes only free entries), so
+the sources are merged without priority.
+
+Each bank is an instance of ``cu_uopq_bank``, which holds the bank's eight
+entries, their write select and the read mux, so a bank can be laid out on
+its own. ``cu_uopq`` decodes the slots, the fast groups, the tail and the
+head into one-hot selects for every bank from its own registers and inputs.
+Inside the bank the write inputs pass only the lane and row selects on their
+way to the entry flops, and the read output comes from the flops through the
+row mux alone. The flag array, the filled bits and the late flags stay in
+``cu_uopq``, which selects the fast flags by bank the same way.
+
+==================  =========  ==================================================
+Port                Width      Use
+==================  =========  ==================================================
+``slow_entry_i``    8 x 196    micro-op of each decoder port
+``slow_row_i``      8 x 8      decoder port that writes each row, if any
+``fast_entry_i``    17 x 196   micro-op of each fast lane
+``fast_offset_i``   8          lane of each group that the bank takes, one-hot
+``fast_row_i``      8 x 3      fast group that writes each row, if any
+``read_row_i``      8          row that delivery reads, one-hot
+``read_entry_o``    196        micro-op of that row
+==================  =========  ==================================================
+
+The row count is the queue depth divided by eight, so the formal harness's
+queues of 32 and 8 entries have banks of four rows and of one row. The
+assertions ``ReadOneRow``, ``FastOneOffset`` and ``OneWriterPerRow`` check
+the selects in every bank.
 
 The entries do not hold ``pred_taken`` and ``block_end``. Both flags live in
 a flag array of their own, because a fast block's flags come out of its
@@ -532,16 +613,37 @@ into each micro-op.
 ==================  ===========================  ====================================
 Register            Size                         Contents
 ==================  ===========================  ====================================
-``mem_q``           64 x 196 bits                micro-op without the two flags
+``mem_q``           8 x 196 bits in each bank    micro-op without the two flags
                                                  (``uopq_entry_t``)
 ``flags_q``         64 x 2 bits                  ``pred_taken`` and ``block_end``
 ``filled_q``        64 bits                      entry written
 ``late_flags_q``    8 banks x 3 groups x 2 bits  flags of the fast block allocated
-                                                 in the previous cycle, rotated by
+                                                 in the previous cycle, selected by
                                                  bank
 ``late_mask_q``     64 bits                      entries of that fast block
 ``tail_after_q``    one pointer per FTQ entry    tail after the block's allocation
 ==================  ===========================  ====================================
+
+The queue alone maps to more cells than one layout run holds, so it is laid
+out as its modules. The sizes below come from synthesis with the port delays
+kept (``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <module>``, ideal
+clock, no wires). The last row maps ``cu_uopq`` with the banks as black boxes
+and counts them as eight cells. That netlist does not link, so it was not
+timed. No layout has been run.
+
+======================================  =======  ======  ========  ========  =======  =======
+Module                                  Cells    Flops   WC setup  BC setup  WC hold  BC hold
+======================================  =======  ======  ========  ========  =======  =======
+``cu_uopq_bank``                        20,022   1,568   +850.4    +961.6    +89.0    +32.4
+``cu_uopq`` with its banks              221,820  13,276  +627.9    +848.1    +59.0    +16.4
+``cu_uopq`` with the banks as boxes     21,303   732     not run   not run   not run  not run
+======================================  =======  ======  ========  ========  =======  =======
+
+Slacks are in ps. The worst path of a bank runs straight through it, from
+``read_row_i`` to ``read_entry_o`` (212 ps of logic against about 1,062 ps),
+and its write inputs reach the entry flops with 1,578 ps to spare. The worst
+path of the whole queue is the fast block's FTQ pointer compare into
+``cont_valid_o``, which does not pass a bank.
 
 Continuity check
 ----------------

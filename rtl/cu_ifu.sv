@@ -124,6 +124,8 @@ module cu_ifu
   logic            [      VaddrWidth-1:0]               ras_commit_addr;
 
   // fetch target queue
+  logic                                                 p2_offer_valid;
+  offer_cancel_t                                        offer_cancel;
   logic                                                 ftq_enq_valid;
   ftq_enq_t                                             ftq_enq;
   logic                                                 ftq_enq_ready;
@@ -298,6 +300,7 @@ module cu_ifu
       .ras_cmp_held_addr_o(ras_cmp_held_addr),
       .ras_differs_new_i  (ras_differs_new),
       .ras_differs_held_i (ras_differs_held),
+      .p2_offer_valid_o   (p2_offer_valid),
       .ftq_enq_valid_o    (ftq_enq_valid),
       .ftq_enq_o          (ftq_enq),
       .ftq_enq_ready_i    (ftq_enq_ready),
@@ -447,6 +450,7 @@ module cu_ifu
   cu_ftq u_ftq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .p2_offer_valid_i  (p2_offer_valid),
       .enq_valid_i       (ftq_enq_valid),
       .enq_i             (ftq_enq),
       .enq_ready_o       (ftq_enq_ready),
@@ -467,6 +471,8 @@ module cu_ifu
       .fast_ready_i      (fast_ready),
       .steer_valid_o     (steer_valid),
       .steer_fire_o      (steer_fire),
+      .uc_enable_i       (uc_enable),
+      .offer_cancel_o    (offer_cancel),
       .path_final_valid_o(path_final_valid),
       .path_final_o      (path_final),
       .steer_load_o      (steer_load),
@@ -623,6 +629,7 @@ module cu_ifu
       .squash_i           (squash),
       .cancel_valid_i     (uc_cancel_valid),
       .cancel_ptr_i       (uc_cancel_ptr),
+      .offer_cancel_i     (offer_cancel),
       .kill_valid_i       (ic_kill_valid),
       .kill_set_i         (ic_kill_set),
       .kill_way_i         (ic_kill_way),
@@ -701,6 +708,9 @@ module cu_ifu
         .fast_ready_o        (fast_ready),
         .cancel_valid_o      (uc_cancel_valid),
         .cancel_ptr_o        (uc_cancel_ptr),
+        .offer_cancel_i      (offer_cancel),
+        .p3_choice_valid_i   (p3_choice_valid),
+        .p3_choice_i         (p3_choice),
         .final_valid_i       (path_final_valid),
         .final_i             (path_final),
         .squash_i            (squash),
@@ -777,7 +787,8 @@ module cu_ifu
     logic unused_uc;
     assign unused_uc = ^{uc_enable, uc_lookup_valid, uc_lookup_start, steer_valid, steer_fire,
                          steer_load, steer_next, fast_valid, fast_alloc_ready, ic_kill_valid,
-                         ic_kill_set, ic_kill_way, pd_fill_valid, pd_fill};
+                         ic_kill_set, ic_kill_way, pd_fill_valid, pd_fill, p3_choice_valid,
+                         p3_choice};
   end
 
   // ---------------------------------------------------------------------------
@@ -883,10 +894,6 @@ module cu_ifu
   `CU_COVER(CoverTwoPathSwitches, path_switches > 4'd1)
   `CU_ASSERT_STABLE_HS(ArStable, m_axi_arvalid_o, m_axi_arready_i, m_axi_ar_o)
   `CU_ASSERT_STABLE_HS(PtwReqStable, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o)
-
-  // P3's end choice has no reader yet
-  logic unused_choice;
-  assign unused_choice = ^{p3_choice_valid, p3_choice};
 
   // the build options for units not yet present are accepted and have no effect
   logic unused_build;

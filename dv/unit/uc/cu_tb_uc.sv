@@ -22,53 +22,56 @@ module cu_tb_uc;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                                           enable_i;
-  logic                                           lookup_valid_i;
-  vaddr_t                                         lookup_start_i;
-  logic                                           steer_valid_i;
-  fetch_block_t                                   steer_block_i;
-  logic                                           steer_fire_i;
-  logic                                           steer_load_i;
-  steer_cmp_t                                     steer_next_i;
-  logic                                           p1_fire_i;
-  logic                      [PageOffsetWidth-1:1] p1_offset_i;
-  trans_t                                         p2_trans_i;
-  logic                      [BlockLenWidth-1:0]  p2_len_i;
-  logic                                           tags_ready_o;
-  logic                                           hit_first_o;
-  logic                                           hit_full_o;
-  logic                                           fast_valid_i;
-  logic                                           fast_ready_o;
-  logic                                           cancel_valid_o;
-  ftq_ptr_t                                       cancel_ptr_o;
-  logic                                           final_valid_i;
-  ftq_final_t                                     final_i;
-  squash_t                                        squash_i;
-  logic                                           alloc_valid_o;
-  logic                                           alloc_ready_i;
-  uopq_alloc_t                                    alloc_o;
-  uop_t                      [MaxBlockUops-1:0]   alloc_uops_o;
-  logic                                           end_valid_o;
-  vaddr_t                                         end_pc_o;
-  logic                                           end_straddle_o;
-  logic                                           early_valid_o;
-  early_redirect_t                                early_o;
-  logic                      [             1:0]   kill_valid_i;
-  uc_kill_set_t                                   kill_set_i;
-  uc_kill_way_t                                   kill_way_i;
-  logic                                           fencei_i;
-  logic                                           fill_tag_req_valid_i;
-  uc_index_t                                      fill_tag_req_i;
-  logic                                           fill_tag_req_ready_o;
-  logic                                           fill_tag_rsp_valid_o;
-  uc_tag_rsp_t                                    fill_tag_rsp_o;
-  logic                                           fill_inv_valid_i;
-  uc_inv_t                                        fill_inv_i;
-  logic                                           fill_wr_valid_i;
-  uc_fill_wr_t                                    fill_wr_i;
-  logic                                           fill_wr_ready_o;
-  uc_touch_t                 [             1:0]   touch_o;
-  logic                                           ev_block_o;
+  logic                                  enable_i;
+  logic                                  lookup_valid_i;
+  vaddr_t                                lookup_start_i;
+  logic                                  steer_valid_i;
+  fetch_block_t                          steer_block_i;
+  logic                                  steer_fire_i;
+  logic                                  steer_load_i;
+  steer_cmp_t                            steer_next_i;
+  logic                                  p1_fire_i;
+  logic            [PageOffsetWidth-1:1] p1_offset_i;
+  trans_t                                p2_trans_i;
+  logic            [  BlockLenWidth-1:0] p2_len_i;
+  logic                                  tags_ready_o;
+  logic                                  hit_first_o;
+  logic                                  hit_full_o;
+  logic                                  fast_valid_i;
+  logic                                  fast_ready_o;
+  logic                                  cancel_valid_o;
+  ftq_ptr_t                              cancel_ptr_o;
+  offer_cancel_t                         offer_cancel_i;
+  logic                                  p3_choice_valid_i;
+  end_choice_t                           p3_choice_i;
+  logic                                  final_valid_i;
+  ftq_final_t                            final_i;
+  squash_t                               squash_i;
+  logic                                  alloc_valid_o;
+  logic                                  alloc_ready_i;
+  uopq_alloc_t                           alloc_o;
+  uop_t            [   MaxBlockUops-1:0] alloc_uops_o;
+  logic                                  end_valid_o;
+  vaddr_t                                end_pc_o;
+  logic                                  end_straddle_o;
+  logic                                  early_valid_o;
+  early_redirect_t                       early_o;
+  logic            [                1:0] kill_valid_i;
+  uc_kill_set_t                          kill_set_i;
+  uc_kill_way_t                          kill_way_i;
+  logic                                  fencei_i;
+  logic                                  fill_tag_req_valid_i;
+  uc_index_t                             fill_tag_req_i;
+  logic                                  fill_tag_req_ready_o;
+  logic                                  fill_tag_rsp_valid_o;
+  uc_tag_rsp_t                           fill_tag_rsp_o;
+  logic                                  fill_inv_valid_i;
+  uc_inv_t                               fill_inv_i;
+  logic                                  fill_wr_valid_i;
+  uc_fill_wr_t                           fill_wr_i;
+  logic                                  fill_wr_ready_o;
+  uc_touch_t       [                1:0] touch_o;
+  logic                                  ev_block_o;
 
   cu_uc dut (
       .clk_i               (clk_i),
@@ -92,6 +95,9 @@ module cu_tb_uc;
       .fast_ready_o        (fast_ready_o),
       .cancel_valid_o      (cancel_valid_o),
       .cancel_ptr_o        (cancel_ptr_o),
+      .offer_cancel_i      (offer_cancel_i),
+      .p3_choice_valid_i   (p3_choice_valid_i),
+      .p3_choice_i         (p3_choice_i),
       .final_valid_i       (final_valid_i),
       .final_i             (final_i),
       .squash_i            (squash_i),
@@ -137,6 +143,10 @@ module cu_tb_uc;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
   int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
   int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
+  int unsigned cov_cut_jal, cov_cut_mid, cov_cut_false, cov_cut_none;
+  int unsigned cov_steal_wait, cov_preempt, cov_p2_dual, cov_p2_stale, cov_p2_kept;
+  int unsigned cov_p2_rows_lost;
+  int unsigned cov_p2_changed, cov_p2_dropped, cov_p2_cancelled;
 
   function automatic void fail(string msg);
     $display("%0t ERROR cycle %0d: %s", $time, cycle, msg);
@@ -150,15 +160,29 @@ module cu_tb_uc;
   // version of its 64-byte line. A line that leaves the I-cache gets a new
   // version, which stands for new bytes. Directed cases may fix the layout.
   // ---------------------------------------------------------------------------
+  // Control transfers of a fixed layout, each jumping 64 bytes ahead
+  typedef enum int {
+    InsnPlain,
+    InsnBeq,
+    InsnCBeqz,
+    InsnJal,
+    InsnCall,
+    InsnCJ,
+    InsnRet
+  } insn_kind_e;
+
   typedef struct {
     int unsigned size[UcWindowParcels];
     bit          crack[UcWindowParcels];
+    insn_kind_e  kind[UcWindowParcels];
   } layout_t;
+
+  localparam int unsigned JumpBytes = 64;
 
   int unsigned     line_version[longint unsigned];
   layout_t         layout      [longint unsigned];
-  longint unsigned va_page     [Pages];
-  longint unsigned pa_page     [Pages];
+  longint unsigned va_page     [     Pages];
+  longint unsigned pa_page     [     Pages];
   int unsigned     hot_window  [HotWindows];
 
   function automatic longint unsigned mix(longint unsigned a, longint unsigned b,
@@ -192,18 +216,35 @@ module cu_tb_uc;
     crack = size == 2 && ((h >> 8) % 100) < 15;
   endfunction
 
+  function automatic insn_kind_e truth_kind(longint unsigned pa);
+    longint unsigned window = pa >> 5;
+    if (!layout.exists(window)) return InsnPlain;
+    return layout[window].kind[(pa>>1)&15];
+  endfunction
+
+  // the type predecode gives the instruction, from its kind alone
+  function automatic br_type_e kind_type(insn_kind_e kind);
+    case (kind)
+      InsnBeq, InsnCBeqz: return BrCond;
+      InsnJal, InsnCJ: return BrJump;
+      InsnCall: return BrCall;
+      InsnRet: return BrRet;
+      default: return BrNone;
+    endcase
+  endfunction
+
   // Real encodings, so the fast path's prediction check sees plain code: c.addi
   // or c.slli, addi or add, and AMOs that crack. None is a control transfer.
   function automatic uc_uop_t truth_uop(longint unsigned pa, bit half);
-    int unsigned     size;
-    bit              crack;
-    longint unsigned h;
-    longint unsigned g;
-    logic     [31:0] insn;
-    logic     [ 4:0] rd;
-    logic     [ 5:0] imm6;
-    logic     [ 4:0] funct5;
-    uc_uop_t         u;
+    int unsigned            size;
+    bit                     crack;
+    longint unsigned        h;
+    longint unsigned        g;
+    logic            [31:0] insn;
+    logic            [ 4:0] rd;
+    logic            [ 5:0] imm6;
+    logic            [ 4:0] funct5;
+    uc_uop_t                u;
     truth_insn(pa, size, crack);
     h = mix(pa, version_of(pa), size == 2 ? version_of(pa + 2) : 0, 5);
     g = mix(h, pa, 64'(half) + 3, 5);
@@ -243,6 +284,44 @@ module cu_tb_uc;
     u.imm = g[63:32];
     u.crack_idx = half;
     u.crack_last = !crack || half;
+    case (truth_kind(
+        pa
+    ))
+      InsnBeq: begin
+        u.insn = {1'b0, 6'd2, 5'd9, 5'd8, 3'b000, 4'd0, 1'b0, 7'b1100011};
+        u.uclass = UcBranch;
+        u.fn = FnBeq;
+        u.imm = JumpBytes;
+        u.rd = '0;
+      end
+      InsnCBeqz: begin
+        u.insn = {1'b0, 6'd2, 5'd0, 5'd8, 3'b000, 4'd0, 1'b0, 7'b1100011};
+        u.uclass = UcBranch;
+        u.fn = FnBeq;
+        u.imm = JumpBytes;
+        u.rd = '0;
+      end
+      InsnJal, InsnCall, InsnCJ: begin
+        u.rd = '{
+            idx: truth_kind(pa) == InsnCall ? 5'd1 : 5'd0,
+            valid: truth_kind(pa) == InsnCall,
+            fp: 1'b0
+        };
+        u.insn = {1'b0, 10'd32, 1'b0, 8'd0, u.rd.idx, 7'b1101111};
+        u.uclass = UcJal;
+        u.fn = FnAdd;
+        u.imm = JumpBytes;
+      end
+      InsnRet: begin
+        u.insn = {12'd0, 5'd1, 3'b000, 5'd0, 7'b1100111};
+        u.uclass = UcJalr;
+        u.fn = FnAdd;
+        u.imm = '0;
+        u.rd = '0;
+        u.rs1 = '{idx: 5'd1, valid: 1'b1, fp: 1'b0};
+      end
+      default: ;
+    endcase
     return u;
   endfunction
 
@@ -253,7 +332,7 @@ module cu_tb_uc;
   // ---------------------------------------------------------------------------
   // I-cache model: which physical line each way holds
   // ---------------------------------------------------------------------------
-  longint unsigned ic_line[IcacheSets][IcacheWays];
+  longint unsigned ic_line [IcacheSets][IcacheWays];
   bit              ic_valid[IcacheSets][IcacheWays];
 
   function automatic int ic_find(longint unsigned line);
@@ -276,9 +355,9 @@ module cu_tb_uc;
     uc_line_t    data;
   } mline_t;
 
-  mline_t          lines[UcBanks][UcRows][UcWays];
+  mline_t      lines[UcBanks][UcRows][UcWays];
   // bench replacement ages, from touch_o and writes
-  int unsigned     age  [UcBanks][UcRows][UcWays];
+  int unsigned age  [UcBanks][UcRows][UcWays];
 
   function automatic void model_clear_all();
     for (int b = 0; b < UcBanks; b++)
@@ -320,8 +399,8 @@ module cu_tb_uc;
     bit [UcWays-1:0] m = '0;
     uc_index_t idx = uc_index(wpa);
     for (int w = 0; w < UcWays; w++) begin
-      if (lines[idx.bank][idx.row][w].valid &&
-          lines[idx.bank][idx.row][w].tag.ptag == uc_ptag(wpa)) m[w] = 1;
+      if (lines[idx.bank][idx.row][w].valid && lines[idx.bank][idx.row][w].tag.ptag == uc_ptag(wpa))
+        m[w] = 1;
     end
     return m;
   endfunction
@@ -331,13 +410,13 @@ module cu_tb_uc;
   // steer cycle sees them, and the masks over its 32-parcel span.
   // ---------------------------------------------------------------------------
   class view_c;
-    mline_t          l     [2][UcWays];
-    bit [UcWays-1:0] ways  [2];
-    longint unsigned wpa   [2];
-    bit [32:0]       span;
-    bit [31:0]       starts;
-    bit              straddles;
-    bit              zero;
+    mline_t                       l         [2] [UcWays];
+    bit              [UcWays-1:0] ways      [2];
+    longint unsigned              wpa       [2];
+    bit              [      32:0] span;
+    bit              [      31:0] starts;
+    bit                           straddles;
+    bit                           zero;
 
     function void build();
       span = '0;
@@ -371,13 +450,13 @@ module cu_tb_uc;
   // lost to a fill write of its row. Where the specification leaves a read open,
   // the row joins the set and the set is no longer sure, so the bench accepts
   // either answer for the rows in it until the bank is read or taken again.
-  bit [UcRows-1:0] read_rows[2];
-  bit              read_sure[2];
-  bit [UcRows-1:0] hold_rows[2];
-  bit              hold_sure[2];
+  bit [UcRows-1:0] read_rows [2];
+  bit              read_sure [2];
+  bit [UcRows-1:0] hold_rows [2];
+  bit              hold_sure [2];
 
   // the previous steered block fell through, so a start at s + 1 may be the entry
-  bit     prev_fell;
+  bit              prev_fell;
 
   function automatic longint unsigned block_window(fetch_block_t b, int k);
     longint unsigned w0 = (longint'(b.trans.ppn0) << 12) | (longint'(b.start[11:5]) << 5);
@@ -394,7 +473,7 @@ module cu_tb_uc;
   function automatic void lookup_rows(vaddr_t start, output int unsigned row[2]);
     vaddr_t next = start + 32;
     row[start[5]] = start[10:6];
-    row[next[5]] = next[10:6];
+    row[next[5]]  = next[10:6];
   endfunction
 
   // 0: the bank's read registers do not hold the row for this cycle, 1: they do, 2: either
@@ -468,35 +547,154 @@ module cu_tb_uc;
   // Fast-path blocks between dispatch and allocation
   // ---------------------------------------------------------------------------
   class frec_c;
-    fetch_block_t    blk;
-    view_c           view;
-    int unsigned     entry;
-    int unsigned     dispatched;
-    bit              resolved;
-    bit              covered;
-    int unsigned     waited;
-    uopq_alloc_t     alloc;
-    uop_t            uops      [MaxBlockUops];
-    vaddr_t          end_pc;
-    bit              straddle;
-    bit [UcWays-1:0] used      [2];
+    fetch_block_t              blk;
+    view_c                     view;
+    int unsigned               entry;
+    int unsigned               dispatched;
+    bit                        resolved;
+    bit                        covered;
+    int unsigned               waited;
+    uopq_alloc_t               alloc;
+    uop_t                      uops         [MaxBlockUops];
+    vaddr_t                    end_pc;
+    bit                        straddle;
+    bit           [UcWays-1:0] used         [           2];
+    bit                        early;
+    bit                        early_seen;
+    bit                        early_taken;
+    int unsigned               early_offset;
+    // A P2 block goes to F1 before its compare. Where the bench is not sure
+    // which rows the compare saw, every reading is a candidate, and F1 keeps
+    // the block under a reading only when its first instruction hit and no
+    // change of its lines in the offer cycle made the compare stale.
+    bit                        p2;
+    view_c                     cands        [           $];
+    int unsigned               cand_entry   [           $];
+    bit                        cand_keep    [           $];
 
     // expected allocation of the block on its final range
-    function void resolve(int unsigned len);
+    // size and kind of the instruction at a span parcel, as the bench wrote its line
+    function void insn_at(int unsigned pos, output int unsigned size, output br_type_e kind);
+      int unsigned k = pos / 16;
+      int unsigned p = pos % 16;
+      size = 1;
+      kind = BrNone;
+      for (int w = 0; w < UcWays; w++) begin
+        if (view.ways[k][w] && view.l[k][w].tag.starts[p]) begin
+          int unsigned slot = 0;
+          for (int q = view.l[k][w].tag.first; q < p; q++) begin
+            slot += view.l[k][w].tag.starts[q] + view.l[k][w].tag.cracks[q];
+          end
+          size = view.l[k][w].data[slot].rvc ? 1 : 2;
+          kind = br_type_e'(view.l[k][w].tag.kinds[p]);
+        end
+      end
+    endfunction
+
+    // Expected allocation of the block on its final range. The block ends
+    // where predecode would end it, found from the instruction kinds that the
+    // bench wrote: a predicted slot on an instruction that is not a control
+    // transfer of its type and size, a slot inside a 32-bit instruction, or a
+    // jal or c.j that the block does not predict taken.
+    function void resolve(int unsigned len, br_slot_t [NumSlots-1:0] slots, bit taken,
+                          bit taken_slot, vaddr_t target);
       int unsigned s = blk.start[4:1];
       int unsigned count = 0;
-      int unsigned last_p = 0;
-      int unsigned last_size = 0;
+      int unsigned exit_len = 0;
+      int unsigned end_len = len;
+      bit          fell = !taken;
+      bit          cut = 0;
+      bit          taken_at           [16];
+      bit          last_at            [16];
+      int          last_k = -1;
       resolved = 1;
       covered = view.covers(s, entry, len);
       used[0] = '0;
       used[1] = '0;
+      early = 0;
+      early_taken = 0;
+      early_offset = 0;
       if (!covered) return;
-      for (int unsigned pos = s + entry; pos < s + len; pos++) begin
+      for (int k = 0; k < 16; k++) begin
+        taken_at[k] = 0;
+        last_at[k]  = 0;
+      end
+
+      // a slot on the second half of the previous block's last instruction
+      if (entry == 1) begin
+        foreach (slots[i]) if (slots[i].valid && slots[i].offset == 0 && len > 0) cut = 1;
+        if (cut) begin
+          early = 1;
+          early_offset = 0;
+          exit_len = 1;
+          end_len = 1;
+          fell = 1;
+        end
+      end
+
+      for (int unsigned k = entry; k < len && !cut; k++) begin
+        int unsigned size;
+        br_type_e kind;
+        bit here;
+        bit next_here;
+        bit match;
+        bit taken_here;
+        bit jal;
+        here = 0;
+        next_here = 0;
+        match = 0;
+        if (!view.starts[s+k]) continue;
+        insn_at(s + k, size, kind);
+        for (int i = NumSlots - 1; i >= 0; i--) begin
+          if (slots[i].valid && slots[i].offset == k) begin
+            here  = 1;
+            match = kind != BrNone && slots[i].br_type == kind && slots[i].rvc == (size == 1);
+          end
+          if (slots[i].valid && slots[i].offset == k + 1 && k + 1 < len) next_here = 1;
+        end
+        taken_here = taken && slots[taken_slot].valid && slots[taken_slot].offset == k;
+        jal = kind == BrJump || kind == BrCall;
+        last_k = k;
+        exit_len = k + size;
+        taken_at[k] = taken_here;
+        if ((jal && !(taken_here && match)) || (size == 2 && next_here) || (here && !match)) begin
+          cut = 1;
+          early = 1;
+          early_offset = k;
+          early_taken = jal && !(taken_here && match);
+          taken_at[k] = early_taken;
+          end_len = exit_len > 16 ? 16 : exit_len;
+          fell = !early_taken;
+          if (early_taken) cov_cut_jal++;
+          else if (size == 2 && next_here) cov_cut_mid++;
+          else cov_cut_false++;
+        end
+      end
+      if (!cut && taken && slots[taken_slot].valid) begin
+        // a wrong target of a taken direct transfer only redirects
+        int unsigned k = slots[taken_slot].offset;
+        int unsigned size;
+        br_type_e kind;
+        insn_at(s + k, size, kind);
+        if (kind != BrNone && target != blk.start + vaddr_t'(2 * k + JumpBytes)) begin
+          if (kind != BrRet) begin
+            early = 1;
+            early_taken = 1;
+            early_offset = k;
+          end
+        end
+      end
+      if (last_k >= 0) last_at[last_k] = 1;
+
+      for (
+          int unsigned pos = s + entry; pos < s + len && last_k >= 0 && pos <= s + last_k; pos++
+      ) begin
         int unsigned k = pos / 16;
         int unsigned p = pos % 16;
-        int found = -1;
-        int unsigned slot = 0;
+        int found;
+        int unsigned slot;
+        found = -1;
+        slot  = 0;
         if (!view.starts[pos]) continue;
         for (int w = 0; w < UcWays; w++) begin
           if (view.ways[k][w] && view.l[k][w].tag.starts[p]) found = w;
@@ -528,22 +726,23 @@ module cu_tb_uc;
           x.crack_last = u.crack_last;
           x.fault = FaultNone;
           x.from_uc = 1;
+          if (u.crack_last) begin
+            x.pred_taken = taken_at[pos-s];
+            x.block_end  = last_at[pos-s];
+          end
           if (count >= MaxBlockUops) $fatal(1, "bench: more than 17 micro-ops");
           uops[count++] = x;
-          last_size = u.rvc ? 1 : 2;
         end
-        last_p = pos;
       end
-      uops[count-1].block_end = 1;
       alloc = '0;
       alloc.ptr = blk.ptr;
       alloc.count = BlockUopCntWidth'(count);
       alloc.first_pc = blk.start + vaddr_t'(2 * entry);
-      alloc.exit_pc = blk.start + vaddr_t'(2 * (last_p + last_size - s));
-      alloc.fell_through = 1;
+      alloc.exit_pc = blk.start + vaddr_t'(2 * exit_len);
+      alloc.fell_through = fell;
       alloc.from_fast = 1;
-      end_pc = blk.start + vaddr_t'(2 * len);
-      straddle = last_p + last_size > s + len;
+      end_pc = blk.start + vaddr_t'(2 * end_len);
+      straddle = fell && exit_len > end_len;
     endfunction
   endclass
 
@@ -560,8 +759,10 @@ module cu_tb_uc;
     if (a.rd != b.rd || a.rs1 != b.rs1 || a.rs2 != b.rs2 || a.rs3 != b.rs3) s = {s, " regs"};
     if (a.imm != b.imm) s = {s, $sformatf(" imm %h/%h", a.imm, b.imm)};
     if (a.crack_idx != b.crack_idx || a.crack_last != b.crack_last) s = {s, " crack"};
-    if (a.pred_taken != b.pred_taken) s = {s, $sformatf(" pred_taken %0d/%0d", a.pred_taken, b.pred_taken)};
-    if (a.block_end != b.block_end) s = {s, $sformatf(" block_end %0d/%0d", a.block_end, b.block_end)};
+    if (a.pred_taken != b.pred_taken)
+      s = {s, $sformatf(" pred_taken %0d/%0d", a.pred_taken, b.pred_taken)};
+    if (a.block_end != b.block_end)
+      s = {s, $sformatf(" block_end %0d/%0d", a.block_end, b.block_end)};
     if (a.fault != b.fault || a.fault_second != b.fault_second) s = {s, " fault"};
     if (a.from_uc != b.from_uc) s = {s, " from_uc"};
     if (s == "" && a != b) s = " other fields";
@@ -581,25 +782,25 @@ module cu_tb_uc;
   } job_state_e;
 
   class job_c;
-    longint unsigned wpa;
-    uc_index_t       index;
-    int unsigned     owner;
-    int unsigned     line_set;
-    bit              next_valid;
-    int unsigned     next_set;
-    int unsigned     next_way;
-    int unsigned     n;
-    int unsigned     ip        [17];
-    int unsigned     isz       [17];
-    bit              icr       [17];
-    job_state_e      state;
-    int unsigned     since;
-    bit              fast_busy;
-    uc_fill_wr_t     wr        [$];
-    bit [UcWays-1:0] inv;
-    bit              inv_sent;
-    int unsigned     delay;
-    bit              meet;
+    longint unsigned              wpa;
+    uc_index_t                    index;
+    int unsigned                  owner;
+    int unsigned                  line_set;
+    bit                           next_valid;
+    int unsigned                  next_set;
+    int unsigned                  next_way;
+    int unsigned                  n;
+    int unsigned                  ip         [17];
+    int unsigned                  isz        [17];
+    bit                           icr        [17];
+    job_state_e                   state;
+    int unsigned                  since;
+    bit                           fast_busy;
+    uc_fill_wr_t                  wr         [ $];
+    bit              [UcWays-1:0] inv;
+    bit                           inv_sent;
+    int unsigned                  delay;
+    bit                           meet;
   endclass
 
   job_c jobs[$];
@@ -643,7 +844,7 @@ module cu_tb_uc;
       if (!add_kill(0, set, free)) return -1;
     end
     ic_valid[set][free] = 1;
-    ic_line[set][free] = line;
+    ic_line[set][free]  = line;
     return free;
   endfunction
 
@@ -661,7 +862,7 @@ module cu_tb_uc;
       truth_insn(wpa + 2 * p, size, crack);
       // an instruction that crosses a page is never cached
       if (p + size > 16 && ((wpa >> 5) & 127) == 127) break;
-      j.ip[j.n] = p;
+      j.ip[j.n]  = p;
       j.isz[j.n] = size;
       j.icr[j.n] = crack;
       j.n++;
@@ -732,7 +933,8 @@ module cu_tb_uc;
             int unsigned m = chain[a] < chain[b] ? chain[a] : chain[b];
             int unsigned old_a = chain[a];
             int unsigned old_b = chain[b];
-            for (int c = 0; c < UcWays; c++) if (chain[c] == old_a || chain[c] == old_b) chain[c] = m;
+            for (int c = 0; c < UcWays; c++)
+            if (chain[c] == old_a || chain[c] == old_b) chain[c] = m;
           end
         end
       end
@@ -771,7 +973,11 @@ module cu_tb_uc;
       return;
     end
     for (int w = 0; w < UcWays; w++) begin
-      if (kept[w] && (range_mask(rsp.tags[w].first, rsp.tags[w].last_end) & range_mask(fs, fe)) != 0) begin
+      if (kept[w] && (range_mask(
+              rsp.tags[w].first, rsp.tags[w].last_end
+          ) & range_mask(
+              fs, fe
+          )) != 0) begin
         j.state = JobDone;
         return;
       end
@@ -871,6 +1077,9 @@ module cu_tb_uc;
       wr.tag.last_end = UcEndWidth'(hi[i]);
       wr.tag.starts = st[i];
       wr.tag.cracks = cr[i];
+      for (int p = 0; p < UcWindowParcels; p++) begin
+        if (st[i][p]) wr.tag.kinds[p] = BrTypeWidth'(kind_type(truth_kind(j.wpa + 2 * p)));
+      end
       wr.owner_way = IcacheWayWidth'(j.owner);
       wr.next_valid = j.next_valid && hi[i] == 17;
       wr.next_way = wr.next_valid ? IcacheWayWidth'(j.next_way) : '0;
@@ -901,97 +1110,117 @@ module cu_tb_uc;
     int unsigned     stop;
   } job_req_t;
 
+  // The BTB entry that P3 holds for a block and the end its final prediction
+  // takes: 0 and 1 after that slot, 2 the fallthrough
+  typedef struct {
+    br_slot_t [NumSlots-1:0] slots;
+    int unsigned             fall_len;
+    int unsigned             pick;
+  } end_spec_t;
+
   typedef struct {
     ftq_ptr_t    ptr;
     vaddr_t      start;
     int unsigned len;
     bit          override;
     int unsigned due;
+    end_spec_t   spec;
   } final_req_t;
 
-  bit              rand_steer;
-  bit              rand_fill;
-  bit              rand_kill;
-  bit              rand_squash;
-  bit              rand_enable;
-  int unsigned     busy_left;
-  int unsigned     ready_pct;
-  int unsigned     sp_ready_pct;
-  int unsigned     prov_pct;
-  int unsigned     fault_pct;
-  int unsigned     late_final_pct;
-  int unsigned     meet_kind;
-  fetch_block_t    offer_q      [$];
-  int unsigned     final_len_q  [$];
-  job_req_t        job_req_q    [$];
-  final_req_t      fin_q        [$];
-  bit              squash_req;
-  bit              squash_all_req;
-  bit              fence_req;
-  job_c            tag_cur;
-  job_c            wr_cur;
-  int unsigned     fin_last_due;
-  int unsigned     disable_left;
+  end_spec_t end_spec[vaddr_t];
+
+  function automatic int unsigned spec_len(end_spec_t e);
+    int unsigned len;
+    if (e.pick == 2) return e.fall_len;
+    len = e.slots[e.pick].offset + (e.slots[e.pick].rvc ? 1 : 2);
+    return len > 16 ? 16 : len;
+  endfunction
+
+  bit                                 rand_steer;
+  bit                                 rand_fill;
+  bit                                 rand_kill;
+  bit                                 rand_squash;
+  bit                                 rand_enable;
+  int unsigned                        busy_left;
+  int unsigned                        ready_pct;
+  int unsigned                        sp_ready_pct;
+  // share of new blocks offered in their P2 cycle
+  int unsigned                        p2_pct = 30;
+  int unsigned                        prov_pct;
+  int unsigned                        fault_pct;
+  int unsigned                        late_final_pct;
+  int unsigned                        meet_kind;
+  fetch_block_t                       offer_q            [      $];
+  int unsigned                        final_len_q        [      $];
+  job_req_t                           job_req_q          [      $];
+  final_req_t                         fin_q              [      $];
+  bit                                 squash_req;
+  bit                                 squash_all_req;
+  bit                                 fence_req;
+  job_c                               tag_cur;
+  job_c                               wr_cur;
+  int unsigned                        fin_last_due;
+  int unsigned                        disable_left;
 
   // steer state
-  bit              offer_valid;
-  fetch_block_t    offer;
+  bit                                 offer_valid;
+  fetch_block_t                       offer;
   // the offer is the P2 enqueue, whose start the cache copies from P1 and whose
   // range and translation it takes in the offer cycle; p2_offset is P2's start
-  bit              offer_p2;
-  bit              p2_known;
-  logic [PageOffsetWidth-1:1] p2_offset;
-  int unsigned     offer_final_len;
-  bit              offer_fresh;
-  ftq_ptr_t        next_ptr;
-  ftq_ptr_t        last_ptr;
-  bit              last_valid;
+  bit                                 offer_p2;
+  bit                                 p2_known;
+  logic         [PageOffsetWidth-1:1] p2_offset;
+  int unsigned                        offer_final_len;
+  bit                                 offer_fresh;
+  ftq_ptr_t                           next_ptr;
+  ftq_ptr_t                           last_ptr;
+  bit                                 last_valid;
   // block offered after the current one, chosen a cycle ahead so that the lookup
   // can name it
-  bit              upcoming_valid;
-  fetch_block_t    upcoming;
-  int unsigned     upcoming_final_len;
+  bit                                 upcoming_valid;
+  fetch_block_t                       upcoming;
+  int unsigned                        upcoming_final_len;
   // lookups as the FTQ makes them, naming the block after one whose tags are ready
-  bit              rule_lookups;
+  bit                                 rule_lookups;
   // last steer result, for the directed cases
-  bit              last_hit_first;
-  bit              last_hit_full;
-  bit              last_fast;
-  bit              fired_full       [vaddr_t];
-  bit              fired_hold       [vaddr_t];
+  bit                                 last_hit_first;
+  bit                                 last_hit_full;
+  bit                                 last_fast;
+  bit                                 fired_full         [vaddr_t];
+  bit                                 fired_hold         [vaddr_t];
   // bank of last cycle's tag read, and a write into the hold row of a waiting block
-  int              tag_read_bank;
-  bit              hold_written;
+  int                                 tag_read_bank;
+  bit                                 hold_written;
 
   // fill port state
-  bit              rsp_due;
-  uc_index_t       rsp_index;
-  bit [UcWays-1:0] rsp_valid_before;
-  bit [UcWays-1:0] rsp_valid_after;
-  uc_tag_t         rsp_tags         [UcWays];
-  job_c            rsp_job;
-  int unsigned     tag_since;
-  bit              tag_pending;
-  int unsigned     wr_since;
+  bit                                 rsp_due;
+  uc_index_t                          rsp_index;
+  bit           [         UcWays-1:0] rsp_valid_before;
+  bit           [         UcWays-1:0] rsp_valid_after;
+  uc_tag_t                            rsp_tags           [ UcWays];
+  job_c                               rsp_job;
+  int unsigned                        tag_since;
+  bit                                 tag_pending;
+  int unsigned                        wr_since;
   // last cycle with fence.i or the cache disabled, which may hold fill grants back,
   // and the last squash with all, after which the fill port waits two cycles
-  int unsigned     last_clear;
-  int unsigned     last_all;
-  bit              wr_pending;
-  bit              wr_fast_busy;
-  uc_fill_wr_t     wr_last;
+  int unsigned                        last_clear;
+  int unsigned                        last_all;
+  bit                                 wr_pending;
+  bit                                 wr_fast_busy;
+  uc_fill_wr_t                        wr_last;
 
   // allocation port state
-  bit              alloc_held;
-  uopq_alloc_t     alloc_last;
+  bit                                 alloc_held;
+  uopq_alloc_t                        alloc_last;
   typedef struct {
     ftq_ptr_t    ptr;
     int unsigned due;
     bit          optional;
   } cancel_t;
-  cancel_t         cancel_q         [$];
-  uc_touch_t       touch_log        [int unsigned][2];
-  view_c           disp_view        [int unsigned];
+  cancel_t   cancel_q [$];
+  uc_touch_t touch_log[int unsigned] [2];
+  view_c     disp_view[int unsigned];
 
   function automatic fetch_block_t random_block(bit provisional);
     fetch_block_t b = '0;
@@ -1003,7 +1232,7 @@ module cu_tb_uc;
     if ($urandom() % 100 < 70) page = 4 * ($urandom() % 2) + $urandom() % 2;
     else page = $urandom() % Pages;
     win = hot_window[$urandom()%HotWindows];
-    s = $urandom() % 16;
+    s   = $urandom() % 16;
     if ($urandom() % 100 < 50) len = 16 - s + $urandom() % (s + 1);
     else len = 1 + $urandom() % 16;
     if (len > 16) len = 16;
@@ -1064,8 +1293,8 @@ module cu_tb_uc;
     upcoming_valid = 0;
     offer_q.delete();
     final_len_q.delete();
-    next_ptr = ftq_inc(keep);
-    last_ptr = keep;
+    next_ptr  = ftq_inc(keep);
+    last_ptr  = keep;
     prev_fell = 0;
   endfunction
 
@@ -1083,8 +1312,8 @@ module cu_tb_uc;
   function automatic void drive_kills();
     for (int port = 0; port < 2; port++) begin
       kill_valid_i[port] = kill_now[port];
-      kill_set_i[port] = IcacheSetWidth'(kill_cur[port].set);
-      kill_way_i[port] = IcacheWayWidth'(kill_cur[port].way);
+      kill_set_i[port]   = IcacheSetWidth'(kill_cur[port].set);
+      kill_way_i[port]   = IcacheWayWidth'(kill_cur[port].way);
     end
   endfunction
 
@@ -1103,39 +1332,67 @@ module cu_tb_uc;
     end
   endfunction
 
+  // A hit line that loses its valid bit in this cycle. The model may have
+  // cleared the bit already, so only the clears are looked at.
+  function automatic bit line_lost(int unsigned b, int unsigned r, int unsigned w);
+    if (!enable_i || fencei_i) return 1;
+    if (fill_inv_valid_i && fill_inv_i.index.bank == b && fill_inv_i.index.row == r &&
+        fill_inv_i.ways[w]) begin
+      return 1;
+    end
+    for (int port = 0; port < 2; port++) begin
+      int unsigned k = kill_set_i[port];
+      int unsigned prev = (k + IcacheSets - 1) % IcacheSets;
+      if (!kill_valid_i[port]) continue;
+      if (r == k % 32 && lines[b][r][w].owner == kill_way_i[port] &&
+          lines[b][r][w].tag.ptag[0] == k[5]) begin
+        return 1;
+      end
+      if (b == 1 && r == prev % 32 && lines[b][r][w].next_valid &&
+          lines[b][r][w].next_way == kill_way_i[port] && lines[b][r][w].tag.ptag[0] == prev[5]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   task automatic step();
-    bit              do_squash;
-    bit              do_all;
-    bit              go_fast;
-    bit              sp_ready;
-    bit              fast_hs;
-    bit              slow_take;
-    bit              tag_grant;
-    bit              wr_grant;
-    bit              need;
-    bit              need_open;
-    bit              redirect_gap;
-    bit              busy;
-    int unsigned     lookup_row      [2];
-    bit              exp_first;
-    bit              exp_full;
-    bit              exp_ready;
-    bit              hold;
-    bit              hold_used;
-    bit              wr_dropped;
-    bit [1:0]        offer_bank_hit;
-    bit              look_valid;
-    fetch_block_t    look;
-    int unsigned     held_row        [2];
-    int unsigned     offer_row       [2];
-    bit              next_valid;
-    int unsigned     meet_now;
-    fetch_block_t    next;
-    view_c           view;
-    int unsigned     entry;
-    ftq_ptr_t        keep;
-    bit [UcWays-1:0] valid_then;
-    uc_fill_wr_t     wr;
+    bit                        do_squash;
+    bit                        do_all;
+    bit                        go_fast;
+    bit                        offer_p2_now;
+    view_c                     p2_cands       [$];
+    int unsigned               p2_cand_entry  [$];
+    bit                        p2_cand_first  [$];
+    bit                        sp_ready;
+    bit                        fast_hs;
+    bit                        slow_take;
+    bit                        tag_grant;
+    bit                        wr_grant;
+    bit                        need;
+    bit                        need_open;
+    bit                        redirect_gap;
+    bit                        busy;
+    int unsigned               lookup_row     [2];
+    bit                        exp_first;
+    bit                        exp_full;
+    bit                        exp_ready;
+    bit                        hold;
+    bit                        hold_used;
+    bit                        wr_dropped;
+    bit           [       1:0] offer_bank_hit;
+    bit                        look_valid;
+    fetch_block_t              look;
+    int unsigned               held_row       [2];
+    int unsigned               offer_row      [2];
+    bit                        next_valid;
+    int unsigned               meet_now;
+    fetch_block_t              next;
+    view_c                     view;
+    int unsigned               entry;
+    ftq_ptr_t                  keep;
+    bit           [UcWays-1:0] valid_then;
+    uc_fill_wr_t               wr;
 
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog");
@@ -1169,9 +1426,11 @@ module cu_tb_uc;
     offer_bank_hit = '0;
     view = null;
     entry = 0;
+    offer_p2_now = 0;
 
     // enable, squashes and fence.i
-    if (rand_enable && disable_left == 0 && $urandom() % 1000 < 3) disable_left = 2 + $urandom() % 5;
+    if (rand_enable && disable_left == 0 && $urandom() % 1000 < 3)
+      disable_left = 2 + $urandom() % 5;
     enable_i = disable_left == 0;
     if (disable_left != 0) disable_left--;
     do_squash = squash_req || squash_all_req || fence_req || (rand_squash && $urandom() % 1000 < 8);
@@ -1213,7 +1472,7 @@ module cu_tb_uc;
     if (tag_cur == null && enable_i && !fencei_i) begin
       foreach (jobs[i]) begin
         if (tag_cur == null && jobs[i].state == JobTag && !row_busy(jobs[i].index)) begin
-          tag_cur = jobs[i];
+          tag_cur   = jobs[i];
           tag_since = cycle;
         end
       end
@@ -1244,8 +1503,38 @@ module cu_tb_uc;
       if (!wr_cur.inv_sent) begin
         fill_inv_valid_i = wr_cur.inv != 0;
         fill_inv_i.index = wr_cur.index;
-        fill_inv_i.ways = wr_cur.inv;
-        wr_cur.inv_sent = 1;
+        fill_inv_i.ways  = wr_cur.inv;
+        wr_cur.inv_sent  = 1;
+      end
+    end
+
+    // P3 holds the oldest block whose record is still to come, with the end
+    // that its record will choose
+    offer_cancel_i = '0;
+    p3_choice_valid_i = fin_q.size() != 0;
+    p3_choice_i = '0;
+    if (fin_q.size() != 0) begin
+      p3_choice_i.ptr = fin_q[0].ptr;
+      p3_choice_i.slots = fin_q[0].spec.slots;
+      p3_choice_i.fall_len = BlockLenWidth'(fin_q[0].spec.fall_len);
+    end
+
+    // The FTQ cancels a P2 offer in the next cycle when it did not keep the
+    // block, which is always the case when P3 did not take it. The block's
+    // record never comes then.
+    foreach (fq[i]) begin
+      if (fq[i].p2 && !fq[i].resolved && fq[i].dispatched + 1 == cycle &&
+          (!p3_choice_valid_i || p3_choice_i.ptr != fq[i].blk.ptr || $urandom() % 100 < 5)) begin
+        final_req_t fins[$];
+        offer_cancel_i.valid = 1;
+        offer_cancel_i.ptr   = fq[i].blk.ptr;
+        foreach (fin_q[j]) if (fin_q[j].ptr != fq[i].blk.ptr) fins.push_back(fin_q[j]);
+        fin_q = fins;
+        fq.delete(i);
+        // F1 still holds the block's lines in this cycle
+        wr_fast_busy = 1;
+        cov_p2_cancelled++;
+        break;
       end
     end
 
@@ -1261,14 +1550,23 @@ module cu_tb_uc;
       final_i.override = f.override;
       final_i.len = BlockLenWidth'(f.len);
       final_i.target = f.start + vaddr_t'(2 * f.len);
+      final_i.slots = f.spec.slots;
+      if (f.spec.pick != 2) begin
+        final_i.taken = 1;
+        final_i.taken_slot = f.spec.pick == 1;
+        if (f.spec.pick == 0) final_i.slots[1] = '0;
+        final_i.target = f.start + vaddr_t'(2 * f.spec.slots[f.spec.pick].offset + JumpBytes);
+      end
     end
 
     if (offer_valid) begin
       steer_valid_i = 1;
       steer_block_i = offer;
+      offer_p2_now = offer_p2 && offer.provisional;
+      steer_block_i.p2_offer = offer_p2_now;
       if (offer_p2) begin
         p2_trans_i = offer.trans;
-        p2_len_i = offer.len;
+        p2_len_i   = offer.len;
         cov_p2_offer++;
       end
     end
@@ -1277,8 +1575,77 @@ module cu_tb_uc;
 
     #1;
     exp_first = 0;
-    exp_full = 0;
-    if (steer_valid_i) begin
+    exp_full  = 0;
+    p2_cands.delete();
+    p2_cand_entry.delete();
+    p2_cand_first.delete();
+    if (steer_valid_i && offer_p2_now) begin
+      int unsigned s = offer.start[4:1];
+      int unsigned read[2];
+      bit first_now = enable_i && !block_faulty(offer);
+      bit rows_lost;
+      bit exp_tags;
+      for (int k = 0; k < 2; k++) read[k] = window_read(block_window(offer, k));
+
+      // a P2 block whose rows are not both held is not taken, and waits as the head
+      rows_lost = enable_i && (read[0] == 0 || read[1] == 0);
+      if (!enable_i || (read[0] == 1 && read[1] == 1)) exp_tags = 1;
+      else if (rows_lost) exp_tags = 0;
+      else exp_tags = tags_ready_o;
+      if (tags_ready_o !== exp_tags || hit_first_o !== first_now || hit_full_o !== 1'b0) begin
+        fail($sformatf(
+             "P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected %b %b 0",
+             offer.ptr,
+             offer.start,
+             tags_ready_o,
+             hit_first_o,
+             hit_full_o,
+             exp_tags,
+             first_now
+             ));
+      end
+      if (rows_lost) begin
+        cov_p2_rows_lost++;
+        if (fast_ready_o !== 1'b0) begin
+          fail($sformatf(
+               "P2 block %h start %h: fast_ready_o %b with rows not held",
+               offer.ptr,
+               offer.start,
+               fast_ready_o
+               ));
+        end
+      end
+      if (tags_ready_o === 1'b1 && enable_i) begin
+        for (int k = 0; k < 2; k++) if (read[k] == 2) read[k] = 1;
+      end
+      lookup_rows(offer.start, offer_row);
+      for (int m = 3; m >= 0; m--) begin
+        view_c v;
+        int unsigned e;
+        if ((read[0] == 0 && m[0]) || (read[0] == 1 && !m[0]) || (read[1] == 0 && m[1]) ||
+            (read[1] == 1 && !m[1])) begin
+          continue;
+        end
+        v = lookup_view(offer, m[1:0]);
+        e = entry_of(v, offer);
+        p2_cands.push_back(v);
+        p2_cand_entry.push_back(e);
+        p2_cand_first.push_back(first_now && v.starts[s+e]);
+        for (int k = 0; k < 2; k++) if (v.ways[k] != 0) offer_bank_hit[v.wpa[k][5]] = 1;
+      end
+      // touches may name the hit ways of any reading
+      view = new();
+      foreach (p2_cands[c]) begin
+        for (int k = 0; k < 2; k++) begin
+          view.wpa[k] = p2_cands[c].wpa[k];
+          view.ways[k] |= p2_cands[c].ways[k];
+        end
+      end
+      cov_p2_dual++;
+      go_fast = hit_first_o === 1'b1;
+      if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
+      fast_valid_i = go_fast && sp_ready;
+    end else if (steer_valid_i) begin
       int unsigned s = offer.start[4:1];
       int unsigned read[2];
       bit matched = 0;
@@ -1287,9 +1654,22 @@ module cu_tb_uc;
       else if (read[0] == 0 || read[1] == 0) exp_ready = 0;
       else if (read[0] == 1 && read[1] == 1) exp_ready = 1;
       else exp_ready = tags_ready_o;
+      // a head also waits while a write that has waited its limit may take the arrays
+      if (exp_ready && enable_i && !block_faulty(
+              offer
+          ) && !offer_p2_now && (wr_cur != null || wr_dropped) &&
+              cycle - wr_since >= FillWaitLimit) begin
+        exp_ready = tags_ready_o;
+        if (tags_ready_o === 1'b0) cov_steal_wait++;
+      end
       if (tags_ready_o !== exp_ready) begin
-        fail($sformatf("block %h start %h: tags_ready_o %b, expected %b", offer.ptr, offer.start,
-                       tags_ready_o, exp_ready));
+        fail($sformatf(
+             "block %h start %h: tags_ready_o %b, expected %b",
+             offer.ptr,
+             offer.start,
+             tags_ready_o,
+             exp_ready
+             ));
         dump_view(lookup_view(offer, 2'b11));
       end
 
@@ -1355,12 +1735,19 @@ module cu_tb_uc;
       if (!matched && !hold) begin
         fail($sformatf(
              "block %h start %h len %0d entry %0d: hit_first %b hit_full %b, expected %b %b",
-             offer.ptr, offer.start, offer.len, entry, hit_first_o, hit_full_o, exp_first,
-             exp_full));
+             offer.ptr,
+             offer.start,
+             offer.len,
+             entry,
+             hit_first_o,
+             hit_full_o,
+             exp_first,
+             exp_full
+             ));
         dump_view(view);
       end
       last_hit_first = exp_first;
-      last_hit_full = exp_full;
+      last_hit_full  = exp_full;
       if (hold_used && matched && (exp_first || exp_full)) cov_hold_hit++;
       go_fast = matched && !hold && (offer.provisional ? exp_first : exp_full);
       if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
@@ -1426,7 +1813,14 @@ module cu_tb_uc;
         if ($urandom() % 100 < late_final_pct) due += 1 + $urandom() % 3;
         if (due <= fin_last_due) due = fin_last_due + 1;
         fin_last_due = due;
-        fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due});
+        begin
+          end_spec_t e = '{slots: '0, fall_len: final_len, pick: 2};
+          if (end_spec.exists(next.start)) begin
+            e = end_spec[next.start];
+            final_len = spec_len(e);
+          end
+          fin_q.push_back('{next.ptr, next.start, final_len, final_len != next.len, due, e});
+        end
       end
     end
     // The copy of the next offer. A block that waits is queued in the FTQ, and
@@ -1440,10 +1834,10 @@ module cu_tb_uc;
     steer_next_i.crosses = next.trans.crosses;
     steer_next_i.ppn1 = next.trans.ppn1;
     steer_next_i.fault = block_faulty(next);
-    if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < 30) begin
+    if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < p2_pct) begin
       steer_next_i.queued = 0;
       if (!p2_known || p2_offset != next.start[PageOffsetWidth-1:1] || $urandom() % 2) begin
-        p1_fire_i = 1;
+        p1_fire_i   = 1;
         p1_offset_i = next.start[PageOffsetWidth-1:1];
       end else begin
         cov_p2_held_start++;
@@ -1497,12 +1891,12 @@ module cu_tb_uc;
       endcase
       drive_kills();
       wr_cur.meet = 1;
-      meet_kind = 0;
+      meet_kind   = 0;
     end
 
     #1;
     tag_grant = fill_tag_req_valid_i && fill_tag_req_ready_o;
-    wr_grant = fill_wr_valid_i && fill_wr_ready_o;
+    wr_grant  = fill_wr_valid_i && fill_wr_ready_o;
     if ((fast_valid_i && fast_ready_o) != fast_hs) fail("fast_ready_o changed within the cycle");
     if (fast_hs) disp_view[cycle] = view;
     if (steer_valid_i && fast_hs && view != null && entry == 1) cov_entry1++;
@@ -1512,8 +1906,55 @@ module cu_tb_uc;
     // P3 records reach F1
     if (final_valid_i) begin
       foreach (fq[i]) begin
+        if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr && fq[i].p2) begin
+          int keep = -1;
+          bit may_drop = 0;
+          int unsigned s = fq[i].blk.start[4:1];
+          foreach (fq[i].cands[c]) begin
+            bit covers = fq[i].cands[c].covers(s, fq[i].cand_entry[c], final_i.len);
+            if (fq[i].cand_keep[c] && covers && keep < 0) keep = c;
+            if (!fq[i].cand_keep[c] || !covers) may_drop = 1;
+          end
+          // a squash of this cycle drops the block from F1 before its record
+          if (squash_i.valid && (squash_i.all || ftq_younger(final_i.ptr, squash_i.keep_ptr))) begin
+            may_drop = 1;
+          end
+          if (cancel_valid_o === 1'b1 && cancel_ptr_o == final_i.ptr) begin
+            if (keep < 0) begin
+              fail($sformatf(
+                   "P2 block %h start %h len %0d kept, which no reading of its rows allows",
+                   final_i.ptr,
+                   fq[i].blk.start,
+                   final_i.len
+                   ));
+              fq.delete(i);
+            end else begin
+              fq[i].view  = fq[i].cands[keep];
+              fq[i].entry = fq[i].cand_entry[keep];
+              fq[i].resolve(final_i.len, final_i.slots, final_i.taken, final_i.taken_slot,
+                            final_i.target);
+              cancel_q.push_back('{fq[i].blk.ptr, cycle + 1, 0});
+              cov_p2_kept++;
+              if (final_i.len != fq[i].blk.len) cov_p2_changed++;
+            end
+          end else begin
+            if (!may_drop) begin
+              fail($sformatf(
+                   "P2 block %h start %h len %0d dropped, though it hit",
+                   final_i.ptr,
+                   fq[i].blk.start,
+                   final_i.len
+                   ));
+              dump_view(fq[i].cands[0]);
+            end
+            cov_p2_dropped++;
+            fq.delete(i);
+          end
+          break;
+        end
         if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr) begin
-          fq[i].resolve(final_i.len);
+          fq[i].resolve(final_i.len, final_i.slots, final_i.taken, final_i.taken_slot,
+                        final_i.target);
           if (trace) begin
             $display("%0d: final of block %h start %h len %0d -> covered %b", cycle, final_i.ptr,
                      fq[i].blk.start, final_i.len, fq[i].covered);
@@ -1531,6 +1972,18 @@ module cu_tb_uc;
       end
     end
 
+    // An offered block that F1 takes in, dispatched or not, or a line write
+    // that may change the read data replaces a provisional block still
+    // waiting there for its record.
+    if (((steer_valid_i && fast_ready_o === 1'b1) || wr_grant) && !do_squash) begin
+      for (int i = fq.size() - 1; i >= 0; i--) begin
+        if (!fq[i].resolved) begin
+          fq.delete(i);
+          cov_preempt++;
+        end
+      end
+    end
+
     // tag read answer
     if (rsp_due) begin
       if (fill_tag_rsp_valid_o !== 1'b1) begin
@@ -1539,12 +1992,23 @@ module cu_tb_uc;
         for (int w = 0; w < UcWays; w++) begin
           if (fill_tag_rsp_o.valid[w] != rsp_valid_before[w] &&
               fill_tag_rsp_o.valid[w] != rsp_valid_after[w]) begin
-            fail($sformatf("tag read of bank %0d row %0d: way %0d valid %b, expected %b",
-                           rsp_index.bank, rsp_index.row, w, fill_tag_rsp_o.valid[w],
-                           rsp_valid_after[w]));
+            fail($sformatf(
+                 "tag read of bank %0d row %0d: way %0d valid %b, expected %b",
+                 rsp_index.bank,
+                 rsp_index.row,
+                 w,
+                 fill_tag_rsp_o.valid[w],
+                 rsp_valid_after[w]
+                 ));
           end else if (fill_tag_rsp_o.valid[w] && fill_tag_rsp_o.tags[w] != rsp_tags[w]) begin
-            fail($sformatf("tag read of bank %0d row %0d: way %0d tag %h, expected %h",
-                           rsp_index.bank, rsp_index.row, w, fill_tag_rsp_o.tags[w], rsp_tags[w]));
+            fail($sformatf(
+                 "tag read of bank %0d row %0d: way %0d tag %h, expected %h",
+                 rsp_index.bank,
+                 rsp_index.row,
+                 w,
+                 fill_tag_rsp_o.tags[w],
+                 rsp_tags[w]
+                 ));
           end
         end
         if (rsp_job != null && rsp_job.state == JobRsp) plan(rsp_job, fill_tag_rsp_o);
@@ -1579,7 +2043,8 @@ module cu_tb_uc;
     end
     if (tag_grant && wr_grant) fail("tag read and line write granted in one cycle");
     redirect_gap = last_all != 0 && cycle <= last_all + 2;
-    if (redirect_gap && (tag_grant || wr_grant)) fail("fill grant in the two cycles after a squash with all");
+    if (redirect_gap && (tag_grant || wr_grant))
+      fail("fill grant in the two cycles after a squash with all");
     if (fill_tag_req_valid_i) begin
       int unsigned waited = cycle - tag_since;
       if (tag_grant && busy && waited < FillWaitLimit) begin
@@ -1605,13 +2070,20 @@ module cu_tb_uc;
                    enable_i && !fencei_i) begin
         fail($sformatf("line write still waiting after %0d cycles", waited));
       end else if (!wr_grant && !wr_fast_busy && !need && !fast_hs && !tag_grant && !redirect_gap && enable_i &&
-                   !fencei_i && !(offer_bank_hit[fill_wr_i.index.bank] && fast_ready_o === 1'b1)) begin
+                   !fencei_i && !(offer_bank_hit[fill_wr_i.index.bank] && fast_ready_o === 1'b1) &&
+                   !(offer_p2_now && fast_ready_o === 1'b1)) begin
         // a write may also wait for an offered block that hits in its bank while F1 can take it
-        fail($sformatf("line write of bank %0d row %0d refused in a free cycle (offered %b, hit banks %b)",
-                       fill_wr_i.index.bank, fill_wr_i.index.row, steer_valid_i, offer_bank_hit));
+        fail($sformatf(
+             "line write of bank %0d row %0d refused in a free cycle (offered %b, hit banks %b)",
+             fill_wr_i.index.bank,
+             fill_wr_i.index.row,
+             steer_valid_i,
+             offer_bank_hit
+             ));
         if (steer_valid_i) dump_view(lookup_view(offer, 2'b11));
       end
-      if (wr_grant && fast_hs && view.ways[fill_wr_i.index.bank != view.wpa[0][5]] != 0) begin
+      if (wr_grant && fast_hs && !offer_p2_now &&
+          view.ways[fill_wr_i.index.bank != view.wpa[0][5]] != 0) begin
         fail("line write granted while the fast path reads its bank");
       end
     end
@@ -1619,6 +2091,7 @@ module cu_tb_uc;
     if (!enable_i || fencei_i) last_clear = cycle;
     if (squash_i.valid && squash_i.all) last_all = cycle;
 
+    check_early();
     check_alloc();
     check_misc();
 
@@ -1657,7 +2130,9 @@ module cu_tb_uc;
       if (kill_valid_i[port]) begin
         int unsigned n = model_kill(kill_set_i[port], kill_way_i[port]);
         foreach (jobs[i]) begin
-          if (jobs[i].state != JobDone && job_hit_by_kill(jobs[i], kill_set_i[port], kill_way_i[port])) begin
+          if (jobs[i].state != JobDone && job_hit_by_kill(
+                  jobs[i], kill_set_i[port], kill_way_i[port]
+              )) begin
             jobs[i].state = JobDone;
           end
         end
@@ -1695,7 +2170,24 @@ module cu_tb_uc;
       f.view = view;
       f.entry = entry;
       f.dispatched = cycle;
-      if (!offer.provisional) f.resolve(offer.len);
+      if (offer_p2_now) begin
+        f.p2 = 1;
+        foreach (p2_cands[c]) begin
+          bit stale = wr_grant || fencei_i;
+          for (int k = 0; k < 2; k++) begin
+            uc_index_t idx = uc_index(p2_cands[c].wpa[k]);
+            for (int w = 0; w < UcWays; w++) begin
+              if (p2_cands[c].ways[k][w] && line_lost(idx.bank, idx.row, w)) stale = 1;
+            end
+          end
+          if (stale && p2_cand_first[c]) cov_p2_stale++;
+          f.cands.push_back(p2_cands[c]);
+          f.cand_entry.push_back(p2_cand_entry[c]);
+          f.cand_keep.push_back(p2_cand_first[c] && !stale);
+        end
+      end
+      if (!offer.provisional)
+        f.resolve(offer.len, offer.slots, offer.taken, offer.taken_slot, offer.target);
       fq.push_back(f);
     end
     if (steer_fire_i) begin
@@ -1760,11 +2252,12 @@ module cu_tb_uc;
     end
 
     if (trace) begin
-      $display("%0d: look %b %h tag %b/%b wr %b/%b inv %b steer %b %h hit %b%b fast %b/%b alloc %b/%b kill %b fence %b en %b squash %b",
-               cycle, lookup_valid_i, lookup_start_i, fill_tag_req_valid_i, fill_tag_req_ready_o,
-               fill_wr_valid_i, fill_wr_ready_o, fill_inv_valid_i, steer_valid_i, steer_block_i.start,
-               hit_first_o, hit_full_o, fast_valid_i, fast_ready_o, alloc_valid_o, alloc_ready_i,
-               kill_valid_i, fencei_i, enable_i, squash_i.valid);
+      $display(
+          "%0d: look %b %h tag %b/%b wr %b/%b inv %b steer %b %h hit %b%b fast %b/%b alloc %b/%b kill %b fence %b en %b squash %b",
+          cycle, lookup_valid_i, lookup_start_i, fill_tag_req_valid_i, fill_tag_req_ready_o,
+          fill_wr_valid_i, fill_wr_ready_o, fill_inv_valid_i, steer_valid_i, steer_block_i.start,
+          hit_first_o, hit_full_o, fast_valid_i, fast_ready_o, alloc_valid_o, alloc_ready_i,
+          kill_valid_i, fencei_i, enable_i, squash_i.valid);
       $display("%0d:   wr bank %0d row %0d way %0d, read %h %h %b%b, hold %h %h %b%b", cycle,
                fill_wr_i.index.bank, fill_wr_i.index.row, fill_wr_i.way, read_rows[0], read_rows[1],
                read_sure[0], read_sure[1], hold_rows[0], hold_rows[1], hold_sure[0], hold_sure[1]);
@@ -1778,10 +2271,33 @@ module cu_tb_uc;
     for (int unsigned c = from; c <= from + 2; c++) begin
       if (!touch_log.exists(c)) continue;
       for (int t = 0; t < 2; t++) begin
-        if (touch_log[c][t].valid && touch_log[c][t].index == idx && touch_log[c][t].ways[way]) return 1;
+        if (touch_log[c][t].valid && touch_log[c][t].index == idx && touch_log[c][t].ways[way])
+          return 1;
       end
     end
     return 0;
+  endfunction
+
+  function automatic void check_early();
+    // an early redirect names the block in F2, the oldest one not allocated yet
+    if (early_valid_o === 1'b1) begin
+      if (fq.size() == 0 || !fq[0].resolved || !fq[0].early || early_o.ptr != fq[0].blk.ptr) begin
+        fail($sformatf("early redirect for block %h", early_o.ptr));
+      end else if (early_o.offset != BlockOffsetWidth'(fq[0].early_offset) ||
+                   early_o.taken != fq[0].early_taken) begin
+        fail($sformatf(
+             "early redirect of block %h at %0d taken %b, expected %0d %b",
+             early_o.ptr,
+             early_o.offset,
+             early_o.taken,
+             fq[0].early_offset,
+             fq[0].early_taken
+             ));
+      end
+      fq[0].early_seen = 1;
+    end else if (early_valid_o !== 1'b0) begin
+      fail("early_valid_o unknown");
+    end
   endfunction
 
   function automatic void check_alloc();
@@ -1801,41 +2317,82 @@ module cu_tb_uc;
         int unsigned s;
         int later = -1;
         // after a lost block, follow the cache to the block it allocates
-        foreach (fq[i]) if (later < 0 && i > 0 && fq[i].resolved && fq[i].blk.ptr == alloc_o.ptr) later = i;
+        foreach (fq[i])
+        if (later < 0 && i > 0 && fq[i].resolved && fq[i].blk.ptr == alloc_o.ptr) later = i;
         if (fq[0].blk.ptr != alloc_o.ptr && later > 0) begin
-          fail($sformatf("block %h start %h never allocated, block %h allocated", fq[0].blk.ptr,
-                         fq[0].blk.start, alloc_o.ptr));
+          fail($sformatf(
+               "block %h start %h never allocated, block %h allocated",
+               fq[0].blk.ptr,
+               fq[0].blk.start,
+               alloc_o.ptr
+               ));
           repeat (later) void'(fq.pop_front());
         end
         f = fq.pop_front();
+        if (f.early && !f.early_seen) begin
+          fail($sformatf(
+               "block %h start %h len %0d allocated without its early redirect at %0d",
+               f.blk.ptr,
+               f.blk.start,
+               f.blk.len,
+               f.early_offset
+               ));
+        end
         s = f.blk.start[4:1];
         if (alloc_o != f.alloc) begin
           fail($sformatf(
                "block %h start %h: alloc ptr %h count %0d first %h exit %h fell %b fast %b, expected %h %0d %h %h %b %b",
-               f.blk.ptr, f.blk.start, alloc_o.ptr, alloc_o.count, alloc_o.first_pc,
-               alloc_o.exit_pc, alloc_o.fell_through, alloc_o.from_fast, f.alloc.ptr,
-               f.alloc.count, f.alloc.first_pc, f.alloc.exit_pc, f.alloc.fell_through,
-               f.alloc.from_fast));
+               f.blk.ptr,
+               f.blk.start,
+               alloc_o.ptr,
+               alloc_o.count,
+               alloc_o.first_pc,
+               alloc_o.exit_pc,
+               alloc_o.fell_through,
+               alloc_o.from_fast,
+               f.alloc.ptr,
+               f.alloc.count,
+               f.alloc.first_pc,
+               f.alloc.exit_pc,
+               f.alloc.fell_through,
+               f.alloc.from_fast
+               ));
           dump_view(f.view);
         end else begin
           for (int i = 0; i < f.alloc.count; i++) begin
             if (alloc_uops_o[i] != f.uops[i]) begin
-              fail($sformatf("block %h start %h len %0d entry %0d: lane %0d differs:%s",
-                             f.blk.ptr, f.blk.start, f.blk.len, f.entry, i,
-                             uop_diff(alloc_uops_o[i], f.uops[i])));
+              fail($sformatf(
+                   "block %h start %h len %0d entry %0d: lane %0d differs:%s",
+                   f.blk.ptr,
+                   f.blk.start,
+                   f.blk.len,
+                   f.entry,
+                   i,
+                   uop_diff(
+                       alloc_uops_o[i], f.uops[i]
+                   )
+                   ));
               break;
             end
           end
         end
         if (!dropped && (end_valid_o !== 1'b1 || end_pc_o != f.end_pc || end_straddle_o != f.straddle)) begin
-          fail($sformatf("block %h: end valid %b pc %h straddle %b, expected 1 %h %b", f.blk.ptr,
-                         end_valid_o, end_pc_o, end_straddle_o, f.end_pc, f.straddle));
+          fail($sformatf(
+               "block %h: end valid %b pc %h straddle %b, expected 1 %h %b",
+               f.blk.ptr,
+               end_valid_o,
+               end_pc_o,
+               end_straddle_o,
+               f.end_pc,
+               f.straddle
+               ));
         end
         for (int k = 0; k < 2; k++) begin
           for (int w = 0; w < UcWays; w++) begin
             if (f.used[k][w] && !touched(f.dispatched, uc_index(f.view.wpa[k]), w)) begin
-              fail($sformatf("block %h read way %0d of window %h without touch_o", f.blk.ptr, w,
-                             f.view.wpa[k]));
+              fail($sformatf(
+                   "block %h read way %0d of window %h without touch_o", f.blk.ptr, w, f.view.wpa[k]
+                   ));
             end
           end
         end
@@ -1877,7 +2434,7 @@ module cu_tb_uc;
         cancel_q.delete(i);
       end
     end
-    if (early_valid_o !== 1'b0) fail($sformatf("early redirect for block %h", early_o.ptr));
+
 
     // touches come from ways a dispatch of the last three cycles hit
     touch_log[cycle][0] = touch_o[0];
@@ -1892,8 +2449,14 @@ module cu_tb_uc;
         end
       end
       if ((touch_o[t].ways & ~allowed) != 0) begin
-        fail($sformatf("touch_o[%0d] names ways %b of bank %0d row %0d, hit ways %b", t,
-                       touch_o[t].ways, touch_o[t].index.bank, touch_o[t].index.row, allowed));
+        fail($sformatf(
+             "touch_o[%0d] names ways %b of bank %0d row %0d, hit ways %b",
+             t,
+             touch_o[t].ways,
+             touch_o[t].index.bank,
+             touch_o[t].index.row,
+             allowed
+             ));
       end
       for (int w = 0; w < UcWays; w++) begin
         if (touch_o[t].ways[w]) age[touch_o[t].index.bank][touch_o[t].index.row][w] = cycle;
@@ -1926,7 +2489,7 @@ module cu_tb_uc;
     fq.delete();
     jobs.delete();
     tag_cur = null;
-    wr_cur = null;
+    wr_cur  = null;
     rsp_due = 0;
     rsp_job = null;
     cancel_q.delete();
@@ -1989,9 +2552,18 @@ module cu_tb_uc;
           touch_o[1].valid !== 1'b0 || ev_block_o !== 1'b0) begin
         fail($sformatf(
              "during reset: fast_ready %b tag_ready %b wr_ready %b rsp %b alloc %b cancel %b end %b early %b touch %b%b ev %b",
-             fast_ready_o, fill_tag_req_ready_o, fill_wr_ready_o, fill_tag_rsp_valid_o,
-             alloc_valid_o, cancel_valid_o, end_valid_o, early_valid_o, touch_o[0].valid,
-             touch_o[1].valid, ev_block_o));
+             fast_ready_o,
+             fill_tag_req_ready_o,
+             fill_wr_ready_o,
+             fill_tag_rsp_valid_o,
+             alloc_valid_o,
+             cancel_valid_o,
+             end_valid_o,
+             early_valid_o,
+             touch_o[0].valid,
+             touch_o[1].valid,
+             ev_block_o
+             ));
       end
     end
     @(posedge clk_i);
@@ -2052,8 +2624,13 @@ module cu_tb_uc;
     final_len_q.push_back(final_len);
     settle();
     if (expect_full >= 0 && last_hit_full != expect_full[0]) begin
-      fail($sformatf("directed case %s: block %h len %0d should %s", what, b.start, b.len,
-                     expect_full ? "hit" : "miss"));
+      fail($sformatf(
+           "directed case %s: block %h len %0d should %s",
+           what,
+           b.start,
+           b.len,
+           expect_full ? "hit" : "miss"
+           ));
     end
   endtask
 
@@ -2061,7 +2638,8 @@ module cu_tb_uc;
     bit [UcWays-1:0] m = window_ways(wpa);
     uc_index_t idx = uc_index(wpa);
     int unsigned n = 0;
-    for (int w = 0; w < UcWays; w++) if (m[w] && lines[idx.bank][idx.row][w].tag.first == first) n++;
+    for (int w = 0; w < UcWays; w++)
+    if (m[w] && lines[idx.bank][idx.row][w].tag.first == first) n++;
     return n;
   endfunction
 
@@ -2074,7 +2652,8 @@ module cu_tb_uc;
     set_layout(w3, 0);
     fill(w2, 0, 16);
     fill(w3, 1, 16);
-    if ($countones(window_ways(w2)) != 3) fail("directed case 17 micro-ops: window not in three lines");
+    if ($countones(window_ways(w2)) != 3)
+      fail("directed case 17 micro-ops: window not in three lines");
     for (int s = 0; s < 16; s++) begin
       look(make_block(0, 2, s, 16, 0), 16, 1, "every offset, crossing");
       look(make_block(0, 2, s, 1 + $urandom() % (16 - s), 0), 0, 1, "every offset, inside");
@@ -2132,7 +2711,8 @@ module cu_tb_uc;
     look(make_block(5, 8'h3f, 6, 2, 0), 0, 1, "third chain");
     look(make_block(5, 8'h3f, 3, 2, 0), 0, 1, "second chain");
     fill(w, 10, 12);
-    if (lines_from(w, 0) != 0) fail("directed case fourth line: the least recently used chain stays");
+    if (lines_from(w, 0) != 0)
+      fail("directed case fourth line: the least recently used chain stays");
     look(make_block(5, 8'h3f, 0, 2, 0), 0, 0, "evicted chain");
     look(make_block(5, 8'h3f, 3, 2, 0), 0, 1, "kept chain");
     look(make_block(5, 8'h3f, 10, 2, 0), 0, 1, "new chain after eviction");
@@ -2162,7 +2742,8 @@ module cu_tb_uc;
     look(make_block(2, 0, 4, 16, 0), 0, 1, "kill of another way");
     kill_q.push_back('{1, (w0 >> 6) & 63, way});
     wait_cycles(2);
-    if (window_ways(w0) != 0 || window_ways(w1) != 0) fail("directed case owner kill: model kept a line");
+    if (window_ways(w0) != 0 || window_ways(w1) != 0)
+      fail("directed case owner kill: model kept a line");
     look(make_block(2, 0, 4, 4, 0), 0, 0, "low window after its kill");
     look(make_block(2, 1, 4, 4, 0), 0, 0, "high window after its kill");
     look(make_block(2, 8'h3f, 5, 4, 0), 0, 1, "other line after a kill");
@@ -2197,7 +2778,9 @@ module cu_tb_uc;
   task automatic wait_fired(fetch_block_t b, string what);
     int unsigned n = 0;
     vaddr_t start = b.start;
-    while (!fired_full.exists(start)) begin
+    while (!fired_full.exists(
+        start
+    )) begin
       wait_cycles(1);
       if (++n > 80) begin
         fail($sformatf("directed case %s: block %h never steered", what, b.start));
@@ -2300,6 +2883,109 @@ module cu_tb_uc;
   // straddle hit with the AMO's two micro-ops, and blocks that reach further miss.
   // The windows lie outside the random traffic, so their bytes are the same for
   // every seed.
+  // A window with every kind of control transfer, each jumping 64 bytes ahead:
+  // parcels 0, 1 and 7 plain compressed, 2 plain 32-bit, 4 beq, 6 c.beqz,
+  // 8 jal, 10 c.j, 11 plain compressed, 12 a call and 14 a return.
+  function automatic void set_layout_transfers(longint unsigned wpa);
+    layout_t l;
+    for (int p = 0; p < UcWindowParcels; p++) begin
+      l.size[p]  = 1;
+      l.crack[p] = 0;
+      l.kind[p]  = InsnPlain;
+    end
+    foreach (l.size[p]) if (p inside {2, 4, 8, 12, 14}) l.size[p] = 2;
+    l.kind[4] = InsnBeq;
+    l.kind[6] = InsnCBeqz;
+    l.kind[8] = InsnJal;
+    l.kind[10] = InsnCJ;
+    l.kind[12] = InsnCall;
+    l.kind[14] = InsnRet;
+    layout[wpa>>5] = l;
+  endfunction
+
+  function automatic br_slot_t slot_at(int unsigned offset, br_type_e kind, bit rvc);
+    br_slot_t slot;
+    slot.valid = 1;
+    slot.offset = BlockOffsetWidth'(offset);
+    slot.br_type = kind;
+    slot.rvc = rvc;
+    return slot;
+  endfunction
+
+  // a final block with one predicted slot, taken with its real target or not taken
+  function automatic fetch_block_t slot_block(int unsigned s, int unsigned len, br_slot_t slot,
+                                              bit taken);
+    fetch_block_t b = make_block(6, 8'h30, s, len, 0);
+    b.slots[0] = slot;
+    b.taken = taken;
+    if (taken) b.target = b.start + vaddr_t'(2 * (slot.offset - 0) + JumpBytes);
+    return b;
+  endfunction
+
+  // The fast path ends each block where predecode would, with the same early
+  // redirect: slots on a real branch, a plain instruction, a 32-bit
+  // instruction's second half, with the wrong type or the wrong size, and
+  // jumps inside the range that are not predicted.
+  task automatic directed_cuts();
+    longint unsigned w = window_pa(6, 8'h30);
+    int unsigned cuts = cov_cut_jal + cov_cut_mid + cov_cut_false;
+    set_layout_transfers(w);
+    fill(w, 0, 16);
+    look(slot_block(0, 6, slot_at(4, BrCond, 0), 1), 0, 1, "taken branch");
+    look(slot_block(0, 16, slot_at(1, BrCond, 1), 0), 0, 1, "slot on a plain instruction");
+    look(slot_block(0, 16, slot_at(5, BrCond, 0), 0), 0, 1, "slot inside a 32-bit instruction");
+    look(slot_block(0, 8, '0, 0), 0, 1, "branches not predicted");
+    look(slot_block(6, 10, '0, 0), 0, 1, "jal not predicted");
+    look(slot_block(10, 6, '0, 0), 0, 1, "c.j not predicted");
+    look(slot_block(8, 2, slot_at(0, BrJump, 0), 1), 0, 1, "jal predicted");
+    look(slot_block(12, 2, slot_at(0, BrJump, 0), 1), 0, 1, "call predicted as a jump");
+    look(slot_block(4, 2, slot_at(0, BrCond, 1), 1), 0, 1, "branch predicted compressed");
+    look(slot_block(14, 2, slot_at(0, BrRet, 0), 1), 0, 1, "return predicted");
+    look(slot_block(0, 6, slot_at(4, BrCond, 0), 0), 0, 1, "branch predicted not taken");
+    if (cov_cut_jal + cov_cut_mid + cov_cut_false < cuts + 6) begin
+      fail("directed case cuts: blocks were not cut as planned");
+    end
+  endtask
+
+  // Blocks offered in their P2 cycle whose final prediction takes each end of
+  // P3's entry: after the branch at parcel 4, after the jal at parcel 8, or
+  // the fallthrough, shortening, keeping and lengthening the guess. The last
+  // ones are lengthened into a resident next window.
+  task automatic directed_ends();
+    longint unsigned w = window_pa(6, 8'h30);
+    end_spec_t e;
+    int unsigned kept = cov_p2_kept;
+    int unsigned guess[3] = '{4, 6, 12};
+    p2_pct = 100;
+    e.slots[0] = slot_at(4, BrCond, 0);
+    e.slots[1] = slot_at(8, BrJump, 0);
+    e.fall_len = 16;
+    for (int pick = 0; pick < 3; pick++) begin
+      foreach (guess[g]) begin
+        fetch_block_t b = make_block(6, 8'h30, 0, guess[g], 1);
+        e.pick = pick;
+        end_spec[b.start] = e;
+        look(b, 0, -1, "P2 block with P3's ends");
+        end_spec.delete(b.start);
+      end
+    end
+    set_layout(w + 32, 0);
+    set_layout(w + 64, 0);
+    fill(w + 32, 0, 16);
+    fill(w + 64, 0, 16);
+    e.slots = '0;
+    e.fall_len = 8;
+    e.pick = 2;
+    for (int n = 0; n < 3; n++) begin
+      fetch_block_t b = make_block(6, 8'h31, 12, 4, 1);
+      end_spec[b.start] = e;
+      look(b, 0, -1, "P2 block lengthened into the next window");
+      end_spec.delete(b.start);
+    end
+    p2_pct = 30;
+    if (cov_p2_kept == kept) fail("directed case ends: no P2 block kept on the fast path");
+  endtask
+
   task automatic directed_straddle_into_line();
     int unsigned pages[2] = '{6, 7};
     int unsigned wins [2] = '{8'h10, 8'h1b};
@@ -2392,7 +3078,16 @@ module cu_tb_uc;
     // two runs of four contiguous virtual pages, the second with bit 47 set,
     // on scattered physical pages that include page 0 and tags of all ones
     for (int p = 0; p < Pages; p++) va_page[p] = (p < 4 ? 64'h10 : 64'hFFFFFFFF0) + 64'(p % 4);
-    pa_page = '{64'h0, 64'hFFFFFFFFF, 64'h123, 64'h7A5C3, 64'h1, 64'hFFFFFFFFE, 64'h5555, 64'hAAAAA};
+    pa_page = '{
+        64'h0,
+        64'hFFFFFFFFF,
+        64'h123,
+        64'h7A5C3,
+        64'h1,
+        64'hFFFFFFFFE,
+        64'h5555,
+        64'hAAAAA
+    };
     hot_window = '{0, 1, 2, 3, 8'h3e, 8'h3f, 8'h40, 8'h41, 8'h7e, 8'h7f};
     next_ptr = '0;
     last_ptr = ftq_dec(next_ptr);
@@ -2427,6 +3122,8 @@ module cu_tb_uc;
     settle();
     // after the random traffic, which it would otherwise shift
     directed_straddle_into_line();
+    directed_cuts();
+    directed_ends();
 
     check_cover("new chain", cov_new_chain);
     check_cover("append", cov_append);
@@ -2465,6 +3162,18 @@ module cu_tb_uc;
     check_cover("resets in traffic", cov_resets);
     check_cover("offer of a P2 block", cov_p2_offer);
     check_cover("P2 start moved earlier", cov_p2_held_start);
+    check_cover("P2 block offered to both paths", cov_p2_dual);
+    check_cover("P2 block held back for its rows", cov_p2_rows_lost);
+    check_cover("P2 block kept on the fast path", cov_p2_kept);
+    check_cover("P2 block kept on a changed range", cov_p2_changed);
+    check_cover("P2 block dropped by F1", cov_p2_dropped);
+    check_cover("P2 compare stale", cov_p2_stale);
+    check_cover("P2 offer cancelled", cov_p2_cancelled);
+    check_cover("head waits for a write steal", cov_steal_wait);
+    check_cover("provisional block given way in F1", cov_preempt);
+    check_cover("fast block cut at a jump", cov_cut_jal);
+    check_cover("fast block cut inside an instruction", cov_cut_mid);
+    check_cover("fast block cut at a false slot", cov_cut_false);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;

@@ -497,6 +497,10 @@ Test                              What it checks
 ``uc_*``                          micro-op cache and path switch, see "Fast path and
                                   prediction"
 ``ras_wrong_path_overflow``       return-stack overflow on a wrong path, then repair
+``ras_full_skip``                 32 calls deep with commits held up to 200 cycles and
+                                  stalls of 1 to 20 cycles, so blocks that skip their call
+                                  slot at a taken branch reach P3 while the speculative
+                                  return stack is full (``RasBlockWithoutStall``)
 ``tage_*``, ``ind_path*``         prediction accuracy kernels, see "Fast path and
                                   prediction"
 ``perf_prefetch``                 stall cycles on ``footprint`` with the prefetcher, see below

@@ -292,6 +292,16 @@ fast. Without the slow-only case, a build without the micro-op cache (whose
 fast ready is low) would hold every P2 block for a cycle as a head, and a
 disabled cache would take every block into F1 only to drop it.
 
+A held P2 block costs a cycle whichever path it then takes, so at a
+fast-to-slow switch it shows two bubbles, one for the switch and one for the
+hold. For example, in ``uc_switch_redirect`` a fill tag read that has waited
+its limit takes the arrays in the cycle the lookup should read the rows of
+block B, while the fast block A ahead of it is offered. In the P2 cycle of B
+the micro-op cache lowers its ready because the rows of B are not held, so B
+becomes the head. The rows are read in that cycle, and in the next one B
+misses and goes to the slow path alone. Had B hit, it would have lost the
+same cycle behind A on the fast path.
+
 A P2 offer is made only when every path that gets it is ready, so it is always
 taken and nothing is held. ``sp_valid_o`` then depends on ``sp_ready_i`` and
 ``fast_ready_i``, which is safe because neither ready depends on its valid.

@@ -948,11 +948,21 @@ Path switch (``+switch_from``)
   differs. Its bubbles are the cycles with ``deliver_ready_i`` high and no
   valid lane between the last micro-op of the first block and the first of
   the second. More than one bubble fails the test, and so does a run with no
-  switch in either direction. As :doc:`uop_cache` defines the bubble, only
-  blocks steered in consecutive cycles count. We take blocks traced on
-  consecutive cycles and count the others apart, and also any switch within
-  16 cycles of an AR handshake, because the slow block may be waiting on a
-  miss.
+  switch in either direction. We hold a switch to the limit when its two
+  blocks were traced on consecutive cycles, and count the others apart,
+  because a gap between the traces comes from the predictor (an override
+  costs two cycles) and not from the switch. A switch within 16 cycles of an
+  AR handshake is counted apart too, because the slow block may be waiting on
+  a miss.
+
+  A block traced right after its predecessor can still be steered or read a
+  cycle late, and the switch then shows two bubbles. That happens when a fill
+  that had waited its limit took the lookup of its micro-op cache rows, so it
+  was held in its P2 cycle, and when P3 lengthened it into a half-line that
+  its first cache request did not read. Neither delay depends on the path of
+  the block before, so neither is a switch cost, but the ports cannot tell
+  them from one, so the monitor counts them and a failure must be checked
+  with ``+offer_trace=1`` (see "Blocks offered at P2").
 
 Stale slots (``+no_false_taken=1``)
   No micro-op that is not a branch or jump may carry ``pred_taken``. A
@@ -1120,7 +1130,11 @@ valid lane, taken or not. A block steered in its P2 cycle shows its first
 micro-op two cycles after its trace on the fast path and three on the slow
 path (see :doc:`uop_cache`, "Fast-path timing"). A block that waited as the
 head shows it later, and so does one queued behind older micro-ops. The first
-``offer:`` line gives these lags by path.
+``offer:`` line gives these lags by path. With ``+offer_trace=1`` the
+monitor also prints a line for each correct-path block once it is classified
+(its entry, trace cycle, start, guessed and final range, path, lag and the gap
+to its successor) and one for each path switch between consecutive entries,
+with its bubbles.
 
 Each correct-path block is classified once its successor is traced. A
 successor one cycle after it means that P3 kept the micro-BTB's block, three
@@ -1423,16 +1437,22 @@ Row                          Lowest count in the sweep                Bound
 ``offer_lengthen``           ``offer_lengthen_next`` 1312             450
 ===========================  =======================================  =========
 
-The burst rows have bounds of their own, set the same way. On that RTL a bounce leaves the slow path a
-cycle later than :doc:`uop_cache` ("Fast-path timing") gives. The block at
-``0x8000_0fe8`` of ``offer_final_range`` hits on its first instruction, is
-lengthened past its cached lines and shows its first micro-op four cycles
-after its trace, where a block sent to the slow path alone shows it after
-three. Behind a fast-path block traced a cycle earlier, that block was
-steered a cycle late as the head, and the switch between the two cost two
-bubbles. The budget counts only blocks steered in consecutive cycles, so no
-test fails on it, and ``first_miss`` leaves out starts that came from the
-fast path before.
+The burst rows have bounds of their own, set the same way.
+
+A bounce in ``offer_final_range`` reaches the queue a cycle later than a
+block sent to the slow path alone, and the cause is the cache request, not
+the bounce. We traced it with ``+offer_trace=1`` on the RTL of commit
+``4ee4fdf`` (seed 262). The block at ``0x8000_0fe8`` hits on its first
+instruction and is guessed at three parcels, so S1 reads only the half-line
+at ``0x8000_0fe0``. P3 lengthens it to 16 parcels, which reach the half-line
+at ``0x8000_1000`` in the next page, so the fast path drops it and S1 sends
+both halves again in the record cycle. The block then leaves S1 a cycle late
+(see :doc:`slow_path`, "Cache request") and shows its first micro-op four
+cycles after its trace. The same program and seed in the ``no_uop_cache``
+build show the same four cycles for every block that P3 lengthens from 3 to
+16 parcels. The block always follows an override of the block at
+``0x8000_0fc8``, so the switch budget counts it apart, and ``first_miss``
+leaves out starts that came from the fast path before.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -42,6 +42,7 @@ class cu_offer_monitor extends cu_fast_monitor;
 
   // knobs
   int offer_check;
+  int offer_trace;
   int chain_from;
   int chain_to;
   int first_miss_from;
@@ -118,6 +119,7 @@ class cu_offer_monitor extends cu_fast_monitor;
                bit uop_cache_built);
     super.new(vif, cfg, backend, log, uop_cache_built);
     offer_check = get("offer_check", 0);
+    offer_trace = get("offer_trace", 0);
     chain_from = get("offer_chain_from", 0);
     chain_to = get("offer_chain_to", 0);
     first_miss_from = get("first_miss_from", 0);
@@ -292,6 +294,7 @@ class cu_offer_monitor extends cu_fast_monitor;
   function void take_offered(int k, uop_t u, int quiet);
     bit p2;
     bit switched;
+    bit path_switch;
     int path;
     p2   = offered_in_p2(k);
     path = int'(offered[k].from_uc);
@@ -339,6 +342,21 @@ class cu_offer_monitor extends cu_fast_monitor;
       end
     end
 
+    // path switches for +offer_trace
+    path_switch = have_offer_prev && !redirect_after_prev && offer_prev.ptr == ftq_dec(u.ftq) &&
+        offer_prev.from_uc != offered[k].from_uc;
+    if (offer_trace != 0 && path_switch)
+      $display(
+          "offer trace: cycle %0d switch to the %s path at %0d.%0d, traced %0d after its predecessor, lag %0d, %0d bubbles",
+          now,
+          offered[k].from_uc ? "fast" : "slow",
+          u.ftq.wrap,
+          u.ftq.idx,
+          offered[k].traced_cycle - offer_prev.traced_cycle,
+          offered[k].lag,
+          quiet
+      );
+
     if (offered[k].from_uc) fast_start[offered[k].start] = 1;
     have_offer_prev = 1;
     redirect_after_prev = 0;
@@ -371,6 +389,20 @@ class cu_offer_monitor extends cu_fast_monitor;
     if (!offered[k].from_uc && overridden && offered[k].len > offered[k].guess && cached_before &&
         bounce_lag)
       bounced++;
+    if (offer_trace != 0)
+      $display(
+          "offer trace: entry %0d.%0d traced at cycle %0d, start %h, guess %0d, final %0d, %s path, lag %0d, successor %0d cycles later%s",
+          k >> FtqIdxWidth,
+          k % (1 << FtqIdxWidth),
+          offered[k].traced_cycle,
+          offered[k].start,
+          offered[k].guess,
+          offered[k].len,
+          offered[k].from_uc ? "fast" : "slow",
+          offered[k].lag,
+          offered[k].next_gap,
+          cached_before ? ", start cached before" : ""
+      );
 
     if (!p2) return;
     if (overridden) cancel_override++;

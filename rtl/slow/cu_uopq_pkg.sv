@@ -35,12 +35,12 @@ package cu_uopq_pkg;
     logic                        from_uc;
   } uopq_entry_t;
 
+  // the flags of the flag array
   typedef struct packed {
     logic pred_taken;
     logic block_end;
   } uopq_flags_t;
 
-  // the flags go to the flag array instead
   // one entry as a bank reads it for delivery
   typedef struct packed {
     uopq_entry_t entry;

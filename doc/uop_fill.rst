@@ -117,29 +117,31 @@ keeps the ring position of its first micro-op. A cycle's writes are taken
 only when all eight fit. Ring entries are freed when the oldest window that
 still needs them has been written or dropped.
 
-When a cycle's writes are refused for room, we drop the open window instead
-of closing it if the first refused write would have continued it. The records
-of the refused writes' blocks are also marked not cacheable, so the rest of
-their micro-ops starts no window. A window cut short this way would never be read,
-because a block only hits when the lines cover its whole range, but its lines
-would still evict those of other windows. For example, take a window of 16
-micro-ops that is decoded in two cycles of writes, in a busy ring that takes
-only the first cycle. Closing it would write lines for its first eight
+When a cycle's writes are refused for room, the records of their blocks are
+marked not cacheable, so the rest of their micro-ops starts no window. What
+happens to the open window depends on the first refused write. When it starts
+a new block, the window ends at a block boundary and holds whole blocks, so it
+is closed and written. For example, a block ``[0x1000, 0x1008)`` leaves its
+window open and the writes of the block that falls through from 0x1008 are
+refused. The window ``[0, 4)`` is good and covers the first block.
+
+When the first refused write would have continued the open window inside a
+block, we drop the window instead. A window cut short this way would never be
+read, because a block only hits when the lines cover its whole range, but its
+lines would still evict those of other windows. For example, take a window of
+16 micro-ops that is decoded in two cycles of writes, in a busy ring that
+takes only the first cycle. Closing it would write lines for its first eight
 micro-ops, and the second cycle would open a window in the middle of the
 block. Neither is ever read, and in a loop with several such windows in one
 set they push each other's lines out on every pass, so the loop stays on the
 slow path. Dropped, the window costs nothing and is collected again on a
 later pass once the ring has drained.
 
-A refused write of a block that the same cycle's squash names does not cut
-the window. The rest of that block never comes, so the window ends between
-the squashed block and the older one and holds whole blocks. For example, a
-block ``[0x1000, 0x1008)`` leaves its window open, the next block falls
-through from 0x1008, its writes are refused for room, and a P3 override of
-the first block squashes the second in that cycle. The window ``[0, 4)`` is
-good and is written. The squash comes too late for the scan, so a cut window
-is held for one more cycle and then closed when the registered squash named
-the refused block, or dropped otherwise.
+A refused write of a block that the same cycle's squash names also counts as
+a cut at a block boundary, because the rest of that block never comes. The
+squash arrives too late for the scan, so every cut window is held for one
+more cycle. It is then closed when the refused write started a block or the
+registered squash named its block, and dropped otherwise.
 
 Placement
 ---------
@@ -307,8 +309,8 @@ but never correctness. A window is lost when:
 * it would be the third window started in one cycle of decoder writes,
 * the ring (32 micro-ops) has no room for a cycle's eight lanes. The window
   those lanes would have continued is lost as well, unless the first of them
-  belongs to a block squashed in that cycle, and so is the rest of each of
-  their blocks,
+  starts a block or belongs to a block squashed in that cycle, and so is the
+  rest of each of their blocks,
 * the closed-window queue (4) is full when it closes.
 
 Ports
@@ -397,15 +399,22 @@ against the testbench's own model of the placement rules (chains, clashes,
 trimming, packing, least recently used chains and ways): a new chain, an
 append, a covered fill, trims at the head and the tail, separate chains, a
 covered middle, a clash, an eviction after a fast-path read, the 17-micro-op
-window and ten windows in one row. Two more cases hold the writer's grants
-until the ring holds 24 micro-ops, send a block of four compressed
-instructions and then the block that falls through from it, whose writes are
-refused. Without a squash the first block's window must not be written. With
-a squash that keeps the first block in the cycle of the refusal, its window
-``[0, 4)`` must be written. The second case failed before the held cut was
-added. The top-level tests ``random_mixed_1``, ``uc_two_entry`` and
-``uc_k_mixed`` reach the spared cut as well, and the delivery rates of the
-``uc_k_*`` and ``uc_norvc*`` kernels did not change with it.
+window and ten windows in one row. Four more cases hold the writer's grants
+until the ring holds 24 micro-ops and then have a cycle of writes refused
+that would continue an open window. In two of them a block of four compressed
+instructions leaves its window open and the block that falls through from it
+is refused. In the other two a block of eight compressed instructions is
+written as six and two, and the two are refused. Each pair runs without a
+squash and with a squash in the cycle of the refusal that keeps the first
+block (or the block before the eight). The testbench's own statement of the
+rule gives the expected row: the window ``[0, p)``, where ``p`` is the
+parcel of the first refused micro-op, is written as one line when that
+micro-op starts its block or its block was squashed, and the window holds no
+line otherwise. The case at a block boundary without a squash failed before
+the boundary rule was added, and the other three passed before and after.
+With the rule, the delivery and hit-rate figures of ``uc_k_*``,
+``uc_norvc*``, ``uc_two_entry``, ``steer_set_fill*`` and ``random_mixed_1``
+did not change.
 
 Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1 and
 with seeds 1000 to 1003 (``SEEDS=4 SEED_BASE=1000``). Other seeds have not
@@ -414,14 +423,19 @@ been run.
 The writer asserts ``KindsOnStarts`` (a written line has ``BrNone`` wherever
 its starts are 0) and covers ``KindsWritten`` (a line with a control transfer
 is written). The collector asserts ``QueuedKindsOnStarts`` for every queued
-window and covers ``RefusedSquashKeepsWindow`` (a cut window that a squash
-spared is closed), which the directed case reaches.
+window. It covers ``RefusedBoundaryKeepsWindow`` (a window cut where the
+refused micro-op starts a block is closed), which the random traffic reaches
+often, and ``RefusedSquashKeepsWindow`` (a window cut inside a block that
+the squash named is closed), which only the directed case reaches.
 
-Three assertions hold the collector to the rule for a window cut short by
-the ring: ``CutWindowHeld`` (in the cycle of the cut the window is neither
-queued nor continued), ``CutWindowDropped`` (a cut that no squash spared is
-neither queued nor kept open in the next cycle) and ``RefusedBlockStaysOut``
-(no micro-op of a refused block goes into the ring in the next cycle). The random part of this testbench fills the ring often
+Four assertions hold the collector to the rule for a window cut by the ring:
+``CutWindowHeld`` (in the cycle of the cut the window is neither queued nor
+continued), ``CutWindowKept`` (a window cut where a block starts, or where
+the squash named the refused block, is closed in the next cycle unless a
+kill or a flush drops it), ``CutWindowDropped`` (any other cut window is
+neither queued nor kept open in the next cycle) and
+``RefusedBlockStaysOut`` (no micro-op of a refused block goes into the ring
+in the next cycle). The random part of this testbench fills the ring often
 enough to reach the rule with seed 1, and so does the top-level test
 ``steer_set_fill`` on its own seed.
 

@@ -187,13 +187,15 @@ module cu_uc_fill_collect
   fill_scan_t                        scan_q;
   logic         [ FillIdleWidth-1:0] idle_q;
   logic                              cut_q;
-  logic                              cut_spared_q;
+  logic                              cut_boundary_q;
+  logic                              cut_squashed_q;
+  logic                              cut_kept;
 
   // The oldest micro-op still needed belongs to the writer's oldest window,
   // then the queue, then the open window.
   always_comb begin
     head = tail_q;
-    if (open_valid_q && !(cut_q && !cut_spared_q)) head = open_q.ring_start;
+    if (open_valid_q && !(cut_q && !cut_kept)) head = open_q.ring_start;
     for (int q = FillQueueDepth - 1; q >= 0; q--) begin
       if (queue_valid_q[q] && !queue_dead_q[q]) head = queue_q[q].ring_start;
     end
@@ -280,6 +282,7 @@ module cu_uc_fill_collect
         end
         scan.live = lane_live[i];
         scan.half = lane_live[i] && !lane_q[i].uop.crack_last;
+        scan.ptr = lane_q[i].ptr;
         scan.addr = lane_addr[i];
         scan.owner_way = lane_owner[i];
         scan.parcel = lane_q[i].uop.parcel;
@@ -292,9 +295,10 @@ module cu_uc_fill_collect
 
   assign lane_any = lane_valid_q;
 
-  // Lanes refused for room drop the open window they would have continued and
-  // take their blocks out of the cache. A window cut short is never read, as
-  // a block needs its whole range, but its lines would still evict others.
+  // Lanes refused for room take their blocks out of the cache. A window that
+  // the first of them would have continued inside a block is cut short and
+  // dropped. It is never read, as a block needs its whole range, but its lines
+  // would still evict others.
   logic     [Lanes-1:0] lane_refused;
   logic                 cut_short;
   ftq_ptr_t             cut_ptr;
@@ -326,22 +330,29 @@ module cu_uc_fill_collect
     end
   end
 
-  // A cut by a lane of a block that this cycle's squash names is no cut. The
-  // rest of that block never comes, so the window ends between two blocks and
-  // is good. The squash arrives too late for the scan, so we keep the window
-  // for one more cycle and close or drop it from registers. A window dropped
-  // there no longer counts against the ring's room in that cycle.
+  // A cut at a block boundary keeps the window, which then holds whole
+  // blocks. The refused lane starts a block when the window's last micro-op
+  // belongs to another one, and a block that this cycle's squash names never
+  // sends the rest of its micro-ops. The squash arrives too late for the scan,
+  // so every cut window is held for one more cycle and closed or dropped from
+  // registers. A window dropped there no longer counts against the ring's room
+  // in that cycle.
+  logic open_killed;
   logic cut_hold;
 
-  assign cut_hold = cut_short && !window_killed(open_q, kill_valid_i, kill_set_i, kill_way_i);
+  assign open_killed = window_killed(open_q, kill_valid_i, kill_set_i, kill_way_i);
+  assign cut_hold = cut_short && !open_killed;
+  assign cut_kept = cut_boundary_q || cut_squashed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cut_q        <= 1'b0;
-      cut_spared_q <= 1'b0;
+      cut_q          <= 1'b0;
+      cut_boundary_q <= 1'b0;
+      cut_squashed_q <= 1'b0;
     end else begin
-      cut_q        <= cut_hold;
-      cut_spared_q <= squash_i.valid && ftq_younger(cut_ptr, squash_i.keep_ptr);
+      cut_q          <= cut_hold;
+      cut_boundary_q <= cut_ptr != scan_q.ptr;
+      cut_squashed_q <= squash_i.valid && ftq_younger(cut_ptr, squash_i.keep_ptr);
     end
   end
 
@@ -412,7 +423,7 @@ module cu_uc_fill_collect
         !window_killed(window[stay_window], kill_valid_i, kill_set_i, kill_way_i);
     for (int w = 0; w < Windows; w++) begin
       window_close[w] = window_exists[w] && !(stay_open && stay_window == FillWindowSelWidth'(w))
-          && !(cut_short && w == 0) && !(cut_q && !cut_spared_q && w == 0) &&
+          && !(cut_short && w == 0) && !(cut_q && !cut_kept && w == 0) &&
           window[w].count != '0 && !flush_i &&
           !window_killed(window[w], kill_valid_i, kill_set_i, kill_way_i);
     end
@@ -614,8 +625,12 @@ module cu_uc_fill_collect
       !window_valid_o || (window_o.count != '0 && window_o.count <= WindowUopCntWidth'(MaxBlockUops)))
   `CU_ASSERT(CutWindowHeld, cut_short |-> !window_close[0] && !stay_open && stay_window == '0)
   `CU_ASSERT(CutWindowDropped,
-             cut_q && !cut_spared_q |-> !window_close[0] && !(stay_open && stay_window == '0))
-  `CU_COVER(RefusedSquashKeepsWindow, cut_q && cut_spared_q && window_close[0])
+             cut_q && !cut_kept |-> !window_close[0] && !(stay_open && stay_window == '0))
+  `CU_ASSERT(
+      CutWindowKept,
+      cut_q && cut_kept && open_q.count != '0 && !flush_i && !open_killed |-> window_close[0])
+  `CU_COVER(RefusedBoundaryKeepsWindow, cut_q && cut_boundary_q && window_close[0])
+  `CU_COVER(RefusedSquashKeepsWindow, cut_q && cut_squashed_q && !cut_boundary_q && window_close[0])
   `CU_ASSERT(QueuedKindsOnStarts, !window_valid_o || (queued_kinds & ~window_o.starts) == '0)
   `CU_ASSERT(QueueInOrder, !queue_valid_q[1] || queue_valid_q[0])
   `CU_ASSERT(RecordsInOrder, !rec_valid_q[1] || rec_valid_q[0])

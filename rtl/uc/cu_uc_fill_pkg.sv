@@ -75,6 +75,7 @@ package cu_uc_fill_pkg;
     logic                          live;
     // the last micro-op was the first half of a cracked AMO
     logic                          half;
+    ftq_ptr_t                      ptr;
     window_addr_t                  addr;
     logic [IcacheWayWidth-1:0]     owner_way;
     logic [UcParcelWidth-1:0]      parcel;

@@ -385,6 +385,10 @@ module cu_tb_uc_fill;
   longint unsigned prev_end;
   longint unsigned prev_exit;
   longint unsigned hot                   [     HotStarts];
+  // address of each block's first micro-op, and the first decoder write of
+  // the latest cycle that had one
+  longint unsigned block_first_pc        [     ftq_ptr_t];
+  uop_t            last_wr_first;
 
   // stimulus knobs
   int unsigned     gen_pct = 60;
@@ -428,6 +432,7 @@ module cu_tb_uc_fill;
     way_hi = way_lo;
     if (need_hi && !ic_ensure(b.line_hi, way_hi)) return 0;
     b.ptr = next_ptr;
+    block_first_pc[next_ptr] = a;
     b.uops.delete();
     b.insns = 0;
     while (a < end_va) begin
@@ -933,6 +938,7 @@ module cu_tb_uc_fill;
         end
         uop_wr_valid_i[lane] = 1;
         uop_wr_i[lane].uop   = decode_q.pop_front();
+        if (lane == 0) last_wr_first = uop_wr_i[lane].uop;
         void'(decode_new.pop_front());
         lane++;
       end
@@ -1262,17 +1268,49 @@ module cu_tb_uc_fill;
     wait_cycles(1);
   endtask
 
+  // Lines of the window at va, whatever their range
+  function automatic int unsigned window_all_lines(longint unsigned va);
+    longint unsigned pa = va_to_pa(va);
+    int unsigned     row = (pa >> 5) & 63;
+    int unsigned     n = 0;
+    for (int w = 0; w < UcWays; w++) begin
+      if (rows[row].valid[w] && rows[row].tag[w].ptag == UcTagWidth'(pa >> 11)) n++;
+    end
+    return n;
+  endfunction
+
+  // The rule for a window that writes refused for room would have continued:
+  // it is kept and written when the first refused micro-op starts its block or
+  // belongs to a block that the squash of the refusal's cycle drops. Otherwise
+  // the window is cut inside a block and dropped.
+  function automatic bit refusal_keeps_window(uop_t first_refused, bit squash, ftq_ptr_t keep);
+    bit starts_block;
+    bit squashed;
+    starts_block = !first_refused.crack_idx && block_first_pc.exists(first_refused.ftq) &&
+        block_first_pc[first_refused.ftq] == longint'(first_refused.pc);
+    squashed = squash && ftq_younger(first_refused.ftq, keep);
+    return starts_block || squashed;
+  endfunction
+
   // The ring is filled to 24 micro-ops while the writer gets no grant. Block X
-  // (four compressed instructions) still fits and leaves its window open, and
-  // block Y falls through from X one cycle of writes later, when the ring has
-  // no room. Y's writes are refused and would have continued X's window. With
-  // a squash that keeps X in the cycle of the refusal, X's window is complete
-  // and must be written. Without the squash it is cut short and dropped.
-  task automatic directed_squash_refusal(bit squash);
+  // of compressed instructions starts a window and still fits, and the next
+  // cycle of writes finds no room and is refused. At a block boundary X has
+  // four instructions and block Y falls through from it one cycle later. Inside
+  // a block X has eight, written as six and two. The squash comes in the cycle
+  // of the refusal and keeps X at the boundary or the block before X inside it.
+  task automatic directed_refusal(bit mid_block, bit squash);
     longint unsigned       base = VaBase + 4096 * 3 + 1024;
+    string                 name;
     ftq_ptr_t              x_ptr;
+    ftq_ptr_t              keep;
+    uop_t                  refused;
+    bit                    kept;
+    int unsigned           cut_at;
     int unsigned           lines;
     logic            [5:0] held;
+    if (mid_block) name = "refusal inside a block";
+    else name = "refusal at the end of a block";
+    if (squash) name = {name, " with a squash"};
     set_layout(va_to_pa(base) >> 5, "1111111111111111");
     set_layout(va_to_pa(base + 64) >> 5, "1111111111111111");
     set_layout(va_to_pa(base + 128) >> 5, "1111111111111111");
@@ -1287,30 +1325,43 @@ module cu_tb_uc_fill;
     wait_cycles(2);
     held = dut.u_collect.tail_q - dut.u_collect.head;
     if (dut.u_collect.room !== 1'b1 || held != 24)
-      $fatal(1, "squash refusal case: ring holds %0d micro-ops before X, expected 24", held);
+      $fatal(1, "%s: ring holds %0d micro-ops before X, expected 24", name, held);
     x_ptr = next_ptr;
-    send_block(base + 128, 4);
-    send_block(base + 136, 4);
+    if (mid_block) begin
+      send_block(base + 128, 8);
+      wait_cycles(1);
+    end else begin
+      send_block(base + 128, 4);
+      send_block(base + 136, 4);
+    end
     wait_cycles(1);
-    // Y's writes are registered at the next edge and scanned with the squash
-    do_squash   = squash;
-    squash_keep = x_ptr;
+    // the refused writes are registered at the next edge and scanned with the squash
+    refused = last_wr_first;
+    keep = mid_block ? ftq_dec(x_ptr) : x_ptr;
+    kept = refusal_keeps_window(refused, squash, keep);
+    cut_at = (refused.pc >> 1) & 15;
+    do_squash = squash;
+    squash_keep = keep;
     wait_cycles(1);
     if (dut.u_collect.room !== 1'b0 || dut.u_collect.cut_short !== 1'b1)
-      $fatal(
-          1,
-          "squash refusal case: Y's writes were not refused as a cut (room %b)",
-          dut.u_collect.room
-      );
+      $fatal(1, "%s: the writes were not refused as a cut (room %b)", name, dut.u_collect.room);
     grant_hold = 0;
     wait_cycles(SettleCycles);
-    lines = window_lines(base + 128, 0, 4);
-    if (squash && lines != 1)
-      $fatal(1, "squash refusal case: X's window [0, 4) has %0d lines, expected 1", lines);
-    if (!squash && lines != 0)
-      $fatal(1, "refusal case: X's window cut short was written (%0d lines)", lines);
+    lines = window_lines(base + 128, 0, cut_at);
+    if (lines != (kept ? 1 : 0) || window_all_lines(base + 128) != lines)
+      $fatal(
+          1,
+          "%s: X's window has %0d lines, %0d of them [0, %0d), expected %0d",
+          name,
+          window_all_lines(
+              base + 128
+          ),
+          lines,
+          cut_at,
+          kept ? 1 : 0
+      );
     if (window_lines(base, 0, 16) + window_lines(base + 64, 0, 8) == 0)
-      $fatal(1, "squash refusal case: the windows that filled the ring were not written");
+      $fatal(1, "%s: the windows that filled the ring were not written", name);
     gen_fault_ok = 1;
   endtask
 
@@ -1364,9 +1415,11 @@ module cu_tb_uc_fill;
       if (cases[i].fence) $display("%0t directed case %0d", $time, i);
       directed_block(cases[i]);
     end
-    $display("%0t directed refusal for room, with and without a squash", $time);
-    directed_squash_refusal(0);
-    directed_squash_refusal(1);
+    $display("%0t directed refusals for room, with and without a squash", $time);
+    directed_refusal(0, 0);
+    directed_refusal(0, 1);
+    directed_refusal(1, 0);
+    directed_refusal(1, 1);
     directed  = 0;
     grant_pct = 60;
     stall_pct = 20;

@@ -77,8 +77,10 @@ not a control transfer or at a direct jump that was not predicted taken, and
 it finds those places from the line tags alone (``uc_cti_mask`` and
 ``uc_jump_mask``). We therefore write, for every instruction start of a line,
 the ``br_type_e`` that predecode gives the same bytes, and ``BrNone`` on every
-other parcel. The kind is taken from the micro-op's instruction word as the
-decoder write is registered, which keeps the typing out of the scan's cycle:
+other parcel. Predecode and the fill unit call the same function for this
+(``insn_br_type`` in ``cu_insn_pkg``). Predecode gives it the raw parcels,
+and we give it the micro-op's instruction word as the decoder write is
+registered, which keeps the typing out of the scan's cycle:
 
 ======================================  =============
 Instruction                             Kind
@@ -92,12 +94,14 @@ the remaining ``jalr``                   ``BrInd``
 anything else, and a cracked AMO        ``BrNone``
 ======================================  =============
 
-The decoders write a compressed instruction as its expansion, so ``c.j``
-arrives as ``jal x0``, ``c.jr`` as ``jalr x0`` and ``c.jalr`` as ``jalr x1``,
-and ``c.beqz`` and ``c.bnez`` as ``beq`` and ``bne``. Each expansion gets the
-kind that predecode gives the parcel. An illegal compressed instruction keeps
-its raw parcel, which never matches a 32-bit opcode. The writer copies a
-window's kinds into each line under the line's own starts, so a line never
+Predecode tells the function which parcels start a compressed instruction. We
+always give it the decoder's word as a 32-bit instruction, because the
+decoders write a compressed instruction as its expansion, so ``c.j`` arrives
+as ``jal x0``, ``c.jr`` as ``jalr x0`` and ``c.jalr`` as ``jalr x1``, and
+``c.beqz`` and ``c.bnez`` as ``beq`` and ``bne``. Each expansion gets the kind
+that predecode gives the parcel. An illegal compressed instruction keeps its
+raw parcel, which is not a control transfer in either form. The writer copies
+a window's kinds into each line under the line's own starts, so a line never
 carries the kind of an instruction outside ``[first, last_end)``.
 
 Closing
@@ -419,6 +423,12 @@ did not change.
 Run with ``TESTS='unit_uc_fill' dv/run_tests.sh``. It passes with seed 1 and
 with seeds 1000 to 1003 (``SEEDS=4 SEED_BASE=1000``). Other seeds have not
 been run.
+
+When predecode and the fill unit were given the shared function, it was
+compared once, outside the regression, with the two functions it replaced:
+on every compressed parcel (raw for predecode, and as the decoders write it
+for the fill unit), on 32-bit words covering every opcode, ``funct3``, rd and
+rs1, and on four million random words. No result differed.
 
 The writer asserts ``KindsOnStarts`` (a written line has ``BrNone`` wherever
 its starts are 0) and covers ``KindsWritten`` (a line with a control transfer

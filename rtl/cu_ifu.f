@@ -1,5 +1,6 @@
 // Culiacan-IFU sources, paths relative to the repository root
 rtl/pkg/cu_pkg.sv
+rtl/pkg/cu_insn_pkg.sv
 rtl/hist/cu_tage_pkg.sv
 rtl/icache/cu_icache_pkg.sv
 rtl/pred/cu_pred_pkg.sv

@@ -53,13 +53,10 @@ module cu_pdcheck
   localparam int unsigned ShiftWidth = $clog2(HalfParcels);
 
   localparam logic [6:0] OpJal = 7'b1101111;
-  localparam logic [6:0] OpJalr = 7'b1100111;
   localparam logic [6:0] OpBranch = 7'b1100011;
   localparam logic [6:0] OpAmo = 7'b0101111;
   localparam logic [1:0] QuadC1 = 2'b01;
-  localparam logic [1:0] QuadC2 = 2'b10;
   localparam logic [2:0] Funct3CJ = 3'b101;
-  localparam logic [2:0] Funct3CJr = 3'b100;
   localparam logic [2:0] Funct3Word = 3'b010;
   localparam logic [2:0] Funct3Double = 3'b011;
   localparam logic [4:0] AmoAdd = 5'b00000;
@@ -71,10 +68,6 @@ module cu_pdcheck
   localparam logic [4:0] AmoMax = 5'b10100;
   localparam logic [4:0] AmoMinu = 5'b11000;
   localparam logic [4:0] AmoMaxu = 5'b11100;
-
-  function automatic logic is_link(logic [4:0] r);
-    return (r == 5'd1) || (r == 5'd5);
-  endfunction
 
   // Offsets reach at most 17 parcels past a parcel-aligned start, so the low six bits
   // carry into the upper part at most once and one shared incrementer serves every pc.
@@ -159,47 +152,22 @@ module cu_pdcheck
       logic [          31:0] imm;
       logic                  jal32;
       logic                  cj;
-      logic                  jalr32;
       logic                  br32;
       logic                  cbr;
-      logic                  cjr;
-      logic                  cjalr;
 
       lo = chk_parcels[k];
       word = {chk_parcels[k+1], lo};
       is32[k] = (lo[1:0] == 2'b11);
 
       jal32 = is32[k] && (word[6:0] == OpJal);
-      jalr32 = is32[k] && (word[6:0] == OpJalr) && (word[14:12] == 3'b000);
       br32 = is32[k] && (word[6:0] == OpBranch) && (word[14:13] != 2'b01);
       cj = (lo[1:0] == QuadC1) && (lo[15:13] == Funct3CJ);
       cbr = (lo[1:0] == QuadC1) && (lo[15:14] == 2'b11);
-      cjr = (lo[1:0] == QuadC2) && (lo[15:13] == Funct3CJr) && (lo[11:7] != '0) && (lo[6:2] == '0);
-      cjalr = cjr && lo[12];
-      cjr = cjr && !lo[12];
 
       is_jal[k] = jal32 || cj;
       is_direct[k] = jal32 || cj || br32 || cbr;
 
-      if (br32 || cbr) begin
-        real_type[k] = BrCond;
-      end else if (jal32) begin
-        real_type[k] = is_link(word[11:7]) ? BrCall : BrJump;
-      end else if (cj) begin
-        real_type[k] = BrJump;
-      end else if (jalr32) begin
-        if (is_link(word[11:7])) begin
-          real_type[k] = BrIndCall;
-        end else begin
-          real_type[k] = is_link(word[19:15]) ? BrRet : BrInd;
-        end
-      end else if (cjalr) begin
-        real_type[k] = BrIndCall;
-      end else if (cjr) begin
-        real_type[k] = is_link(lo[11:7]) ? BrRet : BrInd;
-      end else begin
-        real_type[k] = BrNone;
-      end
+      real_type[k] = cu_insn_pkg::insn_br_type(word, !is32[k]);
 
       if (jal32) begin
         imm = {{12{word[31]}}, word[19:12], word[20], word[30:21], 1'b0};

@@ -127,7 +127,7 @@ module cu_uc_fill_collect
     lane.ptr            = uop.ftq;
     lane.odd            = uop.pc[UcIndexLow];
     lane.fault          = uop.fault;
-    lane.kind           = uop.crack_idx ? BrNone : insn_kind(uop.insn);
+    lane.kind           = uop.crack_idx ? BrNone : cu_insn_pkg::insn_br_type(uop.insn, 1'b0);
     lane.uop.parcel     = uop.pc[UcIndexLow-1:1];
     lane.uop.rvc        = uop.rvc;
     lane.uop.insn       = uop.insn;

@@ -28,11 +28,6 @@ package cu_uc_fill_pkg;
   // windows between the tag read grant and the last line write
   localparam int unsigned FillInFlight = 3;
 
-  // major opcodes of the control transfers
-  localparam logic [6:0] OpcodeBranch = 7'b1100011;
-  localparam logic [6:0] OpcodeJal = 7'b1101111;
-  localparam logic [6:0] OpcodeJalr = 7'b1100111;
-
   localparam int unsigned WindowAddrWidth = PaddrWidth - UcIndexLow;
   localparam int unsigned WindowUopCntWidth = $clog2(MaxBlockUops + 1);
   localparam int unsigned LineCntWidth = $clog2(UcMaxWindowLines + 1);
@@ -148,25 +143,6 @@ package cu_uc_fill_pkg;
       end
     end
     return hit;
-  endfunction
-
-  // Control-transfer type of a decoded instruction, as predecode types the
-  // same bytes. A compressed jump or branch arrives expanded (c.j as jal x0,
-  // c.jr as jalr x0, c.jalr as jalr x1, c.beqz as beq), so its expansion gets
-  // the type predecode gives the parcel. An illegal compressed instruction
-  // keeps its raw parcel, whose low bits are never 11.
-  function automatic br_type_e insn_kind(logic [31:0] insn);
-    logic rd_link;
-    logic rs1_link;
-    rd_link  = (insn[11:7] == 5'd1) || (insn[11:7] == 5'd5);
-    rs1_link = (insn[19:15] == 5'd1) || (insn[19:15] == 5'd5);
-    if ((insn[6:0] == OpcodeBranch) && (insn[14:13] != 2'b01)) return BrCond;
-    if (insn[6:0] == OpcodeJal) return rd_link ? BrCall : BrJump;
-    if ((insn[6:0] == OpcodeJalr) && (insn[14:12] == 3'b000)) begin
-      if (rd_link) return BrIndCall;
-      return rs1_link ? BrRet : BrInd;
-    end
-    return BrNone;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

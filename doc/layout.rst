@@ -291,31 +291,98 @@ one ``+define+`` line per count. Verilator and slang read it with ``-f``, and
 The flow stops on a build file line that is not a comment, a ``-G`` parameter
 or a ``+define+``, so a size is never dropped silently.
 
-=====================  =====================  =====  =======
-Define                 Count                  Full   Reduced
-=====================  =====================  =====  =======
-``CU_FTQ_DEPTH``       FTQ entries            48     16
-``CU_TAGE_ROWS``       rows of each TAGE      1,024  256
-                       tagged table
-``CU_BTB_ENTRIES``     BTB entries (4 ways)   4,096  256
-``CU_UBTB_ENTRIES``    micro-BTB entries      32     8
-``CU_ICACHE_SETS``     I-cache sets (8 ways)  64     32
-``CU_UC_ROWS``         micro-op cache rows    32     8
-                       per bank (8 ways)
-``CU_MSHRS``           MSHRs                  16     8
-``CU_ITLB_ENTRIES``    ITLB entries           48     16
-=====================  =====================  =====  =======
+=========================  ===================================  =====  =======
+Define                     Count                                Full   Reduced
+=========================  ===================================  =====  =======
+``CU_FTQ_DEPTH``           FTQ entries                          48     8
+``CU_TAGE_ROWS``           rows of each TAGE tagged table       1,024  256
+``CU_BTB_ENTRIES``         BTB entries (4 ways)                 4,096  256
+``CU_UBTB_ENTRIES``        micro-BTB entries                    32     8
+``CU_ICACHE_SETS``         I-cache sets (8 ways)                64     32
+``CU_UC_ROWS``             micro-op cache rows per bank         32     8
+                           (8 ways)
+``CU_MSHRS``               MSHRs                                16     4
+``CU_ITLB_ENTRIES``        ITLB entries                         48     16
+``CU_RAS_ENTRIES``         committed return-stack entries       32     4
+``CU_RAS_SPEC_ENTRIES``    speculative return-stack entries     32     4
+``CU_PF_QUEUE_DEPTH``      prefetch queue lines                 16     4
+``CU_PF_RECENT_LINES``     lines the prefetcher remembers as    8      2
+                           probed
+``CU_UPD_ENTRIES``         predictor update buffer entries      8      2
+                           (and TAGE's ring of recent records)
+``CU_FILL_RECORDS``        fill unit block records              8      4
+``CU_FILL_QUEUE_DEPTH``    closed windows waiting for the fill  4      2
+                           writer
+=========================  ===================================  =====  =======
 
-Every array behind ``cu_ram_1p`` that is a macro at full size stays over
-4,096 bits, so it is still built from macros, with fewer rows. The TAGE tables
-are 256 x 17 bits, the BTB ways 64 x 104 bits, the I-cache data arrays 32 x 256
-bits (a 16 KiB cache) and the micro-op cache data arrays 8 x 888 bits. The
-wrapper then picks ``fakeram_256x128`` for the BTB ways (one macro each instead
-of four) and three ``fakeram_512x8`` for each TAGE table instead of six. The
-I-cache and micro-op cache keep their ``fakeram7_64x256`` macros and use fewer
-of their words. A Yosys read of ``cu_ifu`` with ``CU_ASAP7_MACROS`` (slang,
-flattened, macros as black boxes, not synthesized) counts 110 macros in the
-reduced build and 140 in the default one.
+The update buffer's defines sit in ``cu_pred_pkg``, the fill unit's in
+``cu_uc_fill_pkg``, the micro-op cache rows in ``cu_uc_pkg`` and the others
+in ``cu_pkg``. Each count is the smallest that its structure allows, except
+the FTQ and the return stack (see below), and the micro-BTB and ITLB, which
+were not examined beyond the sizes above. The limits are these:
+
+* Every array behind ``cu_ram_1p`` that is a macro at full size must stay
+  over 4,096 bits, so it is still built from macros, with fewer rows. The
+  TAGE tables are 256 x 17 bits, the BTB ways 64 x 104 bits, the I-cache
+  data arrays 32 x 256 bits (a 16 KiB cache) and the micro-op cache data
+  arrays 8 x 888 bits. Halving any of them gives 4,096 bits or fewer
+  (128 x 17, 32 x 104, 16 x 256 and 4 x 888), which the wrapper builds
+  from flops, so these four counts are at their floor. The micro-op cache
+  tags (126 bits a way) are flops in both builds.
+* A count whose pointers wrap by overflow must be a power of two. This
+  holds for the return stack, the prefetch queue and its recent lines, and
+  the update buffer.
+* The prefetch queue takes both lines of a block in one cycle and adds them
+  up in an index-wide count, so it needs more than two entries. At two, the
+  count of two lines wraps to zero and ``QueueCountMatches`` fails in every
+  reduced test.
+* The update buffer steals a P1 cycle for a write once more than its size
+  less two records wait (``UpdStealAbove``, 6 at full size), so at two
+  entries every waiting record steals one. TAGE's ring of recent records has
+  the same size.
+* One cycle of decoder writes can finish up to four fill records and close
+  up to two windows, so the fill unit keeps four records and two queue
+  entries. A record or window that finds them full is dropped, so the
+  micro-op cache misses a block it could have held, and nothing else
+  changes.
+* Prefetches leave a quarter of the MSHRs to demand misses
+  (``DemandReserve``), four at full size and one with four MSHRs, so the
+  prefetcher still issues.
+
+We keep the FTQ at 8 entries, which leaves the prefetcher several blocks
+ahead of the steer pointer. The queue itself works at any size from three
+(its formal proof runs at three). The return stack stays at 4 entries
+because ``reduced_ras_deep`` fails at two. There the line checker finds a
+micro-op cache hit on line ``80000000`` with no fill that could serve it,
+in the cycle of an invalidation of that line. The stack size changes only
+the predictions and thus the timing of that program, so we take this as an
+open issue of the micro-op cache or of the checker rather than a limit of
+the stack.
+
+Some counts keep their full size:
+
+* The micro-op queue stays at 64 entries. Its slot indices wrap by overflow,
+  here and in the decoders' cracked halves, so the depth must be a power of
+  two (``cu_uopq`` stops elaboration otherwise). We also keep room for two
+  blocks of 17 micro-ops, which rules out 32.
+* The decode buffer stays at 32 entries. Predecode writes the half of the
+  ring behind the tail, which must take a whole block of 16 instructions, so
+  the ring holds exactly two blocks. At 16 entries only eight arrivals are
+  written, and the decoders' ``CompressedNeverCracks`` check fails.
+* The fill unit's micro-op ring stays at 32 entries. An open window holds up
+  to 24 micro-ops (three lines of eight), a cycle's eight writes are taken
+  only when all of them fit, and the pointers wrap by overflow. A 16-entry
+  ring would never cache a window of more than 16 micro-ops.
+* The bimodal table (2,048 x 4 bits) and the indirect table ways (128 x 58
+  bits) are already at the smallest size that stays over 4,096 bits.
+
+The wrapper picks ``fakeram_256x128`` for the BTB ways (one macro each
+instead of four) and three ``fakeram_512x8`` for each TAGE table instead of
+six. The I-cache and micro-op cache keep their ``fakeram7_64x256`` macros
+and use fewer of their words. A Yosys read of ``cu_ifu`` with
+``CU_ASAP7_MACROS`` (slang, flattened, macros as black boxes, not
+synthesized) counts 110 macros in the reduced build and 140 in the default
+one.
 
 Two derived widths change. With fewer I-cache sets the tag takes the address
 bits that the set no longer covers (37 bits at 32 sets). The micro-op cache
@@ -324,42 +391,38 @@ compared against. That is one bit at full size and two in the reduced build,
 and ``cu_uc`` stops elaboration when its rows would cover the whole I-cache
 set.
 
-Some counts keep their full size:
-
-* The micro-op queue stays at 64 entries. Its slot indices wrap by overflow,
-  here and in the decoders' cracked halves, so the depth must be a power of
-  two (``cu_uopq`` stops elaboration otherwise). We also keep room for two
-  blocks of 17 micro-ops, which rules out 32. ``cu_uopq`` is therefore the
-  same in both builds.
-* The bimodal table (2,048 x 4 bits) and the indirect table ways (128 x 58
-  bits) are already at the smallest size that stays over 4,096 bits.
-* The return stack, the prefetch queue, the decode buffer, the predictor's
-  update buffer and the fill unit's records, micro-op ring and window queue
-  keep their sizes. ``cu_ras`` and ``cu_prefetch`` were laid out at full size
-  (see Results). The others were not examined for a smaller size.
-
-The flop bits of each unit, counted from a Yosys read of the unit alone
-(``proc``, ``flatten`` and ``memory_collect``, with the macros as black boxes)
-as flop bits plus the bits of flop arrays, give an idea of the gain before
-synthesis. They are not mapped figures, and the I-cache read counts more bits
-than its mapped netlist has flops (47,539 against 29,067 in the bottom-up run).
+The flop bits below come from a Yosys read of each unit alone. Slang reads
+it with ``CU_SYNTHESIS`` and ``CU_ASAP7_MACROS``, and ``proc``, ``flatten``
+and ``memory_collect`` follow, with the macros as black boxes. We count the
+bits of every flop cell and of every flop array. This is a read, not a
+mapping, and gives an idea of the gain before synthesis. The I-cache read,
+for example, counts more bits than its mapped netlist has flops (47,539
+against 29,067 in the bottom-up run). The read of the whole ``cu_ifu``
+gives 240,449 bits in the default build and 102,472 in the reduced one.
 
 ================  =======  =======
 Unit              Default  Reduced
 ================  =======  =======
-``cu_uc``         49,940   16,960
-``cu_ftq``        28,549   9,339
-``cu_icache``     47,539   24,634
-``cu_tage``       20,087   6,213
-``cu_pred``       20,025   10,967
-``cu_uopq``       13,151   12,795
-``cu_uc_fill``    10,378   9,016
+``cu_uc``         78,980   27,548
+``cu_icache``     47,539   22,381
+``cu_ftq``        28,946   5,039
+``cu_pred``       21,160   7,722
+``cu_tage``       20,308   5,952
+``cu_uopq``       13,276   12,795
+``cu_uc_fill``    11,487   9,362
 ``cu_itlb``       5,067    1,899
+``cu_decode``     4,300    4,204
+``cu_ras``        3,645    638
+``cu_predecode``  2,129    2,120
+``cu_prefetch``   1,142    357
 ================  =======  =======
 
-The mapped sizes of the reduced build are given below (see Units not laid
-out). The ``reduced_*`` rows of the test list run it in simulation (see
-:doc:`verification`).
+Units without a count of their own still shrink a little, because the FTQ
+index and the return-stack checkpoint they carry get narrower. The
+``reduced_*`` rows of the test list run the build in simulation (see
+:doc:`verification`). Among them, ``reduced_prefetch_ftq_full`` keeps the
+prefetcher busy behind a full FTQ, and ``reduced_ras_deep`` and
+``reduced_ras_wrong_path`` overflow the return stack.
 
 Units not laid out
 ------------------
@@ -371,7 +434,11 @@ for ``cu_ras`` (22,636 cells mapped) and at 9.3 GB for the reduced ``cu_itlb``
 have on our 24 GiB machines beside other work. The mapped size of each larger
 unit is given below, at full size from the last bottom-up run (see
 :doc:`synthesis`, "Joined timing after the cut paths") and in the reduced build from the synthesis step of the
-layout flow, run on its own with ``CU_BUILD=reduced``.
+layout flow, run on its own with ``CU_BUILD=reduced``. The reduced figures
+are those of an earlier reduced set, with 16 FTQ entries, 8 MSHRs and the
+return stack, prefetcher, update buffer and fill unit at full size. The
+current set was not synthesized, so its gain is known only from the Yosys
+read (see Reduced parameter set).
 
 ================  =======  =========  ======  ======
 Unit              Full     Reduced    Flops   Macros
@@ -387,7 +454,7 @@ Unit              Full     Reduced    Flops   Macros
 ``cu_predecode``  60,843   not run
 ================  =======  =========  ======  ======
 
-Flops and macros are those of the reduced netlist. None of these units was
+Flops and macros are those of that reduced netlist. None of these units was
 laid out. Every one that was synthesized in the reduced build stays above
 45,000 cells, and ``cu_uopq`` has the same size in both builds, so it was not
 synthesized again. The reduced synthesis of ``cu_uc`` was stopped in abc after

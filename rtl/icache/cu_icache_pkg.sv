@@ -19,7 +19,7 @@ package cu_icache_pkg;
   localparam int unsigned FillWaitWidth = $clog2(FillWaitCycles + 1);
 
   // MSHRs a prefetch never takes
-  localparam int unsigned DemandReserve = 4;
+  localparam int unsigned DemandReserve = NumMshrs / 4;
   localparam int unsigned MshrCountWidth = $clog2(NumMshrs + 1);
 
   // kill outputs to the micro-op cache

@@ -9,8 +9,8 @@
 module cu_prefetch
   import cu_pkg::*;
 #(
-    parameter int unsigned QueueDepth  = 16,
-    parameter int unsigned RecentLines = 8
+    parameter int unsigned QueueDepth  = PfQueueDepth,
+    parameter int unsigned RecentLines = PfRecentLines
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -25,6 +25,18 @@
 `ifndef CU_ITLB_ENTRIES
 `define CU_ITLB_ENTRIES 48
 `endif
+`ifndef CU_RAS_ENTRIES
+`define CU_RAS_ENTRIES 32
+`endif
+`ifndef CU_RAS_SPEC_ENTRIES
+`define CU_RAS_SPEC_ENTRIES 32
+`endif
+`ifndef CU_PF_QUEUE_DEPTH
+`define CU_PF_QUEUE_DEPTH 16
+`endif
+`ifndef CU_PF_RECENT_LINES
+`define CU_PF_RECENT_LINES 8
+`endif
 
 package cu_pkg;
 
@@ -106,8 +118,8 @@ package cu_pkg;
   localparam int unsigned IndTagWidth = 10;
 
   // return stack
-  localparam int unsigned RasEntries = 32;
-  localparam int unsigned RasSpecEntries = 32;
+  localparam int unsigned RasEntries = `CU_RAS_ENTRIES;
+  localparam int unsigned RasSpecEntries = `CU_RAS_SPEC_ENTRIES;
   // speculative store index plus epoch bits that tell a freed entry from a live one
   localparam int unsigned RasPtrWidth = 8;
   localparam int unsigned RasDepthWidth = $clog2(RasEntries + 1);
@@ -120,6 +132,10 @@ package cu_pkg;
   localparam int unsigned IcacheTagWidth = LineAddrWidth - IcacheSetWidth;
   localparam int unsigned NumMshrs = `CU_MSHRS;
   localparam int unsigned MshrIdxWidth = $clog2(NumMshrs);
+
+  // prefetcher
+  localparam int unsigned PfQueueDepth = `CU_PF_QUEUE_DEPTH;
+  localparam int unsigned PfRecentLines = `CU_PF_RECENT_LINES;
 
   // ITLB
   localparam int unsigned ItlbEntries = `CU_ITLB_ENTRIES;

@@ -1,4 +1,10 @@
 // Internal types of the next-fetch predictor
+
+// update buffer entries, made smaller by the reduced build
+`ifndef CU_UPD_ENTRIES
+`define CU_UPD_ENTRIES 8
+`endif
+
 package cu_pred_pkg;
 
   import cu_pkg::*;
@@ -27,10 +33,10 @@ package cu_pred_pkg;
   localparam int unsigned IndTagPcLsb = 8;
   localparam int unsigned IndTagPathLsb = PathHistWidth - IndTagWidth;
 
-  localparam int unsigned UpdEntries = 8;
+  localparam int unsigned UpdEntries = `CU_UPD_ENTRIES;
   localparam int unsigned UpdIdxWidth = $clog2(UpdEntries);
   localparam int unsigned UpdCountWidth = $clog2(UpdEntries + 1);
-  localparam int unsigned UpdStealAbove = 6;
+  localparam int unsigned UpdStealAbove = UpdEntries - 2;
   // a record waiting this many cycles without a free slot steals one
   localparam int unsigned UpdWaitMax = 15;
   localparam int unsigned UpdWaitWidth = $clog2(UpdWaitMax + 1);

@@ -1,4 +1,13 @@
 // Types of the micro-op cache fill unit
+
+// block records and closed-window queue entries, made smaller by the reduced build
+`ifndef CU_FILL_RECORDS
+`define CU_FILL_RECORDS 8
+`endif
+`ifndef CU_FILL_QUEUE_DEPTH
+`define CU_FILL_QUEUE_DEPTH 4
+`endif
+
 package cu_uc_fill_pkg;
 
   import cu_pkg::*;
@@ -9,7 +18,7 @@ package cu_uc_fill_pkg;
   // ---------------------------------------------------------------------------
   // block records waiting for their micro-ops, and how many of them one cycle
   // of decoder writes can reach
-  localparam int unsigned FillRecords = 8;
+  localparam int unsigned FillRecords = `CU_FILL_RECORDS;
   localparam int unsigned FillRecReach = 4;
   // windows started by one cycle of decoder writes
   localparam int unsigned FillNewWindows = 2;
@@ -19,7 +28,7 @@ package cu_uc_fill_pkg;
   localparam int unsigned FillRingIdxWidth = $clog2(FillRingDepth);
   localparam int unsigned FillRingPtrWidth = FillRingIdxWidth + 1;
   // closed windows waiting for the writer
-  localparam int unsigned FillQueueDepth = 4;
+  localparam int unsigned FillQueueDepth = `CU_FILL_QUEUE_DEPTH;
   // cycles without decoder writes after which the open window is closed
   localparam int unsigned FillIdleClose = 4;
   localparam int unsigned FillIdleWidth = $clog2(FillIdleClose + 1);

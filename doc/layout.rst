@@ -340,9 +340,10 @@ were not examined beyond the sizes above. The limits are these:
   less two records wait (``UpdStealAbove``, 6 at full size), so at two
   entries every waiting record steals one. TAGE's ring of recent records has
   the same size.
-* One cycle of decoder writes can finish up to four fill records and close
-  up to two windows, so the fill unit keeps four records and two queue
-  entries. A record or window that finds them full is dropped, so the
+* One cycle of decoder writes can finish up to four fill records, so the
+  fill unit keeps four. Its window queue keeps two entries, because the
+  order check of the queue reads the second one (slang stops on the index at
+  one entry). A record or window that finds no room is dropped, so the
   micro-op cache misses a block it could have held, and nothing else
   changes.
 * Prefetches leave a quarter of the MSHRs to demand misses

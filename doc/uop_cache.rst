@@ -283,11 +283,15 @@ its instruction cache read starts with its line read. Each path is offered
 the block only while the other can take it too. The block waits in F1 for its
 final record, which the FTQ passes on in a later cycle, normally the next
 one. A head taken in the cycle its record arrives is such a block too (see
-:doc:`ftq`, "Final records for the paths"). If the final range is
-covered, the cache cancels the slow path's copy (``cancel_valid_o``,
-``cancel_ptr_o``), which is still in S1 waiting for the same record. If not,
-F1 drops its copy (a bounce) and the slow path goes on with the final range,
-exactly as for a block steered to it alone.
+:doc:`ftq`, "Final records for the paths"). The record arrives late in its
+cycle, so we only register it and decide in the next cycle, when the block
+has moved on to F2 (or the skid entry, or stayed in F1 when the skid entry
+was full). If the final range is covered, the cache cancels the slow path's
+copy (``cancel_valid_o``, ``cancel_ptr_o``). The copy has then had its
+record for one cycle and is either still in S1 or has just entered S2, and
+it is dropped before it allocates. If the range is not covered, we drop our
+copy (a bounce) and the slow path goes on with the final range, exactly as
+for a block steered to it alone.
 
 F1 handshake
 ------------
@@ -333,10 +337,10 @@ Cycle      Work
 ``d - 1``  tag read of both windows' rows (P1 for a block steered at P2)
 ``d``      tag compare, coverage, dispatch, data read of the hit ways (every
            way for a P2 block)
-``d + 1``  F1: final record, line select, micro-ops into 17 lanes, parcels
-           rebuilt, count and cut for every end
-``d + 2``  F2: placeholder allocation and write of all micro-ops of the block
-           in one cycle, early redirect
+``d + 1``  F1: final record registered, line select, micro-ops into 17
+           lanes, parcels rebuilt, count and cut for every end
+``d + 2``  F2: keep or bounce, placeholder allocation and write of all
+           micro-ops of the block in one cycle, early redirect
 ``d + 3``  first micro-op can leave the queue
 =========  ====================================================================
 
@@ -420,11 +424,28 @@ count and a check behind it. P3 holds that block in the same cycle, and its
 BTB entry (``p3_choice_i``, from P3's registers) allows only three ends:
 after slot 0, after slot 1 (``slot_end_len`` of the slot), and the recorded
 fallthrough, which is 16 parcels on a BTB miss. F1 checks the block for each
-of them and for the range it has, and the final record only selects one
-(taken and ``taken_slot``) and compares its length. The selected result goes
-into F2, and the coverage of the selected end decides between
-``cancel_valid_o`` and a bounce. A record that matches none of the ends drops
-the block to the slow path, which an assertion rules out.
+of them and for the range it has. The final record only selects one (taken
+and ``taken_slot``) and compares its length, and neither the checks nor the
+record reach an output in that cycle. All four results go into F2's
+registers with the record's pick, and F2 takes the picked one for the
+allocation. Beside them we register the coverage of the three ends and, per
+end, whether the record selected it with a matching length. In the next
+cycle these six bits alone decide between ``cancel_valid_o`` and a bounce. A
+record that matches none of the ends drops the block to the slow path, which
+an assertion rules out.
+
+A bounce costs no cycle. F2 empties in the bounce cycle and takes the next
+block at once, and the slow path's copy has had its final range since the
+record's cycle, so it issues a re-read for a longer range and moves on to S2
+as before. In ``offer_final_range`` the bounced blocks still show their
+first micro-op four cycles after their trace record, as they did when the
+cancel was formed in the record's cycle. The copy of a block that we keep,
+however, also issues its re-read before the cancel comes. That read can push
+the cache request of the next block back by a cycle, which matters only when
+that block then goes down the slow path. The tests did not show such a case.
+
+A record that names a block past F1 is ignored, because only final blocks
+leave F1.
 
 A provisional head's P3 cycle is its steer cycle, so F1 keeps the entry that
 it saw for its block and follows P3 while P3 still holds the block.
@@ -581,8 +602,10 @@ Port                       Dir   Meaning
 ``hit_full_o``             out   whole range of the offered block covered
 ``fast_valid_i``,          in,   dispatch to the fast path, ready from our
 ``fast_ready_o``           out   registers only
-``cancel_valid_o``,        out   the F1 block's final range is covered, so the
-``cancel_ptr_o``                 slow path drops its copy of that block
+``cancel_valid_o``,        out   the final range of the block whose record
+``cancel_ptr_o``                 came in the last cycle is covered, so the slow
+                                 path drops its copy of that block, from
+                                 registers
 ``offer_cancel_i``         in    a P2 offer of the last cycle that the FTQ did
                                  not keep
 ``p3_choice_valid_i``,     in    block in P3 and its BTB entry, from P3's
@@ -630,12 +653,15 @@ read stages check that a P2 block stays in F1 past its offer only when its
 first instruction hit and its compare was neither stale nor faulty, that a
 cancelled offer is in no stage after the cancel cycle, that P3 holds a P2
 block in its F1 cycle, that every final record is one of P3's ends with that
-end's slots, that F2's count, PCs, prediction bits and cut equal
-``cu_pdcheck``'s, and that every start of a line that F1 uses has the kind of
-its micro-op (``uc_uop_kind``). The FTQ checks that a block handed
+end's slots, that the stage named by a registered record still holds its
+block, that no block gives way in its record's cycle, that the count, PCs,
+prediction bits and cut of a kept F2 block equal ``cu_pdcheck``'s, and that
+every start of a line that F1 uses has the kind of its micro-op
+(``uc_uop_kind``). The FTQ checks that a block handed
 to both paths is taken by both in the same cycle, and the micro-op queue that
-allocations follow FTQ order. The aligner checks that a cancel finds a block
-waiting for its final range.
+allocations follow FTQ order. The aligner checks that a cancel names the
+block whose record came in the cycle before, and finds it in an entry or in
+S2.
 
 What is not done
 ----------------
@@ -646,8 +672,10 @@ continuity redirect. A provisional fast-path block waits for the slow path to
 have room, and a block steered while F1 is full waits for F1.
 
 The translation of a block offered at P2 still reaches the compare from
-outside the unit, but only the compare's registers in F1 follow it. The
-cancel of the slow path's copy (``cancel_valid_o``) is formed in the final
-record's cycle from P3's entry and the record, so it is a path through the
-unit. A provisional block whose record is late gives way to the next offered
-block, which costs a switch only when P3 stalls.
+outside the unit, but only the compare's registers in F1 follow it. Two
+short paths still run from an input to an output. The previous block's
+record picks the entry parcel's coverage for ``hit_first_o`` and
+``hit_full_o`` through a pointer compare and a multiplexer (see
+"Coverage"), and ``offer_cancel_i`` withholds ``touch_o`` through a pointer
+compare. A provisional block whose record is late gives way to the next
+offered block, which costs a switch only when P3 stalls.

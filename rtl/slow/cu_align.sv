@@ -581,9 +581,20 @@ module cu_align
   `CU_COVER(CancelTail, cancel_valid_i && ent_drop[~head_q] && !dropped(ent_blk_q[~head_q].ptr,
                                                                         squash_i))
   `CU_COVER(CancelFlush, ic_flush_o && !squash_i.valid)
-  `CU_COVER(CancelUnreadUpper,
-            cancel_valid_i && !squash_i.valid && (|(final_hit & ent_drop & ~ent_req_hi_q)))
-  `CU_ASSERT(CancelWaiting, cancel_valid_i && !squash_i.valid |-> (ent_valid_q & ent_wait_q) != '0)
+
+  // The cancel comes in the cycle after the block's final record, and finds the
+  // block in an entry or, when it left in that cycle, in S2.
+  logic [Entries-1:0] ent_named;
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      ent_named[e] = ent_valid_q[e] && (ent_blk_q[e].ptr == cancel_ptr_i);
+    end
+  end
+  `CU_COVER(CancelUnreadUpper, cancel_valid_i && !squash_i.valid && (|(ent_named & $past
+            (final_more))))
+  `CU_ASSERT(CancelWaiting, cancel_valid_i && !squash_i.valid |-> $past(final_valid_i) && ($past
+                            (final_i.ptr) == cancel_ptr_i) && ((|ent_named) || ($past(out_fire)
+                            && ($past(out_blk_o.ptr) == cancel_ptr_i))))
 
   // A cancelled P2 offer is provisional and has no final record, so it never
   // leaves S1 before its cancel. Only a copy loaded in the cancel cycle stays.

@@ -130,6 +130,8 @@ module cu_predecode
   logic         [      VaddrWidth-1:0]                 prev_end_q;
 
   logic                                                s2_fire;
+  logic                                                s2_cancel;
+  logic                                                s2_live;
   logic                                                s2_drop;
   logic                                                s2_load;
   logic                                                early_taken;
@@ -144,9 +146,16 @@ module cu_predecode
   logic         [   MaxBlockInsns-1:0]                 pd_insn_valid;
   logic                                                pd_early_valid;
 
-  assign s2_fire = s2_valid_q && alloc_ready_i && insn_ready_i;
-  assign s2_drop = squash_i.valid && (squash_i.all || ftq_younger(s2_blk_q.ptr, squash_i.keep_ptr));
-  assign s1_ready = !s2_valid_q || s2_fire;
+  // The micro-op cache decides to keep a provisional block in the cycle after its
+  // final record, when our copy may already have moved into S2. The cancel then
+  // drops it here before it allocates, and S2 takes the next block at once.
+  assign s2_cancel = s2_valid_q && cancel_valid_i && (cancel_ptr_i == s2_blk_q.ptr);
+  assign s2_live = s2_valid_q && !s2_cancel;
+  assign s2_fire = s2_live && alloc_ready_i && insn_ready_i;
+  assign s2_drop = s2_cancel || (squash_i.valid && (squash_i.all || ftq_younger(
+      s2_blk_q.ptr, squash_i.keep_ptr
+  )));
+  assign s1_ready = !s2_valid_q || s2_fire || s2_cancel;
   assign s2_load = s1_valid && s1_ready;
 
   // Our own early redirect is the only squash that keeps the S2 block, so it is
@@ -255,7 +264,7 @@ module cu_predecode
   // ---------------------------------------------------------------------------
   // Allocation, decoder hand-off and early redirect
   // ---------------------------------------------------------------------------
-  assign alloc_valid_o        = s2_valid_q && insn_ready_i;
+  assign alloc_valid_o        = s2_live && insn_ready_i;
   assign alloc_o.ptr          = s2_blk_q.ptr;
   assign alloc_o.count        = pd_count;
   assign alloc_o.first_pc     = pd_first_pc;
@@ -263,7 +272,7 @@ module cu_predecode
   assign alloc_o.fell_through = pd_fell_through;
   assign alloc_o.from_fast    = 1'b0;
 
-  assign insn_valid_o         = pd_insn_valid & {MaxBlockInsns{s2_valid_q && alloc_ready_i}};
+  assign insn_valid_o         = pd_insn_valid & {MaxBlockInsns{s2_live && alloc_ready_i}};
 
   // ---------------------------------------------------------------------------
   // Fill tap
@@ -295,7 +304,7 @@ module cu_predecode
       (s2_blk_q.trans.fault0 == FaultNone) && (s2_blk_q.trans.fault1 == FaultNone) &&
       !s2_blk_q.trans.pmp_deny0 && !s2_blk_q.trans.pmp_deny1 &&
       (exit_reach <= (PageOffsetWidth + 1)'(1 << PageOffsetWidth));
-  assign early_valid_o = pd_early_valid && !s2_early_done_q;
+  assign early_valid_o = pd_early_valid && !s2_early_done_q && !s2_cancel;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -306,13 +315,15 @@ module cu_predecode
   `CU_ASSERT(AllocCountMax, alloc_valid_o |-> alloc_o.count <= BlockUopCntWidth'(MaxBlockUops))
   `CU_ASSERT(InsnWithAlloc, |insn_valid_o && insn_ready_i |-> alloc_valid_o && alloc_ready_i)
   `CU_ASSERT(EarlyNamesS2, early_valid_o |-> s2_valid_q && early_o.ptr == s2_blk_q.ptr)
-  `CU_ASSERT(LoadIntoFree, s2_load |-> !s2_valid_q || s2_fire)
+  `CU_ASSERT(LoadIntoFree, s2_load |-> !s2_valid_q || s2_fire || s2_cancel)
   `CU_ASSERT(OneBlockEnds, !(s2_fire && fast_end_valid_i))
   `CU_ASSERT(StagesInOrder, s1_valid && s2_valid_q |-> ftq_younger(s1_blk.ptr, s2_blk_q.ptr))
   // a cancelled P2 offer never gets past S1
   `CU_ASSERT(OfferCancelNotS2,
              offer_cancel_i.valid |-> !(s2_valid_q && (s2_blk_q.ptr == offer_cancel_i.ptr)))
   `CU_COVER(OfferCancelS1, s1_offer_dropped && !squash_i.valid)
+  `CU_COVER(CancelS2, s2_cancel && !squash_i.valid)
+  `CU_COVER(CancelS2Refill, s2_cancel && s2_load)
   `CU_COVER(OfferCancelWithUcCancel,
             offer_cancel_i.valid && cancel_valid_i && (cancel_ptr_i != offer_cancel_i.ptr))
   `CU_COVER(ZeroUopBlock, alloc_valid_o && alloc_ready_i && alloc_o.count == '0)

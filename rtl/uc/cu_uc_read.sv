@@ -112,11 +112,11 @@ module cu_uc_read
   logic         f1_drop;
   logic         f1_move;
   logic         f1_load;
-  logic         f1_covered;
-  logic         bounce;
+  logic         f1_bounce;
   logic         preempt;
 
   logic         f2_valid_q;
+  logic         f2_empties;
   logic         skid_valid_q;
 
   assign f1_final_now = f1_valid_q && final_valid_i && (final_i.ptr == f1_block_q.ptr);
@@ -132,7 +132,7 @@ module cu_uc_read
   assign f1_squashed = squash_i.valid && (squash_i.all || ftq_younger(
       f1_block_q.ptr, squash_i.keep_ptr
   ));
-  assign f1_drop = f1_squashed || f1_cancelled || f1_dead;
+  assign f1_drop = f1_squashed || f1_cancelled || f1_dead || f1_bounce;
 
   // ---------------------------------------------------------------------------
   // Ends of the F1 block
@@ -150,17 +150,20 @@ module cu_uc_read
     EndOwn
   } end_pick_e;
 
-  logic                                                       choice_live;
-  end_choice_t                                                choice;
-  logic                                                       choice_ok;
-  logic        [3:0][BlockLenWidth-1:0]                       end_len;
-  logic        [3:0][     NumSlots-1:0][$bits(br_slot_t)-1:0] end_slots;
-  logic        [3:0]                                          end_taken;
-  logic        [3:0]                                          end_taken_slot;
-  uc_end_t     [3:0]                                          ends;
-  end_pick_e                                                  final_pick;
-  logic                                                       final_match;
-  uc_end_t                                                    f1_end;
+  // ends that a final record can pick, the first three of end_pick_e
+  localparam int unsigned EndChoices = 3;
+
+  logic                                                                  choice_live;
+  end_choice_t                                                           choice;
+  logic                                                                  choice_ok;
+  logic        [           3:0][BlockLenWidth-1:0]                       end_len;
+  logic        [           3:0][     NumSlots-1:0][$bits(br_slot_t)-1:0] end_slots;
+  logic        [           3:0]                                          end_taken;
+  logic        [           3:0]                                          end_taken_slot;
+  uc_end_t     [           3:0]                                          ends;
+  end_pick_e                                                             final_pick;
+  logic        [EndChoices-1:0]                                          final_sel;
+  end_pick_e                                                             f1_pick;
 
   assign choice_live = p3_choice_valid_i && (p3_choice_i.ptr == f1_block_q.ptr);
   assign choice = choice_live ? p3_choice_i : f1_choice_q;
@@ -210,28 +213,99 @@ module cu_uc_read
     end else begin
       final_pick = EndSlot0;
     end
-    final_match = choice_ok && (final_i.len == end_len[final_pick]) &&
-        (!final_i.taken || choice.slots[final_i.taken_slot].valid);
-  end
-
-  always_comb begin
-    if (f1_final_now) begin
-      f1_end = ends[final_pick];
-      f1_covered = final_match && ends[final_pick].covered;
-    end else begin
-      f1_end = ends[EndOwn];
-      f1_covered = ends[EndOwn].covered;
+    for (int e = 0; e < EndChoices; e++) begin
+      final_sel[e] = choice_ok && (final_pick == end_pick_e'(e)) && (final_i.len == end_len[e]) &&
+          (!final_i.taken || choice.slots[final_i.taken_slot].valid);
     end
   end
 
-  // A provisional block, which the slow path holds too, waits here for its final
-  // range. When the range is covered the slow path drops its copy, otherwise we
-  // drop ours (a bounce).
-  assign bounce = f1_valid_q && f1_block_q.provisional && f1_final_now && !f1_covered && !f1_drop;
-  assign cancel_valid_o = f1_valid_q && f1_block_q.provisional && f1_final_now && f1_covered &&
-      !f1_drop;
-  assign cancel_ptr_o = f1_block_q.ptr;
-  assign f1_move = f1_valid_q && !f1_drop && !bounce && !f1_block.provisional && !skid_valid_q;
+  // ---------------------------------------------------------------------------
+  // Keep or bounce
+  // ---------------------------------------------------------------------------
+  // A provisional block, which the slow path holds too, waits in F1 for its final
+  // range and then moves on like a final block. The record and the coverage of
+  // each end are registered beside it, and in the next cycle the selected end's
+  // coverage decides. When it is covered the slow path drops its copy, otherwise
+  // we drop ours (a bounce) from whichever stage holds it. The record never
+  // reaches an output in its own cycle, because it comes late from P3.
+  typedef enum logic [1:0] {
+    AtF1,
+    AtSkid,
+    AtF2
+  } verdict_at_e;
+
+  typedef struct packed {
+    ftq_ptr_t              ptr;
+    verdict_at_e           at;
+    logic [EndChoices-1:0] sel;
+    logic [EndChoices-1:0] covered;
+    // for the cover points
+    logic                  p2;
+    logic                  same;
+    logic                  shorter;
+    logic                  longer;
+    logic                  next_window;
+  } verdict_t;
+
+  logic     verdict_valid_q;
+  verdict_t verdict_q;
+  logic     verdict_valid_d;
+  verdict_t verdict_d;
+  logic     keep;
+  logic     bounce;
+  logic     skid_bounce;
+  logic     f2_bounce;
+
+  assign keep = |(verdict_q.sel & verdict_q.covered);
+  assign bounce = verdict_valid_q && !keep;
+  assign f1_bounce = bounce && (verdict_q.at == AtF1);
+  assign skid_bounce = bounce && (verdict_q.at == AtSkid);
+  assign f2_bounce = bounce && (verdict_q.at == AtF2);
+  assign cancel_valid_o = verdict_valid_q && keep;
+  assign cancel_ptr_o = verdict_q.ptr;
+
+  always_comb begin
+    logic [BlockLenWidth:0] start_parcel;
+    start_parcel = (BlockLenWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]);
+    verdict_valid_d = f1_final_now && f1_block_q.provisional && !f1_drop && !preempt;
+    verdict_d.ptr = f1_block_q.ptr;
+    if (!f1_move) begin
+      verdict_d.at = AtF1;
+    end else if (f2_empties) begin
+      verdict_d.at = AtF2;
+    end else begin
+      verdict_d.at = AtSkid;
+    end
+    verdict_d.sel = final_sel;
+    for (int e = 0; e < EndChoices; e++) begin
+      verdict_d.covered[e] = ends[e].covered;
+    end
+    verdict_d.p2 = f1_block_q.p2_offer;
+    verdict_d.same = final_i.len == f1_block_q.len;
+    verdict_d.shorter = final_i.len < f1_block_q.len;
+    verdict_d.longer = final_i.len > f1_block_q.len;
+    verdict_d.next_window =
+        (start_parcel + (BlockLenWidth + 1)'(f1_block_q.len) <= (BlockLenWidth + 1)'(UcWindowParcels)) &&
+        (start_parcel + (BlockLenWidth + 1)'(final_i.len) > (BlockLenWidth + 1)'(UcWindowParcels));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_valid_q <= 1'b0;
+    end else begin
+      verdict_valid_q <= verdict_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verdict_valid_d) begin
+      verdict_q <= verdict_d;
+    end
+  end
+
+  // The block moves on with every end, and F2 takes the one the record picked.
+  assign f1_pick = f1_final_now ? final_pick : EndOwn;
+  assign f1_move = f1_valid_q && !f1_drop && !f1_block.provisional && !skid_valid_q;
 
   // F1 can take a block whenever the skid entry behind it is free, and the ready
   // reads nothing but our registers. A final block moves on in that cycle. A
@@ -244,12 +318,12 @@ module cu_uc_read
   // the next block's rows in turn.
   assign ready_o = (!f1_valid_q || !skid_valid_q || f1_dead) && rows_ok_i;
   assign f1_load = steer_valid_i && ready_o;
-  assign preempt = (f1_load || write_i) && f1_valid_q && !f1_move && !f1_drop && !bounce;
+  assign preempt = (f1_load || write_i) && f1_valid_q && !f1_move && !f1_drop;
 
   // A fill write waits while a final block in F1 holds lines it has not used
   // yet. A provisional block lets it through and gives way like above when its
   // record has not come, because a write may change the read data.
-  assign hold_o = f1_valid_q && !f1_dead && skid_valid_q;
+  assign hold_o  = f1_valid_q && !f1_dead && skid_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,7 +338,7 @@ module cu_uc_read
       f1_valid_q <= 1'b0;
     end else if (fire_i) begin
       f1_valid_q <= 1'b1;
-    end else if (f1_move || f1_drop || bounce || preempt) begin
+    end else if (f1_move || f1_drop || preempt) begin
       f1_valid_q <= 1'b0;
     end
   end
@@ -393,7 +467,8 @@ module cu_uc_read
   typedef struct packed {
     fetch_block_t                          block;
     logic                                  entry;
-    uc_end_t                               fin;
+    uc_end_t [3:0]                         ends;
+    end_pick_e                             pick;
     logic [Lanes-1:0]                      lane_valid;
     uc_uop_t [Lanes-1:0]                   lane_uop;
     logic [Lanes-1:0][UcPosWidth-1:0]      lane_pos;
@@ -405,7 +480,9 @@ module cu_uc_read
   f2_stage_t                                     f2_in;
   fetch_block_t                                  f2_block_q;
   logic                                          f2_entry_q;
-  uc_end_t                                       f2_end_q;
+  uc_end_t      [           3:0]                 f2_ends_q;
+  end_pick_e                                     f2_pick_q;
+  uc_end_t                                       f2_end;
   logic         [     Lanes-1:0]                 f2_lane_valid_q;
   uc_uop_t      [     Lanes-1:0]                 f2_lane_uop_q;
   logic         [     Lanes-1:0][UcPosWidth-1:0] f2_lane_pos_q;
@@ -414,25 +491,25 @@ module cu_uc_read
   logic                                          f2_early_done_q;
   logic                                          f2_drop;
   logic                                          f2_fire;
-  logic                                          f2_empties;
   logic                                          f2_load;
   logic                                          skid_load;
   logic                                          early_taken;
 
   assign f1_out.block = f1_block;
   assign f1_out.entry = f1_hit_q.entry;
-  assign f1_out.fin = f1_end;
+  assign f1_out.ends = ends;
+  assign f1_out.pick = f1_pick;
   assign f1_out.lane_valid = lane_valid;
   assign f1_out.lane_uop = lane_uop;
   assign f1_out.lane_pos = lane_pos;
   assign f1_out.parcels = parcels;
 
-  assign f2_drop = squash_i.valid && (squash_i.all || ftq_younger(
+  assign f2_drop = f2_bounce || (squash_i.valid && (squash_i.all || ftq_younger(
       f2_block_q.ptr, squash_i.keep_ptr
-  ));
-  assign skid_drop = squash_i.valid && (squash_i.all || ftq_younger(
+  )));
+  assign skid_drop = skid_bounce || (squash_i.valid && (squash_i.all || ftq_younger(
       skid_q.block.ptr, squash_i.keep_ptr
-  ));
+  )));
   assign f2_fire = f2_valid_q && alloc_ready_i && !f2_drop;
   assign f2_empties = !f2_valid_q || f2_fire || f2_drop;
   assign early_taken = early_valid_o && squash_i.valid && !squash_i.all &&
@@ -477,7 +554,8 @@ module cu_uc_read
     if (f2_load) begin
       f2_block_q      <= f2_in.block;
       f2_entry_q      <= f2_in.entry;
-      f2_end_q        <= f2_in.fin;
+      f2_ends_q       <= f2_in.ends;
+      f2_pick_q       <= f2_in.pick;
       f2_lane_valid_q <= f2_in.lane_valid;
       f2_lane_uop_q   <= f2_in.lane_uop;
       f2_lane_pos_q   <= f2_in.lane_pos;
@@ -541,18 +619,20 @@ module cu_uc_read
     return {(low[LowWidth] ? up_inc : base[VaddrWidth-1:LowWidth]), low[LowWidth-1:0]};
   endfunction
 
-  assign alloc_valid_o = f2_valid_q;
+  assign f2_end = f2_ends_q[f2_pick_q];
+
+  assign alloc_valid_o = f2_valid_q && !f2_bounce;
   assign alloc_o.ptr = f2_block_q.ptr;
-  assign alloc_o.count = f2_end_q.count;
+  assign alloc_o.count = f2_end.count;
   assign alloc_o.first_pc = pc_at(f2_block_q.start, start_up_inc, BlockLenWidth'(f2_entry_q));
-  assign alloc_o.exit_pc = pc_at(f2_block_q.start, start_up_inc, f2_end_q.exit_len);
-  assign alloc_o.fell_through = f2_end_q.fell_through;
+  assign alloc_o.exit_pc = pc_at(f2_block_q.start, start_up_inc, f2_end.exit_len);
+  assign alloc_o.fell_through = f2_end.fell_through;
   assign alloc_o.from_fast = 1'b1;
 
-  assign early_valid_o = pd_early_valid && !f2_early_done_q;
+  assign early_valid_o = pd_early_valid && !f2_early_done_q && !f2_bounce;
   assign end_valid_o = f2_fire;
-  assign end_pc_o = pc_at(f2_block_q.start, start_up_inc, f2_end_q.end_len);
-  assign end_straddle_o = f2_end_q.straddle;
+  assign end_pc_o = pc_at(f2_block_q.start, start_up_inc, f2_end.end_len);
+  assign end_straddle_o = f2_end.straddle;
   assign ev_block_o = f2_fire;
 
   // The stored parcel was used up in F1.
@@ -594,16 +674,17 @@ module cu_uc_read
       uop.fault = FaultNone;
       uop.fault_second = 1'b0;
       uop.from_uc = 1'b1;
-      uop.pred_taken = in_block && src.crack_last && f2_end_q.taken[BlockOffsetWidth'(rel)];
-      uop.block_end = in_block && src.crack_last && f2_end_q.last[BlockOffsetWidth'(rel)];
+      uop.pred_taken = in_block && src.crack_last && f2_end.taken[BlockOffsetWidth'(rel)];
+      uop.block_end = in_block && src.crack_last && f2_end.last[BlockOffsetWidth'(rel)];
       alloc_uops_o[n] = uop;
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The choice's pointer is compared live, and the end's coverage was used in F1.
+  // The choice's pointer is compared live, and the ends' coverage went to the
+  // registered record in F1.
   logic unused_fields;
-  assign unused_fields = ^{choice.ptr, f2_end_q.covered};
+  assign unused_fields = ^{choice.ptr, f2_end.covered};
 
   // predecode's prediction bits of an instruction, for the check of ours
   function automatic logic [1:0] pd_bits(logic [MaxBlockInsns-1:0] valid,
@@ -619,10 +700,14 @@ module cu_uc_read
     return bits;
   endfunction
 
+  // A bounced block leaves F2 unchecked, because its end is not covered.
+  logic f2_live;
+  assign f2_live = f2_valid_q && !f2_bounce;
+
   logic [Lanes-1:0] lanes_used;
   always_comb begin
     for (int n = 0; n < Lanes; n++) begin
-      lanes_used[n] = BlockUopCntWidth'(n) < f2_end_q.count;
+      lanes_used[n] = BlockUopCntWidth'(n) < f2_end.count;
     end
   end
 
@@ -634,8 +719,8 @@ module cu_uc_read
   `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `CU_ASSERT(FireIntoFree, fire_i |-> ready_o)
   `CU_ASSERT(FireLoads, fire_i |-> f1_load)
-  `CU_ASSERT(LoadEmpties, (f1_valid_q && f1_load) |-> (f1_move || f1_drop || bounce || preempt))
-  `CU_ASSERT(WriteSparesF1, (write_i && f1_valid_q) |-> (f1_move || f1_drop || bounce || preempt))
+  `CU_ASSERT(LoadEmpties, (f1_valid_q && f1_load) |-> (f1_move || f1_drop || preempt))
+  `CU_ASSERT(WriteSparesF1, (write_i && f1_valid_q) |-> (f1_move || f1_drop || preempt))
   // a path never takes a final record in the cycle it takes the block
   `CU_ASSERT(NoFinalAtFire, fire_i |-> !(final_valid_i && (final_i.ptr == block_i.ptr)))
   `CU_ASSERT(FireNotDropped, fire_i |-> !squash_i.valid || block_i.p2_offer)
@@ -650,11 +735,15 @@ module cu_uc_read
                        (skid_q.block.ptr))
   `CU_ASSERT(OneLoadFromF1, !(f1_move && skid_valid_q))
   `CU_ASSERT(CancelOrBounce, !(cancel_valid_o && bounce))
+  `CU_ASSERT(NoPreemptAtFinal, !(f1_final_now && preempt))
+  `CU_ASSERT(
+      VerdictFindsBlock,
+      verdict_valid_q |-> (verdict_q.at == AtF1) ? (f1_valid_q && (f1_block_q.ptr == verdict_q.ptr)) : (verdict_q.at == AtSkid) ? (skid_valid_q && (skid_q.block.ptr == verdict_q.ptr)) : (f2_valid_q && (f2_block_q.ptr == verdict_q.ptr)))
   `CU_ASSERT(MoveOnlyFinal, f1_move |-> !f1_block.provisional)
   `CU_ASSERT(F2Final, f2_valid_q |-> !f2_block_q.provisional)
   `CU_ASSERT(AllocFromFast, alloc_valid_o |-> alloc_o.from_fast)
   `CU_ASSERT(AllocCountMax, alloc_valid_o |-> alloc_o.count <= BlockUopCntWidth'(MaxBlockUops))
-  `CU_ASSERT(LanesCoverCount, f2_valid_q |-> &(f2_lane_valid_q | ~lanes_used))
+  `CU_ASSERT(LanesCoverCount, f2_live |-> &(f2_lane_valid_q | ~lanes_used))
   `CU_ASSERT(EarlyNamesF2, early_valid_o |-> f2_valid_q && (early_o.ptr == f2_block_q.ptr))
   `CU_ASSERT(AllocStable, (alloc_valid_o && !alloc_ready_i && !f2_drop) |=> (f2_valid_q && $stable
                           (alloc_o.ptr)))
@@ -670,24 +759,24 @@ module cu_uc_read
   `CU_ASSERT(
       P3HoldsP2Block,
       (f1_valid_q && f1_new_q && f1_block_q.p2_offer && !f1_drop && p3_choice_valid_i) |-> (p3_choice_i.ptr == f1_block_q.ptr))
-  `CU_ASSERT(FinalIsAnEnd, (f1_final_now && f1_block_q.provisional && !f1_drop) |-> final_match)
+  `CU_ASSERT(FinalIsAnEnd, (f1_final_now && f1_block_q.provisional && !f1_drop) |-> (|final_sel))
   `CU_ASSERT(FinalSlotsOfEnd,
-             (f1_final_now && final_match) |-> (final_i.slots == end_slots[final_pick]))
+             (f1_final_now && (|final_sel)) |-> (final_i.slots == end_slots[final_pick]))
   `CU_ASSERT(OwnRangeCovered,
              (f1_valid_q && !f1_block_q.provisional && !f1_drop) |-> ends[EndOwn].covered)
   `CU_ASSERT(
       CountAsChecked,
-      f2_valid_q |-> (pd_count == f2_end_q.count) && (pd_exit_pc == alloc_o.exit_pc) && (pd_fell_through == f2_end_q.fell_through) && (pd_end_pc == end_pc_o) && (pd_straddle == f2_end_q.straddle) && (pd_first_pc == alloc_o.first_pc))
+      f2_live |-> (pd_count == f2_end.count) && (pd_exit_pc == alloc_o.exit_pc) && (pd_fell_through == f2_end.fell_through) && (pd_end_pc == end_pc_o) && (pd_straddle == f2_end.straddle) && (pd_first_pc == alloc_o.first_pc))
   for (genvar n = 0; n < Lanes; n++) begin : g_lane_check
     `CU_ASSERT(PredBitsAsChecked,
-               (f2_valid_q && lanes_used[n] && alloc_uops_o[n].crack_last) |->
+               (f2_live && lanes_used[n] && alloc_uops_o[n].crack_last) |->
                ({alloc_uops_o[n].pred_taken, alloc_uops_o[n].block_end} ==
                 pd_bits(
                    pd_insn_valid, pd_insn, alloc_uops_o[n].offset
                )))
   end
   `CU_ASSERT(CutAsChecked,
-             f2_valid_q |-> (f2_end_q.cut ? pd_early_valid : (!pd_early_valid || early_o.taken)))
+             f2_live |-> (f2_end.cut ? pd_early_valid : (!pd_early_valid || early_o.taken)))
 
   // Every start of a line that F1 uses has the kind of its micro-op
   for (genvar i = 0; i < 2; i++) begin : g_kinds_check
@@ -707,21 +796,21 @@ module cu_uc_read
   `CU_COVER(
       P2FirstMiss,
       f1_valid_q && f1_new_q && f1_block_q.p2_offer && !f1_hit_q.first && !f1_hit_q.fault && !f1_hit_q.stale)
-  `CU_COVER(P2HitKept, cancel_valid_o && f1_block_q.p2_offer && (final_i.len == f1_block_q.len))
-  `CU_COVER(P2HitShortened, cancel_valid_o && f1_block_q.p2_offer && (final_i.len < f1_block_q.len))
-  `CU_COVER(P2HitLengthened,
-            cancel_valid_o && f1_block_q.p2_offer && (final_i.len > f1_block_q.len))
-  `CU_COVER(
-      P2LengthenNextWindow,
-      cancel_valid_o && f1_block_q.p2_offer && ((BlockLenWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]) + (BlockLenWidth + 1)'(f1_block_q.len) <= (BlockLenWidth + 1)'(UcWindowParcels)) && ((BlockLenWidth + 1)'(f1_block_q.start[UcIndexLow-1:1]) + (BlockLenWidth + 1)'(final_i.len) > (BlockLenWidth + 1)'(UcWindowParcels)))
+  `CU_COVER(P2HitKept, cancel_valid_o && verdict_q.p2 && verdict_q.same)
+  `CU_COVER(P2HitShortened, cancel_valid_o && verdict_q.p2 && verdict_q.shorter)
+  `CU_COVER(P2HitLengthened, cancel_valid_o && verdict_q.p2 && verdict_q.longer)
+  `CU_COVER(P2LengthenNextWindow, cancel_valid_o && verdict_q.p2 && verdict_q.next_window)
   `CU_COVER(P2OfferCancelled, f1_cancelled)
   `CU_COVER(P3Preempted, preempt)
-  `CU_COVER(FastCutFalseSlot, f2_fire && f2_end_q.cut_false)
-  `CU_COVER(FastCutMidInsn, f2_fire && f2_end_q.cut_mid)
-  `CU_COVER(FastCutJal, f2_fire && f2_end_q.cut_jal)
+  `CU_COVER(FastCutFalseSlot, f2_fire && f2_end.cut_false)
+  `CU_COVER(FastCutMidInsn, f2_fire && f2_end.cut_mid)
+  `CU_COVER(FastCutJal, f2_fire && f2_end.cut_jal)
   `CU_COVER(CoverBounce, bounce)
   `CU_COVER(CoverCancel, cancel_valid_o)
-  `CU_COVER(Fast17Uops, f2_fire && (f2_end_q.count == BlockUopCntWidth'(MaxBlockUops)))
+  `CU_COVER(BounceInSkid, skid_bounce)
+  `CU_COVER(BounceInF2, f2_bounce)
+  `CU_COVER(CancelFromSkid, cancel_valid_o && (verdict_q.at == AtSkid))
+  `CU_COVER(Fast17Uops, f2_fire && (f2_end.count == BlockUopCntWidth'(MaxBlockUops)))
   `CU_COVER(CoverFastEarly, early_valid_o)
   `CU_COVER(CoverF2Wait, f2_valid_q && !alloc_ready_i)
   `CU_COVER(CoverSkidUsed, skid_load)

@@ -138,6 +138,9 @@ module cu_tb_predecode;
   cu_block offer_victim;
   // the next provisional block taken is cancelled too
   bit victim_next;
+  // a block the micro-op cache keeps, cancelled in the cycle after its record
+  bit uc_keep_due;
+  ftq_ptr_t uc_keep_ptr;
   // a P2 offer in a squash cycle, which the squash drops on arrival
   bit squash_offer;
 
@@ -181,6 +184,7 @@ module cu_tb_predecode;
   int seen_offer_reload = 0;
   int seen_uc_cancel = 0;
   int seen_both_cancels = 0;
+  int seen_s2_cancel = 0;
   int seen_waits = 0;
   int seen_wait_cache = 0;
   int seen_wait_rereq = 0;
@@ -951,14 +955,27 @@ module cu_tb_predecode;
       offer_cancel_i.ptr   = offer_victim.blk.ptr;
     end
 
+    // The micro-op cache keeps a block in the cycle after its final record, when
+    // our copy is still in S1 or has just moved into S2. A squash of the record's
+    // cycle that dropped the block leaves nothing to cancel.
+    if (uc_keep_due) begin
+      foreach (flight[i]) begin
+        if (flight[i].blk.ptr == uc_keep_ptr) begin
+          cancel_valid_i = 1;
+          cancel_ptr_i   = uc_keep_ptr;
+        end
+      end
+      uc_keep_due = 0;
+    end
+
     // final records, on which the micro-op cache may keep the block
     if (finals.size() > 0 && finals[0].cycle == now) begin
       final_valid_i = 1;
       final_i = finals[0].rec;
       void'(finals.pop_front());
       if (random_steer && s1_block(final_i.ptr) != null && chance(10)) begin
-        cancel_valid_i = 1;
-        cancel_ptr_i   = final_i.ptr;
+        uc_keep_due = 1;
+        uc_keep_ptr = final_i.ptr;
       end
     end
 
@@ -1161,7 +1178,20 @@ module cu_tb_predecode;
     logic [MaxBlockInsns-1:0] mask;
 
     s2 = s2_block();
-    e  = s2 == null ? null : s2.exp;
+
+    // a cancelled S2 block neither allocates nor redirects
+    if (s2 != null && cancel_valid_i && s2.blk.ptr == cancel_ptr_i) begin
+      if (alloc_valid_o || early_valid_o || |insn_valid_o)
+        fail($sformatf(
+             "block %h cancelled in S2: alloc %b early %b insn %b",
+             s2.blk.ptr,
+             alloc_valid_o,
+             early_valid_o,
+             insn_valid_o
+             ));
+      s2 = null;
+    end
+    e = s2 == null ? null : s2.exp;
 
     // early redirect
     if (early_valid_o !== (e != null && e.redirect && !s2.answered))
@@ -1330,13 +1360,17 @@ module cu_tb_predecode;
     ub = unsent_block(1);
     head_gone = 0;
 
-    // S2 fires
+    // S2 fires, or its block is cancelled
     if (alloc_valid_o && alloc_ready_i) begin
       rec_straddle = s2.exp.straddle;
       rec_end = s2.exp.end_pc;
       count_block(s2.exp);
       void'(flight.pop_front());
       last_fire = now;
+    end else if (s2 != null && cancel_valid_i && s2.blk.ptr == cancel_ptr_i) begin
+      void'(flight.pop_front());
+      last_fire = now;
+      seen_s2_cancel++;
     end
 
     // response
@@ -1446,12 +1480,9 @@ module cu_tb_predecode;
       end else if (cur.provisional) begin
         finals.push_back('{now + cur.final_delay, final_of(cur)});
         next_present = now + cur.final_delay;
-        // Sometimes the next block comes a cycle before this record and is
-        // cancelled, so both cancels can arrive in one cycle.
-        if (random_steer && cur.final_delay > 1 && chance(30)) begin
-          victim_next  = 1;
-          next_present = now + cur.final_delay - 1;
-        end
+        // Sometimes the next block comes with this record and is cancelled, so
+        // its cancel can arrive with the micro-op cache's cancel of this one.
+        if (random_steer && cur.final_delay > 1 && chance(30)) victim_next = 1;
         cur = null;
       end else begin
         next_present = now + 1;
@@ -1593,6 +1624,7 @@ module cu_tb_predecode;
     next_present = 0;
     offer_victim = null;
     victim_next  = 0;
+    uc_keep_due  = 0;
   endtask
 
   // The next step releases the reset and drives a block in the same cycle
@@ -2132,6 +2164,7 @@ module cu_tb_predecode;
     $display(
         "P2 offers cancelled %0d (request flushed %0d, taken again at once %0d), kept by the fast path %0d, both in one cycle %0d",
         seen_offer_cancel, seen_offer_flush, seen_offer_reload, seen_uc_cancel, seen_both_cancels);
+    $display("fast-path keeps that found the block in S2 %0d", seen_s2_cancel);
     $display(
         "blocks taken with the request held %0d (cache busy %0d, behind a re-request %0d, behind a held request %0d), held requests sent %0d, re-requested %0d, P2 offers dropped on arrival %0d",
         seen_waits, seen_wait_cache, seen_wait_rereq, seen_wait_unsent, seen_unsent_sent,
@@ -2140,7 +2173,7 @@ module cu_tb_predecode;
         seen_missed == 0 || seen_target == 0 || seen_false == 0 || seen_rereq == 0 ||
         seen_flush == 0 || seen_seventeen == 0 || seen_late_squash == 0 || seen_cont == 0 ||
         seen_fast_offers == 0 || seen_offer_cancel == 0 || seen_offer_flush == 0 ||
-        seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0 ||
+        seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0 || seen_s2_cancel == 0 ||
         seen_waits == 0 || seen_wait_cache == 0 || seen_wait_rereq == 0 || seen_wait_unsent == 0 ||
         seen_unsent_sent == 0 || seen_squash_offer == 0)
       fail("a case was never reached");

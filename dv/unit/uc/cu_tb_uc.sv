@@ -568,6 +568,8 @@ module cu_tb_uc;
     // the block under a reading only when its first instruction hit and no
     // change of its lines in the offer cycle made the compare stale.
     bit                        p2;
+    // its final record came, and the cache decides in the next cycle
+    bit                        final_seen;
     view_c                     cands        [           $];
     int unsigned               cand_entry   [           $];
     bit                        cand_keep    [           $];
@@ -747,6 +749,17 @@ module cu_tb_uc;
   endclass
 
   frec_c fq[$];
+
+  // P2 blocks whose final record came in the last cycle. The cache keeps or
+  // drops each one in this cycle, and the candidate it may keep it under is
+  // known from the record.
+  typedef struct {
+    frec_c      f;
+    ftq_final_t fin;
+    int         keep;
+    bit         may_drop;
+  } p2_final_t;
+  p2_final_t p2_final_q[$];
 
   function automatic string uop_diff(uop_t a, uop_t b);
     string s = "";
@@ -1903,10 +1916,50 @@ module cu_tb_uc;
 
     if (fq.size() != 0) wr_fast_busy = 1;
 
+    // The cache keeps or drops a P2 block in the cycle after its final record.
+    foreach (p2_final_q[k]) begin
+      p2_final_t d = p2_final_q[k];
+      int at = -1;
+      foreach (fq[i]) if (at < 0 && fq[i] == d.f) at = i;
+      // a squash took it out since
+      if (at < 0) continue;
+      if (cancel_valid_o === 1'b1 && cancel_ptr_o == d.fin.ptr) begin
+        if (d.keep < 0) begin
+          fail($sformatf(
+               "P2 block %h start %h len %0d kept, which no reading of its rows allows",
+               d.fin.ptr,
+               d.f.blk.start,
+               d.fin.len
+               ));
+          fq.delete(at);
+        end else begin
+          d.f.view  = d.f.cands[d.keep];
+          d.f.entry = d.f.cand_entry[d.keep];
+          d.f.resolve(d.fin.len, d.fin.slots, d.fin.taken, d.fin.taken_slot, d.fin.target);
+          cancel_q.push_back('{d.f.blk.ptr, cycle + 1, 0});
+          cov_p2_kept++;
+          if (d.fin.len != d.f.blk.len) cov_p2_changed++;
+        end
+      end else begin
+        if (!d.may_drop) begin
+          fail($sformatf(
+               "P2 block %h start %h len %0d dropped, though it hit",
+               d.fin.ptr,
+               d.f.blk.start,
+               d.fin.len
+               ));
+          dump_view(d.f.cands[0]);
+        end
+        cov_p2_dropped++;
+        fq.delete(at);
+      end
+    end
+    p2_final_q.delete();
+
     // P3 records reach F1
     if (final_valid_i) begin
       foreach (fq[i]) begin
-        if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr && fq[i].p2) begin
+        if (!fq[i].resolved && !fq[i].final_seen && fq[i].blk.ptr == final_i.ptr && fq[i].p2) begin
           int keep = -1;
           bit may_drop = 0;
           int unsigned s = fq[i].blk.start[4:1];
@@ -1919,37 +1972,8 @@ module cu_tb_uc;
           if (squash_i.valid && (squash_i.all || ftq_younger(final_i.ptr, squash_i.keep_ptr))) begin
             may_drop = 1;
           end
-          if (cancel_valid_o === 1'b1 && cancel_ptr_o == final_i.ptr) begin
-            if (keep < 0) begin
-              fail($sformatf(
-                   "P2 block %h start %h len %0d kept, which no reading of its rows allows",
-                   final_i.ptr,
-                   fq[i].blk.start,
-                   final_i.len
-                   ));
-              fq.delete(i);
-            end else begin
-              fq[i].view  = fq[i].cands[keep];
-              fq[i].entry = fq[i].cand_entry[keep];
-              fq[i].resolve(final_i.len, final_i.slots, final_i.taken, final_i.taken_slot,
-                            final_i.target);
-              cancel_q.push_back('{fq[i].blk.ptr, cycle + 1, 0});
-              cov_p2_kept++;
-              if (final_i.len != fq[i].blk.len) cov_p2_changed++;
-            end
-          end else begin
-            if (!may_drop) begin
-              fail($sformatf(
-                   "P2 block %h start %h len %0d dropped, though it hit",
-                   final_i.ptr,
-                   fq[i].blk.start,
-                   final_i.len
-                   ));
-              dump_view(fq[i].cands[0]);
-            end
-            cov_p2_dropped++;
-            fq.delete(i);
-          end
+          fq[i].final_seen = 1;
+          p2_final_q.push_back('{fq[i], final_i, keep, may_drop});
           break;
         end
         if (!fq[i].resolved && fq[i].blk.ptr == final_i.ptr) begin
@@ -1961,7 +1985,7 @@ module cu_tb_uc;
             dump_view(fq[i].view);
           end
           if (fq[i].covered) begin
-            cancel_q.push_back('{fq[i].blk.ptr, cycle + 1, 0});
+            cancel_q.push_back('{fq[i].blk.ptr, cycle + 2, 0});
             cov_cancel++;
           end else begin
             cov_bounce++;
@@ -1977,7 +2001,7 @@ module cu_tb_uc;
     // waiting there for its record.
     if (((steer_valid_i && fast_ready_o === 1'b1) || wr_grant) && !do_squash) begin
       for (int i = fq.size() - 1; i >= 0; i--) begin
-        if (!fq[i].resolved) begin
+        if (!fq[i].resolved && !fq[i].final_seen) begin
           fq.delete(i);
           cov_preempt++;
         end
@@ -2493,6 +2517,7 @@ module cu_tb_uc;
     rsp_due = 0;
     rsp_job = null;
     cancel_q.delete();
+    p2_final_q.delete();
     fin_q.delete();
     fin_last_due = 0;
     offer_valid = 0;

@@ -180,10 +180,14 @@ M61  M59  uc_fill  the empty test of the trimmed fill, which no longer drops a  
                    fill around a kept chain
 M62  M35  uc       F1's lane test of a hit line, which now reads the line from   uc_k_copy
                    the registered compare of the P2 offer
+M63  M24  slow     predecode's instruction valids, which now leave out an S2     random_mixed_1
+                   block whose copy the micro-op cache keeps
 ===  ===  =======  ============================================================  ==============
 
 M62 came back in the same way when the P2 offer rewrote the line of M35,
-and ``uc_k_copy`` killed it.
+and ``uc_k_copy`` killed it. M63 came back when the keep-or-drop of a
+provisional block moved to the cycle after its final record, which rewrote
+the line of M24.
 
 M07 and M08 (the return stack's rewind and its pre-freed operations) and M52
 (the NA4 match of ``cu_pmp``) stay out, because their logic is gone: the

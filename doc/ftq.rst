@@ -229,8 +229,8 @@ path's handshake stays stable. A block with any fault status never hits.
 A provisional head that goes fast is handed to both paths in one cycle:
 ``sp_valid_o`` is raised with ``fast_ready_i`` and ``fast_valid_o`` with
 ``sp_ready_i``, so both take it or neither does. The micro-op cache keeps it
-or cancels the slow path's copy once the P3 record shows whether its final
-range is covered (see :doc:`uop_cache`).
+or cancels the slow path's copy in the cycle after the P3 record, once that
+record shows whether its final range is covered (see :doc:`uop_cache`).
 
 A head that is not forced to the slow path waits while ``uc_tags_ready_i``
 is low, which means the micro-op cache does not hold the tags of its rows (the

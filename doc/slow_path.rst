@@ -122,11 +122,14 @@ Cancel
 A provisional block that the steer stage hands to both paths waits in S1 for
 its final record, and the micro-op cache path waits for the same record. When
 the final range is covered, the fast path keeps the block and raises
-``cancel_valid_i`` with the block's pointer in the cycle the record arrives,
-so a cancel is exactly one cycle long and always names an entry that is still
-waiting. S1 then drops that entry as if a squash had named it alone, and the
-block never reaches S2. When the range is not covered, the fast path drops
-its copy instead and S1 carries on as for any provisional block.
+``cancel_valid_i`` with the block's pointer in the cycle after the record
+arrives, because the micro-op cache decides from registers. A cancel is
+exactly one cycle long. It names an entry that is still waiting, and S1 then
+drops that entry as if a squash had named it alone, or a block that left S1
+in the record's cycle and is now in S2. S2 then drops it before it allocates
+or raises an early redirect, and takes the next block in the same cycle. When
+the range is not covered, the fast path drops its copy instead and the slow
+path carries on as for any provisional block.
 
 A cancel never raises a re-request, and it holds back new requests only in
 the cycle it flushes one or drops the oldest unsent request. The table gives

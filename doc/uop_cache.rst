@@ -349,11 +349,13 @@ the fast path to the slow path therefore costs one bubble (fast block at
 ``d`` leaves at ``d + 3``, slow block steered at ``d + 1`` leaves at
 ``d + 5``), and a switch from the slow path to the fast path costs none (the
 fast block's micro-ops are written at ``d + 3`` and wait behind the slow
-block's). A bounced block has been on the slow path since ``d``, so it should
-leave at ``d + 4`` like a plain slow-path dispatch. The port monitor of
-``offer_final_range`` saw it leave at ``d + 5`` on the RTL before the P2
-offer, a cycle after a block sent to the slow path alone, and the cause was
-not examined.
+block's). A bounced block has been on the slow path since ``d``, so it
+leaves at ``d + 4`` like a plain slow-path dispatch, unless P3 lengthened it
+into a half-line that its request at ``d`` did not read. S1 then requests
+both halves again in ``d + 1`` and the block leaves at ``d + 5``, as any
+provisional slow-path block lengthened that way does (:doc:`slow_path`). In
+``offer_final_range`` the block at ``0x8000_0fe8`` does this in every pass,
+and a build without the micro-op cache shows the same lag on it.
 
 A bubble is a cycle with ``deliver_ready_i`` high and no valid lane between
 the last micro-op of one block and the first micro-op of the next block in

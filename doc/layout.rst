@@ -352,13 +352,13 @@ were not examined beyond the sizes above. The limits are these:
 
 We keep the FTQ at 8 entries, which leaves the prefetcher several blocks
 ahead of the steer pointer. The queue itself works at any size from three
-(its formal proof runs at three). The return stack stays at 4 entries
-because ``reduced_ras_deep`` fails at two. There the line checker finds a
-micro-op cache hit on line ``80000000`` with no fill that could serve it,
-in the cycle of an invalidation of that line. The stack size changes only
-the predictions and thus the timing of that program, so we take this as an
-open issue of the micro-op cache or of the checker rather than a limit of
-the stack.
+(its formal proof runs at three). The return stack stays at 4 entries.
+At two, ``reduced_ras_deep`` once failed in the line checker, which took a
+block held in P3 at a full stack for one steered after an invalidation of
+its line. The block had been read before the invalidation, which the
+interface allows, and the checker now takes the trace record before the
+block's own as the earliest steer (see :doc:`verification`, "Inclusion").
+The row passes at two entries with that checker.
 
 Some counts keep their full size:
 

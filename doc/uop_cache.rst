@@ -509,6 +509,13 @@ read from a line that has left the cache. Predecode marks the fill record
 for kills before the allocation cycle, and the fill unit marks it for the
 kills of that cycle (see :doc:`uop_fill`, Inclusion, flushes and squashes).
 
+A block already in F1 or F2 keeps the micro-ops it has read when its lines
+are killed, because it was steered before the kill (see :doc:`interface`,
+"Line invalidation"). Such a block can wait a long time. A P2 block waits in
+F1 for its final record while P3 holds a call at a full return stack, so it
+may allocate the old micro-ops many cycles after the kill, and its trace
+record comes after the kill too.
+
 fence.i clears every valid bit in the cycle of the back-end redirect. A block
 already dispatched to the fast path is squashed by the same redirect. When a
 clear or kill meets a fill write of the same line in one cycle, the clear

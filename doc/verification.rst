@@ -247,16 +247,19 @@ The response behind each block
   invalidation"). A response is stale when an invalidation of its line comes
   between its AR and its last beat, both cycles included, and is installed
   otherwise, up to the next invalidation of the line. A block reads the
-  cache, or is steered to the micro-op cache, no earlier than the cycle
-  before its trace record, and only a response that returned before the
-  block's first delivery can serve it. An installed response serves a read
-  up to the invalidation cycle and a micro-op cache hit steered up to it. A
-  stale response serves one slow-path block whose read came before the
-  invalidation. A ``fence.i`` ends every response requested up to the cycle
-  after its redirect. A block left without a response fails the test, and so
-  does a second block for a stale response. Blocks are matched in order of
-  delivery and take the oldest free stale response only when no installed
-  one fits, so a match is found whenever one exists.
+  cache, or is steered to the micro-op cache, no earlier than the trace
+  record before its own (see "Inclusion" below), and only a response that
+  returned before the block's first delivery can serve it. An installed
+  response serves a read up to the invalidation cycle and a micro-op cache
+  hit steered up to it. A stale response serves one slow-path block whose
+  read came before the invalidation. A ``fence.i`` ends every response
+  requested up to the cycle after its redirect. A block left without a
+  response fails the test, and so does a second block for a stale response.
+  Blocks are matched in order of delivery and take the oldest free stale
+  response only when no installed one fits, so a match is found whenever one
+  exists. The checker counts the blocks that only a read before the cycle
+  ahead of their own trace record can explain, and ``+expect_early_uc``
+  gives a minimum for those delivered from the micro-op cache.
 
 Prefetch behind a demand miss
   With ``+check_behind_miss=1`` the line of the reset address is the first
@@ -913,14 +916,23 @@ Inclusion (``+uc_inclusion=1``, Bare mode)
   and no invalidation freed a way of the set meanwhile. The pseudo-LRU tree
   has then chosen it, provided nothing else of the set was read between the
   installs, so only ``uc_kill_evict``, whose sweep reads each line once, uses
-  this rule. A ``from_uc`` micro-op whose first or last byte lies in a
-  line that has left is a failure once a back-end redirect came after the
-  line left, or when its block was traced two or more cycles after the line
-  left. A block traced earlier may have been steered before the kill, and it
-  may then wait in the queue for any time (see :doc:`interface`, "Line
-  invalidation"). Note that the trace is the only bound on the steer time at
-  the ports, so a block traced before the kill but steered after it is not
-  caught. A lost kill is still caught once blocks traced after it reach the
+  this rule. A ``from_uc`` micro-op whose first or last byte lies in a line
+  that has left is a failure once a back-end redirect came after the line
+  left, or when the trace record before its block's own came after the line
+  left. P2 hands a block to the FTQ only in a cycle in which P3 is empty or
+  finishes its block, so no block is steered before the record ahead of its
+  own. Its own record can come much later, because P3 holds a call while the
+  return stack is full, and a block offered in its P2 cycle waits in F1
+  meanwhile with the micro-ops it has read. For example, in
+  ``reduced_ras_inval`` the block of FTQ entry 3 at ``0x8000_001e`` is offered
+  and read in cycle 147, P3 holds it from 148 on, its line is invalidated in
+  159, and the block is traced in 166 and delivers the old micro-ops in 168.
+  The row must show at least three such micro-op cache blocks
+  (``+expect_early_uc=3``). A block that entered before the kill may wait in
+  the queue for any time (see :doc:`interface`, "Line invalidation"). Note
+  that the trace records are the only bound on the steer time at the ports, so
+  a block that entered before the kill but was steered after it is not caught.
+  A lost kill is still caught once blocks that entered after it reach the
   cache. ``+uc_inclusion_probe=1`` treats a hot line as killed without telling
   the design and counts the hits the rule would fail
   (``+expect_probe_caught``), which shows that the rule still catches a read
@@ -1091,8 +1103,8 @@ instruction cache from "Inclusion".
 #. For each of the two windows, the next correct-path micro-op delivered
    from it has ``from_uc`` clear. A ``from_uc`` micro-op of the window that
    comes before it ends the record without a count, unless it was still in
-   flight at the kill (no back-end redirect since the kill and traced less
-   than two cycles after it).
+   flight at the kill (no back-end redirect since the kill, and the trace
+   record before its block's own at or before the kill).
 
 The point counts once for each line that completes the third step for both
 windows. A ``fence.i`` redirect drops the records open at that moment,

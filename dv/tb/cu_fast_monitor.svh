@@ -108,8 +108,10 @@ class cu_fast_monitor;
   int switch_bubbles[2][$];
   int switches_near_miss;
   int switches_apart;
-  // cycle in which each FTQ entry was last traced at P3
+  // cycle in which each FTQ entry was last traced at P3, and the trace before it
   longint traced_at[128];
+  longint entered_at[128];
+  longint last_trace_at;
   int switches_seen;
   int uc_blocks_matched;
   int fast_blocks;
@@ -206,8 +208,8 @@ class cu_fast_monitor;
     kernel = "";
     void'($value$plusargs("kernel=%s", kernel));
     rate_from = get("rate_from", 0);
-    rate_to = get("rate_to", 0);
-    rate_min = 6.0;
+    rate_to   = get("rate_to", 0);
+    rate_min  = 6.0;
     if ($value$plusargs("rate_min=%f", rate_min)) begin
     end
     latency_from = get("uc_latency_from", 0);
@@ -274,11 +276,12 @@ class cu_fast_monitor;
     killed_at.delete();
     cached_windows.delete();
     kills.delete();
-    probe_armed = 0;
-    fence_cycle = -1;
+    probe_armed   = 0;
+    fence_cycle   = -1;
     last_redirect = -1;
     foreach (ar_stale[i]) ar_stale[i] = 0;
     traced.delete();
+    last_trace_at = now;
     mpki_started = 0;
     mpki_ended = 0;
     uc_start_at.delete();
@@ -289,7 +292,7 @@ class cu_fast_monitor;
     foreach (override_pending[i]) override_pending[i] = 0;
     foreach (start_of[i]) start_of[i] = '1;
     have_commit = 0;
-    trained_by = -1;
+    trained_by  = -1;
   endfunction
 
   function void fail(string msg);
@@ -305,14 +308,16 @@ class cu_fast_monitor;
     return !gone_at.exists(line) || fill_at[line] > gone_at[line];
   endfunction
 
-  // A block enters the FTQ one cycle before its trace record and is steered no
-  // earlier, so a block traced two cycles after a kill read the arrays after
-  // it. A block traced before that may have been steered before the kill, and
-  // it may then wait behind older blocks for any number of cycles. A back-end
-  // redirect after the kill flushes every block read before it.
+  // A block enters the FTQ no earlier than the trace record before its own and
+  // is steered no earlier, so a block whose previous record came after a kill
+  // read the arrays after it. Its own record says less, because P3 holds a
+  // call at a full return stack while the block may already wait in F1. A
+  // block that entered before the kill may then wait behind older blocks for
+  // any number of cycles. A back-end redirect after the kill flushes every
+  // block read before it.
   function bit read_after(longint since, uop_t u);
     return (last_redirect >= since && now > last_redirect) ||
-        traced_at[backend.trace.key(u.ftq)] >= since + 2;
+        entered_at[backend.trace.key(u.ftq)] > since;
   endfunction
 
   function longint kill_cycle(longint unsigned line);
@@ -353,10 +358,15 @@ class cu_fast_monitor;
   // An invalidation or a known eviction is a kill, which the windows of the
   // line must follow. A request only proves that the line had gone.
   function void line_gone(longint unsigned line, bit kill, longint effective);
-    if (kill && line_present(line) && !kills.exists(line) && cached_windows.exists(line) &&
-        cached_windows[line] == 2'b11) begin
+    if (kill && line_present(
+            line
+        ) && !kills.exists(
+            line
+        ) && cached_windows.exists(
+            line
+        ) && cached_windows[line] == 2'b11) begin
       kills[line].waiting = 2'b11;
-      kills[line].cycle = effective;
+      kills[line].cycle   = effective;
       kills[line].stalled = hits_held(line);
     end
     cached_windows.delete(line);
@@ -390,7 +400,7 @@ class cu_fast_monitor;
   function void sample_lines();
     if (vif.arvalid && vif.arready) begin
       // a request shows the line is not in the instruction cache, whatever evicted it
-      ar_line[vif.ar.id] = longint'(vif.ar.addr) >> 6;
+      ar_line[vif.ar.id]  = longint'(vif.ar.addr) >> 6;
       ar_stale[vif.ar.id] = 0;
       ar_error[vif.ar.id] = 0;
       line_gone(longint'(vif.ar.addr) >> 6, 0, now);
@@ -413,7 +423,8 @@ class cu_fast_monitor;
       foreach (ar_line[i]) if (ar_line[i] == line) ar_stale[i] = 1;
       // a freed way takes the next install, so the counts of the set start again
       set = int'(line % IcacheSets);
-      if (set_lines.exists(set)) foreach (set_lines[set][i]) fills_since_read[set_lines[set][i]] = 0;
+      if (set_lines.exists(set))
+        foreach (set_lines[set][i]) fills_since_read[set_lines[set][i]] = 0;
     end
   endfunction
 
@@ -427,10 +438,17 @@ class cu_fast_monitor;
       if (i == 1 && lines[1] == lines[0]) break;
       if (u.from_uc && line_armed(lines[i], u))
         fail($sformatf(
-             "micro-op cache hit on line %h, which left the instruction cache at cycle %0d, by a block traced at cycle %0d: %s",
+             "micro-op cache hit on line %h, which left the instruction cache at cycle %0d, by a block traced at cycle %0d after a trace at %0d: %s",
              lines[i] << 6,
-             kill_cycle(lines[i]),
-             traced_at[backend.trace.key(u.ftq)],
+             kill_cycle(
+                 lines[i]
+             ),
+             traced_at[backend.trace.key(
+                 u.ftq
+             )],
+             entered_at[backend.trace.key(
+                 u.ftq
+             )],
              cu_backend::uop_text(
                  u
              )
@@ -528,15 +546,19 @@ class cu_fast_monitor;
     end
 
     // a block follows its predecessor with no redirect between
-    if (have_block && !redirect_since && u.ftq == ftq_inc(block.ftq) &&
-        u.from_uc != block.from_uc) begin
+    if (have_block && !redirect_since && u.ftq == ftq_inc(
+            block.ftq
+        ) && u.from_uc != block.from_uc) begin
       switch_this_cycle = 1;
       switches_seen++;
       if (switch_from > 0 && backend.pos >= switch_from) begin
         if (now - last_ar_cycle <= MissGuard) begin
           switches_near_miss++;
-        end else if (traced_at[backend.trace.key(u.ftq)] -
-                     traced_at[backend.trace.key(block.ftq)] != 1) begin
+        end else if (traced_at[backend.trace.key(
+                u.ftq
+            )] - traced_at[backend.trace.key(
+                block.ftq
+            )] != 1) begin
           // the blocks were not predicted in consecutive cycles, so the gap is the predictor's
           switches_apart++;
         end else begin
@@ -551,7 +573,8 @@ class cu_fast_monitor;
                   now,
                   cu_backend::uop_text(
                       u
-                  ));
+                  )
+              );
             switch_over++;
           end
         end
@@ -582,8 +605,9 @@ class cu_fast_monitor;
       if (u.from_uc) override_stall++;
     end
     if (!u.from_uc && uc_start_at.exists(pc)) begin
-      if (line_present(pc >> 6) && fill_at[pc>>6] < uc_start_at[pc] &&
-          fence_cycle < uc_start_at[pc])
+      if (line_present(
+              pc >> 6
+          ) && fill_at[pc>>6] < uc_start_at[pc] && fence_cycle < uc_start_at[pc])
         uc_replaced++;
       uc_start_at.delete(pc);
     end
@@ -608,15 +632,19 @@ class cu_fast_monitor;
 
   function void take_uop(uop_t u, bit correct);
     if (no_false_taken != 0 && u.pred_taken && !is_transfer(u) && u.uclass != UcFault)
-      fail({"predicted taken on an instruction that is no control transfer: ",
-            cu_backend::uop_text(u)});
+      fail(
+          {
+          "predicted taken on an instruction that is no control transfer: ", cu_backend::uop_text(u)
+          });
     if (u.from_uc && !uop_cache_built)
-      fail({"micro-op marked from_uc in a build without the micro-op cache: ",
-            cu_backend::uop_text(u)});
+      fail(
+          {
+          "micro-op marked from_uc in a build without the micro-op cache: ", cu_backend::uop_text(u)
+          });
     if (inclusion != 0) check_inclusion(u);
     if (u.from_uc) fast_this_cycle = 1;
     if (have_last_delivered && u.from_uc != last_delivered_uc) switch_this_cycle = 1;
-    last_delivered_uc = u.from_uc;
+    last_delivered_uc   = u.from_uc;
     have_last_delivered = 1;
     if (inclusion != 0) begin
       note_windows(u, correct);
@@ -649,6 +677,8 @@ class cu_fast_monitor;
     traced_t t;
     if (!vif.trace_valid) return;
     traced_at[backend.trace.key(vif.trace.ptr)] = now;
+    entered_at[backend.trace.key(vif.trace.ptr)] = last_trace_at;
+    last_trace_at = now;
     t.ptr = vif.trace.ptr;
     t.overflow = 0;
     if (int'(vif.trace.ras_depth) == RasEntries)
@@ -695,8 +725,11 @@ class cu_fast_monitor;
           now - trace_cycle == 3;
       if (trace_candidate && consecutive) override_pending[backend.trace.key(trace_ptr)] = 1;
       trace_candidate = consecutive && held_prev;
-      if (have_trace && !redirect_since_trace && t.ptr != ftq_inc(trace_ptr) &&
-          ptr_distance(t.ptr, trace_ptr) < FtqDepth && start_of[key] == longint'(t.start))
+      if (have_trace && !redirect_since_trace && t.ptr != ftq_inc(
+              trace_ptr
+          ) && ptr_distance(
+              t.ptr, trace_ptr
+          ) < FtqDepth && start_of[key] == longint'(t.start))
         continuity++;
       start_of[key] = longint'(t.start);
       queued = have_commit ? ptr_distance(commit_ptr, t.ptr) : ptr_pos(t.ptr) + 1;
@@ -711,9 +744,9 @@ class cu_fast_monitor;
       int newly;
       newly = have_commit ? ptr_distance(commit_ptr, vif.commit.ptr) : ptr_pos(vif.commit.ptr) + 1;
       if (newly < FtqDepth + 1) begin
-        trained_by = (trained_by > now + 1 ? trained_by : now + 1) + newly;
+        trained_by  = (trained_by > now + 1 ? trained_by : now + 1) + newly;
         have_commit = 1;
-        commit_ptr = vif.commit.ptr;
+        commit_ptr  = vif.commit.ptr;
       end
     end
     if (vif.be_redirect_valid) redirect_since_trace = 1;
@@ -811,7 +844,7 @@ class cu_fast_monitor;
   // Report
   // -------------------------------------------------------------------------
   static function string worst_mean(int values[$]);
-    int worst;
+    int  worst;
     real mean;
     worst = 0;
     mean  = 0;
@@ -868,10 +901,12 @@ class cu_fast_monitor;
         worst_mean(switch_bubbles[0]), switch_bubbles[0].size(), worst_mean(switch_bubbles[1]),
         switch_bubbles[1].size(), switches_near_miss, switches_apart);
     if (switch_over > 0)
-      fail($sformatf("path switch: %0d switches above one bubble, the first %s", switch_over,
-                     switch_first));
-    if (switch_bubbles[0].size() == 0) fail("path switch: no switch from the fast to the slow path");
-    if (switch_bubbles[1].size() == 0) fail("path switch: no switch from the slow to the fast path");
+      fail($sformatf(
+           "path switch: %0d switches above one bubble, the first %s", switch_over, switch_first));
+    if (switch_bubbles[0].size() == 0)
+      fail("path switch: no switch from the fast to the slow path");
+    if (switch_bubbles[1].size() == 0)
+      fail("path switch: no switch from the slow to the fast path");
   endfunction
 
   function void report_mpki();
@@ -906,11 +941,17 @@ class cu_fast_monitor;
   function void check_counters();
     if (csr == null) return;
     if (csr.last_read_valid[EvUcBlocks] && csr.last_read[EvUcBlocks] < longint'(fast_blocks))
-      fail($sformatf("cuucblocks %0d below the %0d fast-path blocks delivered",
-                     csr.last_read[EvUcBlocks], fast_blocks));
+      fail($sformatf(
+           "cuucblocks %0d below the %0d fast-path blocks delivered",
+           csr.last_read[EvUcBlocks],
+           fast_blocks
+           ));
     if (csr.last_read_valid[EvPathSwitch] && csr.last_read[EvPathSwitch] < longint'(switches_seen))
-      fail($sformatf("cupathswitch %0d below the %0d path switches delivered",
-                     csr.last_read[EvPathSwitch], switches_seen));
+      fail($sformatf(
+           "cupathswitch %0d below the %0d path switches delivered",
+           csr.last_read[EvPathSwitch],
+           switches_seen
+           ));
     if (expect_overrides > 0 && (!csr.last_read_valid[EvOverrides] ||
                                  csr.last_read[EvOverrides] < longint'(expect_overrides)))
       fail($sformatf("cover overrides: cuoverrides below %0d", expect_overrides));
@@ -925,11 +966,17 @@ class cu_fast_monitor;
     if (inclusion != 0)
       $display(
           "fast path: %0d windows refetched after a kill, %0d lines with both windows killed, %0d kills with a later hit first, %0d evictions known",
-          kill_checks, kill_both, kill_hits, evictions_known);
+          kill_checks,
+          kill_both,
+          kill_hits,
+          evictions_known
+      );
     if (inclusion != 0 && probe != 0)
       $display(
           "inclusion probe: %0d hits read after a kill the design never saw, %0d read before it and passed over",
-          probe_caught, probe_passed);
+          probe_caught,
+          probe_passed
+      );
     $display(
         "steer: %0d overrides after an override with delivery held, %0d kills, %0d installs in the set and %0d fence.i with hits held, %0d starts refetched from the slow path",
         override_stall, kill_stalled, install_held, fencei_stalled, uc_replaced);
@@ -939,12 +986,18 @@ class cu_fast_monitor;
       $display("fast path: %0d micro-ops checked resident, %0d from the slow path",
                resident_checked, resident_slow);
       if (resident_slow > 0)
-        fail($sformatf("resident window: %0d micro-ops from the slow path, the first at %s",
-                       resident_slow, resident_first));
+        fail($sformatf(
+             "resident window: %0d micro-ops from the slow path, the first at %s",
+             resident_slow,
+             resident_first
+             ));
     end
     if (uc_block_pc != 0)
-      $display("fast path: %0d blocks at %h delivered whole from the micro-op cache",
-               uc_blocks_matched, uc_block_pc);
+      $display(
+          "fast path: %0d blocks at %h delivered whole from the micro-op cache",
+          uc_blocks_matched,
+          uc_block_pc
+      );
     if (expect_wrong_overflow > 0)
       $display("return stack: %0d pushes at depth 32 squashed by a redirect", wrong_overflows);
     if (rate_to > 0) report_rate();

@@ -77,8 +77,11 @@ class cu_line_checker;
   fill_t fills[longint unsigned][$];
   bit fence_next;
 
-  // the current block of each FTQ entry: its trace and first delivery
+  // the current block of each FTQ entry: its trace, the trace before it and
+  // its first delivery
   longint block_traced[int];
+  longint block_entered[int];
+  longint last_trace;
   longint block_first[int];
   longint block_first_of[int];
   // block and line already matched, with the block's trace cycle
@@ -103,12 +106,18 @@ class cu_line_checker;
   int blocks_matched;
   int stale_served;
   int behind_checked;
+  // blocks that only a read before the cycle ahead of their own trace record
+  // explains, as for a call held in P3 at a full return stack
+  int read_early;
+  int read_early_uc;
+  int expect_early_uc;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg);
     this.vif = vif;
     this.cfg = cfg;
     fence_epoch = 0;
     debug = $value$plusargs("line_debug=%h", debug_line);
+    if (!$value$plusargs("expect_early_uc=%d", expect_early_uc)) expect_early_uc = 0;
     debug_line = debug_line >> 6;
     reset();
   endfunction
@@ -134,12 +143,14 @@ class cu_line_checker;
     fills.delete();
     fence_next = 0;
     block_traced.delete();
+    block_entered.delete();
+    last_trace = now;
     block_first.delete();
     block_first_of.delete();
     matched.delete();
     behind_active = cfg.check_behind_miss != 0;
-    behind_seen = 0;
-    behind_line = longint'(vif.reset_pc) >> 6;
+    behind_seen   = 0;
+    behind_line   = longint'(vif.reset_pc) >> 6;
     traced.delete();
     requested_since_reset.delete();
   endfunction
@@ -311,7 +322,8 @@ class cu_line_checker;
     if (u.uclass == UcFault || !bare()) return;
     ptr = int'(u.ftq);
     if (!block_traced.exists(ptr)) begin
-      fail($sformatf("micro-op at %h of FTQ entry %0d delivered without a trace record", u.pc, ptr));
+      fail($sformatf("micro-op at %h of FTQ entry %0d delivered without a trace record", u.pc, ptr
+           ));
       return;
     end
     if (!block_first_of.exists(ptr) || block_first_of[ptr] != block_traced[ptr]) begin
@@ -332,51 +344,68 @@ class cu_line_checker;
     end
   endfunction
 
-  // Match a block to a fill of one of its lines. The block's cache read, or
-  // its steer for a micro-op cache hit, comes no earlier than the cycle
-  // before its trace and before its first delivery. An installed fill serves
+  // Search the fills of a line, newest first, for one that serves a block read
+  // or steered no earlier than the given cycle. An installed fill serves
   // reads up to the next invalidation of its line and micro-op cache hits
-  // steered before it. A stale fill serves one slow-path read made before
-  // its invalidation. Blocks come in order of delivery, so taking the oldest
-  // free stale fill finds a match whenever one exists.
+  // steered before it. A stale fill serves one slow-path read made before its
+  // invalidation, and the oldest free one is picked.
+  function void search(longint unsigned line, longint earliest, longint delivered, bit uc,
+                       output bit live, output int pick, output int taken);
+    live  = 0;
+    pick  = -1;
+    taken = -1;
+    if (!fills.exists(line)) return;
+    for (int i = fills[line].size() - 1; i >= 0; i--) begin
+      fill_t f;
+      f = fills[line][i];
+      if (f.returned >= delivered) continue;
+      // invalidations only move forward along the list
+      if (f.inval_at >= 0 && f.inval_at < earliest) break;
+      if (f.error) continue;
+      if (f.inval_at < 0 || f.inval_at > f.returned) begin
+        if (f.inval_at < 0 || earliest <= f.inval_at || !uc) begin
+          live = 1;
+          return;
+        end
+      end else if (!uc && earliest < f.inval_at) begin
+        if (!f.served) pick = i;
+        else taken = i;
+      end
+    end
+  endfunction
+
+  // Match a block to a fill of one of its lines. The block's cache read, or
+  // its steer for a micro-op cache hit, comes no earlier than the trace record
+  // before its own and before its first delivery. Blocks come in order of
+  // delivery, so taking the oldest free stale fill finds a match whenever one
+  // exists.
   function void match_block(int ptr, longint unsigned line, uop_t u);
     longint unsigned key;
-    longint earliest;
     longint delivered;
     bit uc;
     bit live;
     int pick;
     int taken;
+    bit live_late;
+    int pick_late;
+    int taken_late;
     uc  = u.from_uc;
     key = (line << 8) | longint'(ptr << 1) | longint'(uc);
     if (matched.exists(key) && matched[key] == block_traced[ptr]) return;
     matched[key] = block_traced[ptr];
     blocks_matched++;
-    earliest  = block_traced[ptr] - 1;
     delivered = block_first[ptr];
+    search(line, block_entered[ptr], delivered, uc, live, pick, taken);
 
-    live  = 0;
-    pick  = -1;
-    taken = -1;
-    if (fills.exists(line)) begin
-      for (int i = fills[line].size() - 1; i >= 0; i--) begin
-        fill_t f;
-        f = fills[line][i];
-        if (f.returned >= delivered) continue;
-        // invalidations only move forward along the list
-        if (f.inval_at >= 0 && f.inval_at < earliest) break;
-        if (f.error) continue;
-        if (f.inval_at < 0 || f.inval_at > f.returned) begin
-          if (f.inval_at < 0 || earliest <= f.inval_at || !uc) begin
-            live = 1;
-            break;
-          end
-        end else if (!uc && earliest < f.inval_at) begin
-          if (!f.served) pick = i;
-          else taken = i;
-        end
+    // a block that a read in the cycle before its own trace could not explain
+    if (live || pick >= 0) begin
+      search(line, block_traced[ptr] - 1, delivered, uc, live_late, pick_late, taken_late);
+      if (!live_late && pick_late < 0) begin
+        read_early++;
+        if (uc) read_early_uc++;
       end
     end
+
     if (debug && line == debug_line)
       $display(
           "lines: cycle %0d FTQ entry %0d pc %h traced %0d first delivered %0d from_uc %0d: %s",
@@ -427,7 +456,9 @@ class cu_line_checker;
            block_traced[ptr],
            delivered,
            uc,
-           inval_at.exists(line) ? inval_at[line] : -1
+           inval_at.exists(
+               line
+           ) ? inval_at[line] : -1
            ));
     end
   endfunction
@@ -439,12 +470,25 @@ class cu_line_checker;
         take_uop(vif.deliver_uop[lane]);
       end
     end
+    // P2 hands a block to the FTQ only in a cycle in which P3 is free or
+    // finishing, so the block enters no earlier than the trace before its own.
+    // P3 then holds a call at a full return stack for any number of cycles,
+    // while the block may already be read.
     if (vif.trace_valid) begin
       block_traced[int'(vif.trace.ptr)] = now;
+      block_entered[int'(vif.trace.ptr)] = last_trace;
+      last_trace = now;
       if (debug && (longint'(vif.trace.start) >> 6) == debug_line)
-        $display("lines: cycle %0d trace FTQ entry %0d start %h len %0d taken %0d target %h ras %0d",
-                 now, vif.trace.ptr, vif.trace.start, vif.trace.len, vif.trace.taken,
-                 vif.trace.target, vif.trace.ras_depth);
+        $display(
+            "lines: cycle %0d trace FTQ entry %0d start %h len %0d taken %0d target %h ras %0d",
+            now,
+            vif.trace.ptr,
+            vif.trace.start,
+            vif.trace.len,
+            vif.trace.taken,
+            vif.trace.target,
+            vif.trace.ras_depth
+        );
     end
     if (vif.trace_valid && behind_active) begin
       traced_t t;
@@ -457,8 +501,13 @@ class cu_line_checker;
     if (vif.rvalid && vif.rready) take_beat(vif.r);
     if (vif.inval_valid && vif.inval_ready) take_inval(longint'(vif.inval_addr) >> 6);
     if (debug && vif.be_redirect_valid)
-      $display("lines: cycle %0d redirect FTQ entry %0d cause %s target %h", now,
-               vif.be_redirect.ptr, vif.be_redirect.cause.name(), vif.be_redirect.target);
+      $display(
+          "lines: cycle %0d redirect FTQ entry %0d cause %s target %h",
+          now,
+          vif.be_redirect.ptr,
+          vif.be_redirect.cause.name(),
+          vif.be_redirect.target
+      );
     if (fence_next) fence_fills();
     if (vif.be_redirect_valid && vif.be_redirect.cause == CauseFenceI) fence_i();
   endfunction
@@ -467,6 +516,15 @@ class cu_line_checker;
     $display(
         "lines: %0d requests checked against residency, %0d delivered lines checked, %0d blocks matched to a fill (%0d to a stale one), %0d misses with lines behind",
         rereads_checked, refetch_checked, blocks_matched, stale_served, behind_checked);
+    $display(
+        "lines: %0d blocks matched only by a read before the cycle ahead of their trace, %0d of them from the micro-op cache",
+        read_early, read_early_uc);
+    if (read_early_uc < expect_early_uc)
+      fail($sformatf(
+           "%0d micro-op cache blocks matched only by a read before the cycle ahead of their trace, expected at least %0d",
+           read_early_uc,
+           expect_early_uc
+           ));
     if (cfg.check_behind_miss != 0 && behind_checked == 0)
       fail("no demand miss after reset had younger blocks to check");
   endfunction

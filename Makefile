@@ -4,7 +4,7 @@ BUILD ?= build
 BUILDS := default no_uop_cache no_prefetch no_indirect reduced
 export BUILD
 
-.PHONY: all ci lint elab test formal coverage mutants synth synth-units netlist netlist-cells netlist-x netlist-test pnr clean
+.PHONY: all ci lint elab test sweep formal coverage mutants synth synth-units netlist netlist-cells netlist-x netlist-test pnr clean
 
 all: lint elab test
 
@@ -21,6 +21,10 @@ elab:
 test:
 	dv/scripts/check_macros.sh
 	COVERAGE=1 dv/run_tests.sh
+
+# the rows of dv/tests/sweep.txt on SEEDS seeds from SEED_BASE (40 from 2000)
+sweep:
+	dv/scripts/sweep.sh
 
 coverage: test
 	dv/scripts/coverage.py

@@ -158,8 +158,11 @@ run_one() {
   # shellcheck disable=SC2086
   grep -q "+verilator+seed+" <<<"$args" || extra="$extra +verilator+seed+7"
   [ "$coverage" = 1 ] && extra="$extra +verilator+coverage+file+$data"
+  local start=$SECONDS status
   timeout 600 "$binary" $args $extra +verilator+rand+reset+2 >"$log" 2>&1
-  echo "exit $?" >>"$log"
+  status=$?
+  [ -n "$seeds" ] && echo "run time $((SECONDS - start)) s" >>"$log"
+  echo "exit $status" >>"$log"
 }
 export -f run_one
 export build_root coverage seeds

@@ -490,12 +490,13 @@ class cu_fast_monitor;
   // Take the line of a micro-op cache hit as killed now, without telling the
   // design. Its next hit by a block read after that is what a lost kill looks
   // like, and it must arm the check.
-  function void run_probe(uop_t u);
+  function void run_probe(uop_t u, bit correct);
     longint unsigned line;
     if (!u.from_uc || u.uclass == UcFault) return;
     line = longint'(u.pc[47:0]) >> 6;
     if (!probe_armed) begin
-      if (!line_present(line)) return;
+      // a wrong-path line may never be fetched again, so it would hold the probe
+      if (!correct || !line_present(line)) return;
       probe_armed = 1;
       probe_line = line;
       probe_at = now;
@@ -653,7 +654,7 @@ class cu_fast_monitor;
         line_read(longint'(u.pc[47:0]) >> 6);
         line_read((longint'(u.pc[47:0]) + (u.rvc ? 1 : 3)) >> 6);
       end
-      if (probe != 0) run_probe(u);
+      if (probe != 0) run_probe(u, correct);
     end
     if (!correct) return;
     note_early_end(u);

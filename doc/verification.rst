@@ -562,15 +562,151 @@ A test passes when the simulation exits with 0 and prints ``TEST PASSED``.
 Seed sweep
 ----------
 
-Every test of the list runs on one fixed seed in CI. Outside CI the runner
-repeats the selected tests on further seeds, for example::
+Every test of the list runs on one fixed seed in CI. The seed sweep runs the
+tests again on other seeds, outside CI, with one command::
 
-   SEEDS=100 SEED_BASE=1000 JOBS=1 TESTS='unit_ras' dv/run_tests.sh
+   SEEDS=40 SEED_BASE=2000 JOBS=4 make sweep
 
-Each run replaces ``+seed`` and ``+verilator+seed+`` with the sweep's seed and
-logs to ``build/tb/sweep/<test>/<seed>.log``. A failing seed is kept as a row
-``<test>_s<seed>`` of the list and as a known issue until its cause is fixed.
-A row ``unit_<bench>_s<seed>`` runs the bench ``unit_<bench>``.
+``make sweep`` calls ``dv/scripts/sweep.sh``, which takes the rows from
+``dv/tests/sweep.txt`` and hands them to the runner one group at a time, in
+the order of that file. ``SEEDS`` and ``SEED_BASE`` default to 40 and 2000,
+and ``JOBS`` and ``BUILD`` mean what they mean to the runner.
+``SWEEP_GROUPS``, a regular expression on the group names, runs only some
+groups. Each run replaces ``+seed`` and ``+verilator+seed+`` with the sweep's
+seed and logs to ``build/tb/sweep/<test>/<seed>.log``, which ends with the
+run time and the exit code. Inside a group the runner takes every row on one
+seed before it goes to the next, so a sweep that is stopped early has run
+all rows of its group a similar number of times. The runner prints, for each
+row, the runs passed and failed and the first error of each failing seed.
+
+Rows
+~~~~
+
+The sweep covers every row of the test list with two exceptions, in four
+groups:
+
+======================================  ====  =================================
+Group                                   Rows  Builds
+======================================  ====  =================================
+default build, injected traffic         16    ``default``
+default build                           106   ``default``
+other builds                            16    ``no_indirect``, ``no_prefetch``,
+                                              ``no_uop_cache``, ``reduced``
+unit benches                            13    one model per bench
+======================================  ====  =================================
+
+The first group holds the 16 default-build rows of the earlier sweeps of the
+random tests, with injected events (redirects, CSR, ``satp`` and PMP writes,
+``fence.i``, replays) or heavy stalls. ``random_mixed_2`` is left out
+because its plusargs are those of ``random_mixed_1`` apart from the seed, so
+on a sweep seed the two rows run the same stimulus. A row
+``<test>_s<seed>`` is left out because it pins one seed of a row that is
+swept. The script stops when a row of the test list is neither in
+``dv/tests/sweep.txt`` nor a pinned seed, so a new test must be placed in a
+group, or named under ``[not swept]`` with its reason.
+
+No top-level row can be left out as seed-independent. The testbench draws the
+L2 latencies, readiness and ordering, the invalidation rates, the walker's
+latency and readiness and the back end's stall rate, redirect delay and
+commit delay from ``+seed``, and a plusarg replaces only the knob it names.
+No row names all of them. Each agent also seeds its own random stream from
+``+seed``, and the address-space IDs are taken from it. Twelve unit benches
+seed their random numbers from ``+seed``. ``unit_early_arb`` reads no
+``+seed`` but draws from Verilator's seed, which the sweep replaces as well.
+We checked this on the two seeds of the timing trial below (1998 and 1999).
+For each of the 151 rows the two logs differ in more than the lines
+that print the seed and the drawn configuration.
+
+Run time
+~~~~~~~~
+
+In a timing trial each row ran on seeds 1998 and 1999 with ``JOBS=2`` on
+the eight-core machine, beside a synthesis run and other simulations (load
+average 10 to 20). The times are sums over the runs of one seed.
+
+======================================  ============  ============
+Group                                   Wall time     CPU time
+======================================  ============  ============
+default build, injected traffic         74 s          66 s
+default build                           1,088 s       747 s
+other builds                            265 s         226 s
+unit benches                            116 s         101 s
+all                                     1,545 s       1,140 s
+======================================  ============  ============
+
+The longest runs are ``inval_prefetch_race`` (143 s), ``perf_prefetch_off``
+(98 s) and ``inval_fetch_stream`` (67 s). The sweep also builds its models,
+two at a time, which took 19 minutes in the trial, 13 of them for the unit
+benches. From
+these figures, 40 seeds take about 8.9 hours with ``JOBS=2`` and 3.5 to 4.6
+hours with ``JOBS=4`` on four free cores (from the CPU and from the wall
+times). With ``JOBS=8`` they take about 2 hours, but only on a machine with
+no other load. A trial with eight jobs beside the synthesis ran the first
+group more slowly than two jobs did. Every run is killed after 600 s, and in
+that trial one run of ``uc_switch_redirect`` took 385 s of wall time for
+64 s of CPU time, so a loaded machine also risks false timeouts.
+
+Failing seeds
+~~~~~~~~~~~~~
+
+A failing seed is run a second time to confirm it, and is then kept as a row
+``<test>_s<seed>`` of the list, with the plusargs of its test and the seed in
+both ``+seed`` and ``+verilator+seed+``. Until its cause is fixed the row is
+listed in ``dv/tests/known_issues.txt`` ("fails on seed N" and the check). A
+row ``unit_<bench>_s<seed>`` runs the bench ``unit_<bench>``.
+
+Results
+~~~~~~~
+
+The sweep below ran on the RTL of commit ``4ee4fdf`` with ``SEEDS=40
+SEED_BASE=2000 JOBS=2``, beside other work, and it was still running when
+this was written. Its first group ran with the testbench of that commit, and
+the later groups with the probe change described below. The table gives only
+the rows whose 40 runs had all finished, which are those of the first group
+(640 runs, all passed, with no assertion message in their logs). The timing
+trial on seeds 1998 and 1999 ran on the same RTL.
+
+======================================  ==========  ===========  ======
+Test                                    Seeds       Runs passed  Failed
+======================================  ==========  ===========  ======
+``random_mixed_1``                      2000-2039   40 of 40     0
+``random_calls_3``                      2000-2039   40 of 40     0
+``random_loops_4``                      2000-2039   40 of 40     0
+``random_branchy_5``                    2000-2039   40 of 40     0
+``random_ras_6``                        2000-2039   40 of 40     0
+``random_inval_prefetch``               2000-2039   40 of 40     0
+``uc_switch_redirect``                  2000-2039   40 of 40     0
+``uc_fencei``                           2000-2039   40 of 40     0
+``replay_direct_calls``                 2000-2039   40 of 40     0
+``overlap_streams``                     2000-2039   40 of 40     0
+``fencei_traffic``                      2000-2039   40 of 40     0
+``paging_lazy``                         2000-2039   40 of 40     0
+``satp_write``                          2000-2039   40 of 40     0
+``ptw_slow``                            2000-2039   40 of 40     0
+``pmp_write_traffic``                   2000-2039   40 of 40     0
+``deliver_backpressure``                2000-2039   40 of 40     0
+every swept row, timing trial           1998-1999   301 of 302   1
+======================================  ==========  ===========  ======
+
+``uc_inclusion_probe`` failed on seed 1999 of the trial, and again when it
+was run a second time: ``inclusion probe hits read after the kill: 0, expected
+at least 30`` at cycle 20818, with no hit passed over either. The probe had
+taken the line at ``0x8000_0080`` at cycle 118. That line holds the end of
+``uc_kill`` behind its loop, so the program reaches it only on a wrong path
+until the loop ends, and an invalidation removed it by cycle 422. The probe
+then waited on a line that the micro-op cache never delivered again. This
+was a fault of the testbench, not of the design, so the probe now takes a
+line only from a correct-path hit. Seed 1999 is kept as the row
+``uc_inclusion_probe_s1999``. With the change, seeds 1998 to 2009 and the
+row's own seed (243) pass with 57 to 75 hits caught (64 on seed 1999), and
+the logs of seeds 1998 and 243 are the same as before the change. The
+sweep's runs of ``uc_inclusion_probe`` use the fixed probe.
+
+Earlier sweeps
+~~~~~~~~~~~~~~
+
+The sweeps of this part ran on earlier RTL and were not repeated on the
+present RTL except as part of the sweep above.
 
 The last sweeps ran on the RTL of commit ``314aa9b``, which has the review
 fixes of this landing (the reset ready, the fill choice, the PMP

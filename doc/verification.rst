@@ -589,8 +589,8 @@ groups:
 Group                                   Rows  Builds
 ======================================  ====  =================================
 default build, injected traffic         16    ``default``
-default build                           106   ``default``
-other builds                            16    ``no_indirect``, ``no_prefetch``,
+default build                           107   ``default``
+other builds                            21    ``no_indirect``, ``no_prefetch``,
                                               ``no_uop_cache``, ``reduced``
 unit benches                            13    one model per bench
 ======================================  ====  =================================
@@ -614,8 +614,10 @@ No row names all of them. Each agent also seeds its own random stream from
 seed their random numbers from ``+seed``. ``unit_early_arb`` reads no
 ``+seed`` but draws from Verilator's seed, which the sweep replaces as well.
 We checked this on the two seeds of the timing trial below (1998 and 1999).
-For each of the 151 rows the two logs differ in more than the lines
-that print the seed and the drawn configuration.
+For each of the 151 rows then in the list the two logs differ in more than
+the lines that print the seed and the drawn configuration. The six rows added
+since (``ras_full_skip`` and five ``reduced_*`` rows) were placed in their
+groups without that check.
 
 Run time
 ~~~~~~~~

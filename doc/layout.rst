@@ -303,8 +303,8 @@ Define                     Count                                Full   Reduced
                            (8 ways)
 ``CU_MSHRS``               MSHRs                                16     4
 ``CU_ITLB_ENTRIES``        ITLB entries                         48     16
-``CU_RAS_ENTRIES``         committed return-stack entries       32     4
-``CU_RAS_SPEC_ENTRIES``    speculative return-stack entries     32     4
+``CU_RAS_ENTRIES``         committed return-stack entries       32     2
+``CU_RAS_SPEC_ENTRIES``    speculative return-stack entries     32     2
 ``CU_PF_QUEUE_DEPTH``      prefetch queue lines                 16     4
 ``CU_PF_RECENT_LINES``     lines the prefetcher remembers as    8      2
                            probed
@@ -318,7 +318,7 @@ Define                     Count                                Full   Reduced
 The update buffer's defines sit in ``cu_pred_pkg``, the fill unit's in
 ``cu_uc_fill_pkg``, the micro-op cache rows in ``cu_uc_pkg`` and the others
 in ``cu_pkg``. Each count is the smallest that its structure allows, except
-the FTQ and the return stack (see below), and the micro-BTB and ITLB, which
+the FTQ (see below), and the micro-BTB and ITLB, which
 were not examined beyond the sizes above. The limits are these:
 
 * Every array behind ``cu_ram_1p`` that is a macro at full size must stay
@@ -352,13 +352,14 @@ were not examined beyond the sizes above. The limits are these:
 
 We keep the FTQ at 8 entries, which leaves the prefetcher several blocks
 ahead of the steer pointer. The queue itself works at any size from three
-(its formal proof runs at three). The return stack stays at 4 entries.
-At two, ``reduced_ras_deep`` once failed in the line checker, which took a
+(its formal proof runs at three). The return stack has two entries. At
+two, ``reduced_ras_deep`` once failed in the line checker, which took a
 block held in P3 at a full stack for one steered after an invalidation of
 its line. The block had been read before the invalidation, which the
 interface allows, and the checker now takes the trace record before the
 block's own as the earliest steer (see :doc:`verification`, "Inclusion").
-The row passes at two entries with that checker.
+With that checker every ``reduced_*`` row passes at two entries
+(``TESTS='reduced_.*' dv/run_tests.sh``, 11 rows).
 
 Some counts keep their full size:
 

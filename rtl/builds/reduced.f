@@ -10,8 +10,8 @@
 +define+CU_MSHRS=4
 +define+CU_ITLB_ENTRIES=16
 +define+CU_UC_ROWS=8
-+define+CU_RAS_ENTRIES=4
-+define+CU_RAS_SPEC_ENTRIES=4
++define+CU_RAS_ENTRIES=2
++define+CU_RAS_SPEC_ENTRIES=2
 +define+CU_PF_QUEUE_DEPTH=4
 +define+CU_PF_RECENT_LINES=2
 +define+CU_UPD_ENTRIES=2

@@ -400,7 +400,9 @@ bits of every flop cell and of every flop array. This is a read, not a
 mapping, and gives an idea of the gain before synthesis. The I-cache read,
 for example, counts more bits than its mapped netlist has flops (47,539
 against 29,067 in the bottom-up run). The read of the whole ``cu_ifu``
-gives 240,449 bits in the default build and 102,472 in the reduced one.
+gives 240,449 bits in the default build and 102,472 in the reduced one. The
+reduced figures were read with a return stack of four entries, before it went
+to two, and were not read again.
 
 ================  =======  =======
 Unit              Default  Reduced

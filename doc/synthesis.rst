@@ -772,6 +772,87 @@ joined netlist was not timed after the fixes. Whether the reset net and the
 fill choice are off the failing paths between units is therefore not shown
 yet.
 
+Bottom-up run of the P2 offer
+-----------------------------
+
+``make synth-units`` ran with ``CU_PORT_DELAYS=1`` on the RTL of the P2 offer
+as it landed, before the keep-or-drop of a provisional block moved to
+registers. With that setting every unit is also timed alone with its port
+delays, so one run gives both the unit figures and the joined timing. It
+took 106 minutes with ``SYNTH_JOBS=4`` on a machine shared with simulator
+runs, and ``cu_uc`` took 93 minutes of it. Slack is in ps.
+
+================  =======  ======  ========  ========  =======  =======  ===================================================
+Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst group (WC)
+================  =======  ======  ========  ========  =======  =======  ===================================================
+``cu_uc``         654,579  77,525  -739.7    +199.9    +53.7    +14.9    ``p2_trans_i`` straight through to ``hit_full_o``
+``cu_ftq``        245,504  28,945  +54.0     +576.5    +62.7    +18.0    ``final_i`` to ``pf_len_o``, straight through
+``cu_uopq``       221,820  13,276  +627.9    +848.1    +59.0    +16.4    ``fast_i`` to ``cont_valid_o``, straight through
+``cu_icache``     217,630  29,067  +129.1    +621.9    +60.4    +18.0    ``pf_line_i`` to ``kill_valid_o``, straight through
+``cu_tage``       156,461  20,307  +712.8    +1,333.0  +55.6    +15.5    ``chk_i`` into ``held_alt_up_q``
+``cu_uc_fill``    155,488  10,536  +131.3    +1,458.7  +68.1    +22.5    a collector record into the window queue's dead
+                                                                         bits
+``cu_pred``       142,225  20,558  +212.3    +652.0    +54.0    +14.2    ``tage_p3_taken_i`` to ``tage_p1_fire_o``,
+                                                                         straight through
+``cu_predecode``  61,834   2,019   +66.5     +580.1    +63.9    +19.5    ``final_i`` to ``ic_req_o``, straight through
+``cu_itlb``       60,320   5,067   +153.9    +1,069.4  +59.3    +17.3    ``req_i`` into ``search_trans_q``
+``cu_decode``     52,115   3,596   +891.5    +979.6    +87.6    +30.4    ``squash_i`` to ``wr_valid_o``, straight through
+``cu_ras``        23,816   3,645   +808.2    +1,373.2  +63.8    +19.0    ``p3_valid_i`` into ``full_o``
+``cu_csr``        12,876   2,071   +1,356.4  +1,643.5  +62.7    +18.7    ``event_inc_i`` into a counter
+``cu_prefetch``   10,565   1,142   +567.8    +829.4    +71.1    +23.1    ``steer_ptr_i`` to ``ftq_idx_o``, straight through
+``cu_recovery``   1,181    8       +380.4    +726.6    +97.4    +41.8    ``ftq_rd_entry_i`` to ``restart_o``, straight through
+``cu_early_arb``  550      144     +1,452.0  +1,687.7  +65.9    +31.1    ``slow_q`` to ``early_o``
+================  =======  ======  ========  ========  =======  =======  ===================================================
+
+Every unit but ``cu_uc`` meets the clock alone with its port delays. ``cu_uc``
+fails in two groups. The first is P2's translation straight through the tag
+compare and the coverage into the head's hit outputs (4 endpoints). The FTQ
+reads those outputs only for a head, whose key is a register, but the key is
+a multiplexer of the registered key and P2's translation, so the timer sees
+the path. The second is F2's check into ``early_o`` (63 endpoints,
+-238.1 ps), which starts with a chain of five buffers on one F2 register bit.
+F1's placement, which reads only registers, has +348.8 ps inside the unit.
+
+The joined netlist:
+
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+cells                           2,017,649, of which 218,073 flops and 140
+                                macros
+area                            407,249 um² (159,600 um² in macros)
+worst setup slack, WC           -801.9 (total -92,687.0)
+worst setup slack, BC           +992.0
+worst hold slack, WC and BC     +53.7 and +14.2
+==============================  ==========================================
+
+=========  ===========  ==========================================  ================================================
+Endpoints  Worst slack  Units passed                                Path
+=========  ===========  ==========================================  ================================================
+108        -801.9       ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the ITLB's answer through the cache's head
+                        ``cu_ftq``, ``cu_uc``                       outputs (1,800 ps inside ``cu_uc``) and the
+                                                                    FTQ's steer choice into the lookup's key
+                                                                    registers
+218        -418.1       ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the same into the steer pointer
+                        ``cu_ftq``
+2,035      -240.4       ``cu_ras``, ``cu_pred``, ``cu_ftq``,        the return stack's hold through the P2 enqueue,
+                        ``cu_uc``, ``cu_ftq``, ``cu_uc``            the lookup and the steer choice into the
+                                                                    replacement touch
+38         -209.1       ``cu_uc``, ``cu_predecode``,                F1's keep-or-drop into the instruction cache's
+                        ``cu_icache``                               demand register
+11         -85.4        ``cu_itlb``, ``cu_pred``, ``cu_uc``,        the ITLB's answer into the aligner's pending
+                        ``cu_ftq``, ``cu_predecode``                index
+588        -25.2        as the fourth row, then ``cu_uc_fill``      the same keep-or-drop into the fill collector
+=========  ===========  ==========================================  ================================================
+
+Against the run before the P2 offer ("Joined timing after the cut paths"),
+the worst slack is about the same and the total negative slack fell from
+-206,538.2 ps to -92,687.0 ps. The first two rows are the head outputs'
+path of ``cu_uc`` above, which the P2 offer no longer needs. The fourth and
+sixth rows are the keep-or-drop that formed the slow path's cancel in F1.
+F2's block into the queue's allocation slot, the fill collector's path from
+the early redirect and the P2 compare into F1's slot bases are gone.
+
 Unit timing of the P2 offer
 ---------------------------
 

@@ -164,6 +164,38 @@ package cu_uc_pkg;
     logic [BlockParcels-1:0]     last;
   } uc_end_t;
 
+  // Ends of a provisional block in F1. A final record picks one of the first
+  // EndChoices, and EndOwn is the range the block already has.
+  typedef enum logic [1:0] {
+    EndSlot0,
+    EndSlot1,
+    EndFall,
+    EndOwn
+  } end_pick_e;
+
+  localparam int unsigned EndChoices = 3;
+
+  // stage that holds a provisional block when its keep-or-drop is decided
+  typedef enum logic [1:0] {
+    AtF1,
+    AtSkid,
+    AtF2
+  } verdict_at_e;
+
+  // the final record and the coverage of each end, registered beside the block
+  typedef struct packed {
+    ftq_ptr_t              ptr;
+    verdict_at_e           at;
+    logic [EndChoices-1:0] sel;
+    logic [EndChoices-1:0] covered;
+    // for the cover points
+    logic                  p2;
+    logic                  same;
+    logic                  shorter;
+    logic                  longer;
+    logic                  next_window;
+  } verdict_t;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------

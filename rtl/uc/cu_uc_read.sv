@@ -143,16 +143,6 @@ module cu_uc_read
   // registers, and for the range the block already has. The record then only
   // picks one. P3 holds a P2 block in its F1 cycle and a provisional head in its
   // steer cycle, so F1 keeps the last entry it saw for its block.
-  typedef enum logic [1:0] {
-    EndSlot0,
-    EndSlot1,
-    EndFall,
-    EndOwn
-  } end_pick_e;
-
-  // ends that a final record can pick, the first three of end_pick_e
-  localparam int unsigned EndChoices = 3;
-
   logic                                                                  choice_live;
   end_choice_t                                                           choice;
   logic                                                                  choice_ok;
@@ -228,25 +218,6 @@ module cu_uc_read
   // coverage decides. When it is covered the slow path drops its copy, otherwise
   // we drop ours (a bounce) from whichever stage holds it. The record never
   // reaches an output in its own cycle, because it comes late from P3.
-  typedef enum logic [1:0] {
-    AtF1,
-    AtSkid,
-    AtF2
-  } verdict_at_e;
-
-  typedef struct packed {
-    ftq_ptr_t              ptr;
-    verdict_at_e           at;
-    logic [EndChoices-1:0] sel;
-    logic [EndChoices-1:0] covered;
-    // for the cover points
-    logic                  p2;
-    logic                  same;
-    logic                  shorter;
-    logic                  longer;
-    logic                  next_window;
-  } verdict_t;
-
   logic     verdict_valid_q;
   verdict_t verdict_q;
   logic     verdict_valid_d;
@@ -347,18 +318,26 @@ module cu_uc_read
   // only f1_valid_q waits for the steer handshake.
   always_ff @(posedge clk_i) begin
     if (f1_load) begin
-      f1_block_q     <= block_i;
-      f1_hit_q       <= hit_i;
-      f1_choice_q    <= p3_choice_i;
-      f1_choice_ok_q <= p3_choice_valid_i && (p3_choice_i.ptr == block_i.ptr);
+      f1_block_q  <= block_i;
+      f1_hit_q    <= hit_i;
+      f1_choice_q <= p3_choice_i;
     end else begin
       if (f1_final_now) begin
         f1_block_q <= f1_block;
       end
       if (choice_live) begin
-        f1_choice_q    <= p3_choice_i;
-        f1_choice_ok_q <= 1'b1;
+        f1_choice_q <= p3_choice_i;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_choice_ok_q <= 1'b0;
+    end else if (f1_load) begin
+      f1_choice_ok_q <= p3_choice_valid_i && (p3_choice_i.ptr == block_i.ptr);
+    end else if (choice_live) begin
+      f1_choice_ok_q <= 1'b1;
     end
   end
 
@@ -758,7 +737,7 @@ module cu_uc_read
       offer_cancel_i.valid |-> !(skid_valid_q && (skid_q.block.ptr == offer_cancel_i.ptr)) && !(f2_valid_q && (f2_block_q.ptr == offer_cancel_i.ptr)))
   `CU_ASSERT(
       P3HoldsP2Block,
-      (f1_valid_q && f1_new_q && f1_block_q.p2_offer && !f1_drop && p3_choice_valid_i) |-> (p3_choice_i.ptr == f1_block_q.ptr))
+      (f1_valid_q && f1_new_q && f1_block_q.p2_offer && !f1_drop) |-> (p3_choice_valid_i && (p3_choice_i.ptr == f1_block_q.ptr)))
   `CU_ASSERT(FinalIsAnEnd, (f1_final_now && f1_block_q.provisional && !f1_drop) |-> (|final_sel))
   `CU_ASSERT(FinalSlotsOfEnd,
              (f1_final_now && (|final_sel)) |-> (final_i.slots == end_slots[final_pick]))

@@ -134,6 +134,16 @@ the key. The parity and the rows are kept in several copies, one per group of
 loads (``parity_slots_q``, ``parity_masks_q``, ``rows_valid_q``,
 ``rows_data_q`` and so on).
 
+Every way's tag is compared twice, once with the registered key of a head and
+once with the key that P2's translation gives a P2 block. The head's compare
+feeds ``hit_first_o``, ``hit_full_o`` and ``tags_ready_o`` and nothing of P2
+reaches them. It keeps only what those outputs need (the hit ways, the merged
+coverage and starts, and the start bits at the entry parcel), and it merges
+every hit way rather than selecting slots, which gives the same masks because
+a row never holds more than three hit lines. The record for F1 takes the hit
+ways of whichever compare belongs to the offered block and selects slots from
+them as before. An assertion checks that both agree for every head.
+
 The compare adds no micro-op counts. It only selects up to three hit lines per
 window and merges their masks, and F1 places the lines from the registered
 result (see "What a hit delivers").
@@ -152,10 +162,10 @@ the compare, the coverage and the slot selection run from registers and only
 When the next block is the P2 enqueue (``queued`` low), the FTQ cannot name
 its fields a cycle early. We then take the start from ``p2_offset_q``, our
 copy of P2's start register, which loads from P1's start on ``p1_fire_i``
-as P2 does, and the range and translation from P2 in the steer cycle
-(``p2_len_i``, ``p2_trans_i``). The P2 translation only picks the page
-number of each bank's key, and the compare of such a block ends in F1's
-registers (see "Blocks offered in their P2 cycle").
+as P2 does, and the translation from P2 in the steer cycle
+(``p2_trans_i``). The P2 translation only picks the page number of each
+bank's key in the P2 block's own compare, which ends in F1's registers (see
+"Blocks offered in their P2 cycle").
 
 An assertion checks in every steer cycle that the copy, with the P2 fields
 where they apply, equals the offered block ``steer_block_i``, which the FTQ
@@ -252,11 +262,11 @@ B, and one block in every 14 cycles would be fetched on the slow path. A
 block that P3 lengthens into the next window bounces in the same way when
 only the next window's row was lost.
 
-``hit_first_o`` and ``hit_full_o`` only serve heads. For a P2 block they
-read ``enable_i`` and no fault, and 0, which asks the current FTQ for exactly
-the offer to both paths. ``tags_ready_o`` of a P2 block is high when its
-rows are held or the cache is disabled, so it is always high for a P2 block
-that is offered.
+``hit_first_o`` and ``hit_full_o`` only serve heads and are low for a P2
+block. The FTQ offers a P2 block to both paths from its own registers and
+never reads them then. ``tags_ready_o`` of a P2 block is high when its rows
+are held or the cache is disabled, so it is always high for a P2 block that
+is offered.
 
 Steer stage and path choice
 ---------------------------
@@ -415,8 +425,12 @@ straddle into the next block and each instruction's ``pred_taken`` and
 block ends at its predicted end anyway. F2 still runs ``cu_pdcheck`` on the
 rebuilt parcels for the early redirect, whose target needs the instruction
 bytes, and an assertion checks that both agree on the count, the PCs and the
-cut. The early redirects of F2 and predecode are merged by ``cu_early_arb``,
-where the older FTQ pointer wins, before recovery.
+cut. The check reads its own copies of F2's start and entry parcel
+(``f2_start_check_q``, ``f2_entry_check_q``), loaded with the F2 register.
+Without them the start drives the lanes' PCs as well as every PC and target
+compare of the check, and synthesis buffers it as one long chain. The early
+redirects of F2 and predecode are merged by ``cu_early_arb``, where the older
+FTQ pointer wins, before recovery.
 
 Ends of a provisional block
 ---------------------------
@@ -603,7 +617,8 @@ Port                       Dir   Meaning
 ``p1_fire_i``,             in    P1's start moving into P2, for our copy of
 ``p1_offset_i``                  P2's start
 ``p2_trans_i``,            in    translation and range of the P2 enqueue,
-``p2_len_i``                     used when it is offered in its own cycle
+``p2_len_i``                     for its own compare when it is offered in
+                                 its own cycle (the range is only checked)
 ``tags_ready_o``           out   the offered head's rows are held and no write
                                  may take the arrays, so the two hit outputs
                                  are meaningful
@@ -648,7 +663,8 @@ a hit way had no fill write and no kill of that way since its tags were read
 block's hit way written or lost in its read cycle marked the compare stale,
 that no block with a fault is dispatched to the fast path, that a fast
 dispatch always has its first instruction covered, that a window has at most
-three hit lines and that they are disjoint, that fill grants exclude each
+three hit lines and that they are disjoint, that the head's own compare
+agrees with the record's, that fill grants exclude each
 other and the lookup, that a line write granted with a fast dispatch goes to
 a bank the dispatch does not read, that a write goes into a free way, that
 fill requests hold while they wait, and that fence.i and the enable bit leave
@@ -664,7 +680,8 @@ cancelled offer is in no stage after the cancel cycle, that P3 holds a P2
 block in its F1 cycle, that every final record is one of P3's ends with that
 end's slots, that the stage named by a registered record still holds its
 block, that no block gives way in its record's cycle, that the count, PCs,
-prediction bits and cut of a kept F2 block equal ``cu_pdcheck``'s, and that
+prediction bits and cut of a kept F2 block equal ``cu_pdcheck``'s, that the
+check's copies equal the F2 register, and that
 every start of a line that F1 uses has the kind of its micro-op
 (``uc_uop_kind``). The FTQ checks that a block handed
 to both paths is taken by both in the same cycle, and the micro-op queue that
@@ -680,9 +697,11 @@ rather than handed over by the steer stage, and a wrong guess costs a
 continuity redirect. A provisional fast-path block waits for the slow path to
 have room, and a block steered while F1 is full waits for F1.
 
-The translation of a block offered at P2 still reaches the compare from
-outside the unit, but only the compare's registers in F1 follow it. Two
-short paths still run from an input to an output. The previous block's
+The translation of a block offered at P2 still reaches its own compare from
+outside the unit. Its hit ways go to F1's registers, and through the shared
+``bank_hit`` also to the data read enables and, by the bank busy term, to
+``fill_wr_ready_o``. Neither reads them for a P2 block, but timing sees the
+path. Two short paths run from an input to an output. The previous block's
 record picks the entry parcel's coverage for ``hit_first_o`` and
 ``hit_full_o`` through a pointer compare and a multiplexer (see
 "Coverage"), and ``offer_cancel_i`` withholds ``touch_o`` through a pointer

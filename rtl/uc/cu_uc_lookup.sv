@@ -3,8 +3,9 @@
 // Tag compare of the offered block. We keep our own copy of the block's start,
 // range and translation, loaded at the edge that loads the FTQ's steer head, and
 // compare it with the tags that the lookup read a cycle ahead or that a hold copy
-// keeps. A head is steered by the result in the same cycle. A block offered in its
-// P2 cycle only leaves the result in F1's registers, which drop it in the next cycle
+// keeps. A head is steered by its own compare in the same cycle, which runs from
+// registers only. A block offered in its P2 cycle is compared with P2's translation
+// and only leaves the result in F1's registers, which drop it in the next cycle
 // when its first instruction missed.
 module cu_uc_lookup
   import cu_pkg::*;
@@ -76,6 +77,12 @@ module cu_uc_lookup
     logic [UcWindowParcels-1:0][BrTypeWidth-1:0]    kinds;
   } bank_view_t;
 
+  // Coverage and starts of one bank row for the head's hit outputs
+  typedef struct packed {
+    logic [UcWindowParcels:0]   cover_mask;
+    logic [UcWindowParcels-1:0] starts;
+  } bank_cover_t;
+
   function automatic logic [UcBanks-1:0][UcRowWidth-1:0] bank_rows(
       logic [PageOffsetWidth-1:1] offset);
     logic [UcBanks-1:0][UcRowWidth-1:0] rows;
@@ -113,12 +120,14 @@ module cu_uc_lookup
   logic                                                     parity_masks_q;
   logic                                                     parity_kinds_q;
   logic                                                     parity_hits_q;
+  logic                                                     parity_head_q;
   logic [  BlockLenWidth-1:0]                               offer_len;
   logic                                                     offer_crosses;
   logic                                                     p2_fault;
   logic                                                     blocked_fault;
-  logic [        UcBanks-1:0][              UcTagWidth-1:0] key;
-  logic [        UcBanks-1:0]                               key_ok;
+  logic [        UcBanks-1:0][              UcTagWidth-1:0] p2_key;
+  logic [        UcBanks-1:0]                               head_key_ok;
+  logic [        UcBanks-1:0]                               p2_key_ok;
 
   always_comb begin
     copy_offset_d = p1_fire_i ? p1_offset_i : p2_offset_q;
@@ -153,6 +162,7 @@ module cu_uc_lookup
       parity_masks_q <= copy_offset_d[UcIndexLow];
       parity_kinds_q <= copy_offset_d[UcIndexLow];
       parity_hits_q  <= copy_offset_d[UcIndexLow];
+      parity_head_q  <= copy_offset_d[UcIndexLow];
       for (int b = 0; b < UcBanks; b++) begin
         logic                                second;
         logic                                next_page;
@@ -177,22 +187,19 @@ module cu_uc_lookup
   assign offer_crosses = copy_queued_q ? copy_crosses_q : p2_trans_i.crosses;
   assign blocked_fault = copy_queued_q ? copy_fault_q : p2_fault;
 
-  // Window key of each bank. P2's translation arrives in the cycle and only
-  // picks the page.
+  // Window key of each bank. A head's key is the registered one. P2's
+  // translation arrives in the cycle and only picks the page of its own key.
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
-      if (copy_queued_q) begin
-        key[b] = key_bank_q[b];
-      end else begin
-        key[b] = uc_ptag(
-          {
-            (key_next_page_q[b] ? p2_trans_i.ppn1 : p2_trans_i.ppn0),
-            key_window_bank_q[b],
-            {UcIndexLow{1'b0}}
-          }
-        );
-      end
-      key_ok[b] = !key_next_page_q[b] || offer_crosses;
+      p2_key[b] = uc_ptag(
+        {
+          (key_next_page_q[b] ? p2_trans_i.ppn1 : p2_trans_i.ppn0),
+          key_window_bank_q[b],
+          {UcIndexLow{1'b0}}
+        }
+      );
+      head_key_ok[b] = !key_next_page_q[b] || copy_crosses_q;
+      p2_key_ok[b] = !key_next_page_q[b] || p2_trans_i.crosses;
     end
   end
 
@@ -200,7 +207,10 @@ module cu_uc_lookup
   assign row_data_o = rows_data_q;
   assign parity_o = parity_hits_q;
   assign p2_offer_o = steer_valid_i && steer_block_i.p2_offer;
-  assign blocked_fault_o = blocked_fault;
+
+  // Outside the lookup the fault is only read for heads, so it comes from the
+  // copy and keeps P2's translation off tags_ready_o and the fill grant.
+  assign blocked_fault_o = copy_fault_q;
 
   // ---------------------------------------------------------------------------
   // Hold copies
@@ -256,21 +266,30 @@ module cu_uc_lookup
   // ---------------------------------------------------------------------------
   // Compare
   // ---------------------------------------------------------------------------
-  // The compare and slot selection run per bank, once on the read data and
-  // once on the hold copy, and only the results are selected and swapped into
-  // window order. Nothing here adds micro-op counts: F1 places the lines from
-  // their first parcels and ends.
+  // Every way's tag is compared twice, once with the head's registered key and
+  // once with P2's key. The head's hit outputs use only the first, so P2's
+  // translation never reaches them, while the record for F1 takes the hits of
+  // the offered block by copy_queued_q. The slot selection runs per bank, once
+  // on the read data and once on the hold copy, and only the results are
+  // selected and swapped into window order. Nothing here adds micro-op counts:
+  // F1 places the lines from their first parcels and ends.
+  function automatic logic [UcWays-1:0] way_hits(
+      uc_tag_t [UcWays-1:0] tags, logic [UcWays-1:0] live, logic [UcTagWidth-1:0] ptag);
+    logic [UcWays-1:0] hit;
+    for (int w = 0; w < UcWays; w++) begin
+      hit[w] = live[w] && (tags[w].ptag == ptag);
+    end
+    return hit;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bank_view_t bank_view(uc_tag_t [UcWays-1:0] tags, logic [UcWays-1:0] live,
-                                           logic [UcTagWidth-1:0] ptag);
+  function automatic bank_view_t bank_view(uc_tag_t [UcWays-1:0] tags, logic [UcWays-1:0] hit);
     bank_view_t              result;
     logic       [UcWays-1:0] left;
-    for (int w = 0; w < UcWays; w++) begin
-      result.hit[w] = live[w] && (tags[w].ptag == ptag);
-    end
+    result.hit = hit;
 
     // up to three hit lines, lowest way first
-    left = result.hit;
+    left = hit;
     result.cover_mask = '0;
     result.starts = '0;
     result.cracks = '0;
@@ -304,21 +323,52 @@ module cu_uc_lookup
     end
     return result;
   endfunction
+
+  // The head's outputs need only the coverage and the starts. A row never has
+  // more than three hit lines, so they merge every hit way without the slot
+  // selection.
+  function automatic bank_cover_t bank_cover(uc_tag_t [UcWays-1:0] tags, logic [UcWays-1:0] hit);
+    bank_cover_t result;
+    result = '0;
+    for (int w = 0; w < UcWays; w++) begin
+      if (hit[w]) begin
+        result.cover_mask = result.cover_mask | uc_range(tags[w].first, tags[w].last_end);
+        result.starts = result.starts | tags[w].starts;
+      end
+    end
+    return result;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bank_view_t [UcBanks-1:0] read_view;
-  bank_view_t [UcBanks-1:0] hold_view;
-  bank_view_t [UcBanks-1:0] view;
-  logic       [UcBanks-1:0] start_here_bank;
-  logic       [UcBanks-1:0] start_next_bank;
-  logic       [UcBanks-1:0] start_zero_bank;
+  logic        [UcBanks-1:0][UcWays-1:0] head_read_hit;
+  logic        [UcBanks-1:0][UcWays-1:0] head_hold_hit;
+  logic        [UcBanks-1:0][UcWays-1:0] p2_read_hit;
+  logic        [UcBanks-1:0][UcWays-1:0] p2_hold_hit;
+  bank_view_t  [UcBanks-1:0]             read_view;
+  bank_view_t  [UcBanks-1:0]             hold_view;
+  bank_view_t  [UcBanks-1:0]             view;
+  bank_cover_t [UcBanks-1:0]             head_view;
+  logic        [UcBanks-1:0]             start_here_bank;
+  logic        [UcBanks-1:0]             start_next_bank;
+  logic        [UcBanks-1:0]             start_zero_bank;
+  logic        [UcBanks-1:0]             head_here_bank;
+  logic        [UcBanks-1:0]             head_next_bank;
+  logic        [UcBanks-1:0]             head_zero_bank;
 
   always_comb begin
     for (int b = 0; b < UcBanks; b++) begin
-      logic [UcWays-1:0] live;
-      live = {UcWays{enable_i && key_ok[b]}} & row_valid_i[b];
-      read_view[b] = bank_view(tag_rdata_i[b], live, key[b]);
-      hold_view[b] = bank_view(hold_tags_q[b], live, key[b]);
+      logic [UcWays-1:0] head_live;
+      logic [UcWays-1:0] p2_live;
+      head_live = {UcWays{enable_i && head_key_ok[b]}} & row_valid_i[b];
+      p2_live = {UcWays{enable_i && p2_key_ok[b]}} & row_valid_i[b];
+      head_read_hit[b] = way_hits(tag_rdata_i[b], head_live, key_bank_q[b]);
+      head_hold_hit[b] = way_hits(hold_tags_q[b], head_live, key_bank_q[b]);
+      p2_read_hit[b] = way_hits(tag_rdata_i[b], p2_live, p2_key[b]);
+      p2_hold_hit[b] = way_hits(hold_tags_q[b], p2_live, p2_key[b]);
+
+      // offered block
+      read_view[b] = bank_view(tag_rdata_i[b], copy_queued_q ? head_read_hit[b] : p2_read_hit[b]);
+      hold_view[b] = bank_view(hold_tags_q[b], copy_queued_q ? head_hold_hit[b] : p2_hold_hit[b]);
       if (read_match[b]) begin
         view[b] = read_view[b];
       end else if (hold_match[b]) begin
@@ -328,12 +378,24 @@ module cu_uc_lookup
       end
       bank_hit_o[b] = view[b].hit;
 
+      // head only
+      if (read_match[b]) begin
+        head_view[b] = bank_cover(tag_rdata_i[b], head_read_hit[b]);
+      end else if (hold_match[b]) begin
+        head_view[b] = bank_cover(hold_tags_q[b], head_hold_hit[b]);
+      end else begin
+        head_view[b] = '0;
+      end
+
       // First instruction at the start or one parcel after it, looked up in
       // each bank before the window order picks one. The parcel after the last
       // one of a window is the first of the other bank's window.
       start_here_bank[b] = view[b].starts[start_bank_q[b]];
       start_next_bank[b] = view[b].starts[start_bank_q[b]+1'b1];
       start_zero_bank[b] = view[b].starts[0];
+      head_here_bank[b]  = head_view[b].starts[start_bank_q[b]];
+      head_next_bank[b]  = head_view[b].starts[start_bank_q[b]+1'b1];
+      head_zero_bank[b]  = head_view[b].starts[0];
     end
   end
 
@@ -349,19 +411,25 @@ module cu_uc_lookup
   logic [              1:0][ UcWindowParcels-1:0][  BrTypeWidth-1:0] window_kinds;
   logic [  UcSpanParcels:0]                                          span_cover;
   logic [UcSpanParcels-1:0]                                          starts;
+  logic [              1:0][   UcWindowParcels:0]                    head_window_cover;
+  logic [              1:0][ UcWindowParcels-1:0]                    head_window_starts;
+  logic [  UcSpanParcels:0]                                          head_span_cover;
+  logic [UcSpanParcels-1:0]                                          head_starts;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      slot_valid[i]    = view[parity_slots_q^1'(i)].slot_valid;
-      slot_way[i]      = view[parity_slots_q^1'(i)].slot_way;
-      slot_first[i]    = view[parity_slots_q^1'(i)].slot_first;
-      slot_end[i]      = view[parity_slots_q^1'(i)].slot_end;
-      window_cover[i]  = view[parity_masks_q^1'(i)].cover_mask;
-      window_starts[i] = view[parity_masks_q^1'(i)].starts;
-      window_cracks[i] = view[parity_masks_q^1'(i)].cracks;
-      window_kinds[i]  = view[parity_kinds_q^1'(i)].kinds;
-      window_hit_o[i]  = view[parity_hits_q^1'(i)].hit;
-      extra_hit[i]     = view[parity_hits_q^1'(i)].extra;
+      slot_valid[i]         = view[parity_slots_q^1'(i)].slot_valid;
+      slot_way[i]           = view[parity_slots_q^1'(i)].slot_way;
+      slot_first[i]         = view[parity_slots_q^1'(i)].slot_first;
+      slot_end[i]           = view[parity_slots_q^1'(i)].slot_end;
+      window_cover[i]       = view[parity_masks_q^1'(i)].cover_mask;
+      window_starts[i]      = view[parity_masks_q^1'(i)].starts;
+      window_cracks[i]      = view[parity_masks_q^1'(i)].cracks;
+      window_kinds[i]       = view[parity_kinds_q^1'(i)].kinds;
+      window_hit_o[i]       = view[parity_hits_q^1'(i)].hit;
+      extra_hit[i]          = view[parity_hits_q^1'(i)].extra;
+      head_window_cover[i]  = head_view[parity_head_q^1'(i)].cover_mask;
+      head_window_starts[i] = head_view[parity_head_q^1'(i)].starts;
     end
   end
 
@@ -369,6 +437,10 @@ module cu_uc_lookup
   assign span_cover = {1'b0, window_cover[1][UcWindowParcels-1:0], {UcWindowParcels{1'b0}}} |
       {{UcWindowParcels{1'b0}}, window_cover[0]};
   assign starts = {window_starts[1], window_starts[0]};
+  assign head_span_cover = {
+    1'b0, head_window_cover[1][UcWindowParcels-1:0], {UcWindowParcels{1'b0}}
+  } | {{UcWindowParcels{1'b0}}, head_window_cover[0]};
+  assign head_starts = {head_window_starts[1], head_window_starts[0]};
 
   // ---------------------------------------------------------------------------
   // Entry parcel and hits
@@ -384,9 +456,14 @@ module cu_uc_lookup
   logic     start_here;
   logic     start_next;
   logic     entry_guess;
-  logic     cover_plain;
-  logic     cover_entry;
   logic     hit_first;
+  logic     head_start_here;
+  logic     head_start_next;
+  logic     head_entry_guess;
+  logic     head_cover_plain;
+  logic     head_cover_entry;
+  logic     head_hit_first;
+  logic     head_hit_full;
 
   // The block offered after a steered one is always the next in FTQ order until
   // a squash.
@@ -410,30 +487,40 @@ module cu_uc_lookup
 
   assign entry_ok = entry_known_q &&
       !((final_valid_i && (final_i.ptr == prev_ptr_q)) ? final_i.taken : prev_taken_q);
+
+  // offered block, for the record
   assign start_here = start_here_bank[parity_masks_q];
   assign start_next = (&copy_offset_q[UcIndexLow-1:1]) ? start_zero_bank[!parity_masks_q] :
       start_next_bank[parity_masks_q];
   assign entry_guess = entry_ok && !start_here && start_next;
   assign hit_first = !blocked_fault && (start_here || (entry_ok && start_next));
 
-  assign cover_plain = uc_covers(
-      span_cover,
-      starts,
-      window_cover[0][UcWindowParcels],
-      window_starts[1][0],
+  // head
+  assign head_start_here = head_here_bank[parity_head_q];
+  assign head_start_next = (&copy_offset_q[UcIndexLow-1:1]) ? head_zero_bank[!parity_head_q] :
+      head_next_bank[parity_head_q];
+  assign head_entry_guess = entry_ok && !head_start_here && head_start_next;
+  assign head_hit_first = !copy_fault_q && (head_start_here || (entry_ok && head_start_next));
+
+  assign head_cover_plain = uc_covers(
+      head_span_cover,
+      head_starts,
+      head_window_cover[0][UcWindowParcels],
+      head_window_starts[1][0],
       copy_offset_q[UcIndexLow-1:1],
       1'b0,
-      offer_len
+      copy_len_q
   );
-  assign cover_entry = uc_covers(
-      span_cover,
-      starts,
-      window_cover[0][UcWindowParcels],
-      window_starts[1][0],
+  assign head_cover_entry = uc_covers(
+      head_span_cover,
+      head_starts,
+      head_window_cover[0][UcWindowParcels],
+      head_window_starts[1][0],
       copy_offset_q[UcIndexLow-1:1],
       1'b1,
-      offer_len
+      copy_len_q
   );
+  assign head_hit_full = !copy_fault_q && (head_entry_guess ? head_cover_entry : head_cover_plain);
 
   // A head whose rows were not read, or were overwritten by a fill access, is
   // held for a cycle while the lookup reads them again. Sending it down the slow
@@ -443,21 +530,20 @@ module cu_uc_lookup
   // A P2 block is offered from registers, so F1's ready drops when the copy is a
   // P2 block whose rows are not both held. The block then becomes the head, and
   // its low tags_ready_o makes the lookup read its rows for that cycle. Rows of
-  // an offered P2 block are always held, and its other outputs only ask the FTQ
-  // for the offer to both paths.
+  // an offered P2 block are always held. The FTQ reads the two hit outputs only
+  // for a head, so they are low for a P2 block.
   assign rows_ok_o = copy_queued_q || (&(read_match | hold_match));
 
   always_comb begin
     if (p2_offer_o) begin
       tags_ready_o = !enable_i || (&(read_match | hold_match));
-      hit_first_o  = enable_i && !p2_fault;
-      hit_full_o   = 1'b0;
     end else begin
-      tags_ready_o = !steer_valid_i || !enable_i || blocked_fault || (&(read_match | hold_match));
-      hit_first_o  = steer_valid_i && hit_first;
-      hit_full_o   = steer_valid_i && !blocked_fault && (entry_guess ? cover_entry : cover_plain);
+      tags_ready_o = !steer_valid_i || !enable_i || copy_fault_q || (&(read_match | hold_match));
     end
   end
+
+  assign hit_first_o = steer_valid_i && !p2_offer_o && head_hit_first;
+  assign hit_full_o  = steer_valid_i && !p2_offer_o && head_hit_full;
 
   // Record for F1
   always_comb begin
@@ -488,7 +574,7 @@ module cu_uc_lookup
   `CU_ASSERT_KNOWN(HitFirstKnown, hit_first_o)
   `CU_ASSERT(
       CopyIsOffer,
-      steer_valid_i |-> ((copy_offset_q == steer_block_i.start[PageOffsetWidth-1:1]) && (offer_len == steer_block_i.len) && (key[parity_masks_q] == uc_ptag(
+      steer_valid_i |-> ((copy_offset_q == steer_block_i.start[PageOffsetWidth-1:1]) && (offer_len == steer_block_i.len) && ((copy_queued_q ? key_bank_q[parity_masks_q] : p2_key[parity_masks_q]) == uc_ptag(
       {steer_block_i.trans.ppn0, steer_block_i.start[PageOffsetWidth-1:UcIndexLow], {UcIndexLow{1'b0}}}
       )) && (offer_crosses == steer_block_i.trans.crosses) && (blocked_fault == ((steer_block_i.trans.fault0 != FaultNone) || (steer_block_i.trans.fault1 != FaultNone) || steer_block_i.trans.pmp_deny0 || steer_block_i.trans.pmp_deny1))))
   `CU_ASSERT(P2NotQueued, p2_offer_o |-> !copy_queued_q)
@@ -496,7 +582,11 @@ module cu_uc_lookup
   `CU_ASSERT(AtMostThreeLines, steer_valid_i |-> (extra_hit == '0))
   `CU_ASSERT(
       ParityCopies,
-      steer_valid_i |-> (parity_slots_q == parity_masks_q) && (parity_kinds_q == parity_hits_q) && (parity_slots_q == parity_hits_q) && (parity_hits_q == copy_offset_q[UcIndexLow]))
+      steer_valid_i |-> (parity_slots_q == parity_masks_q) && (parity_kinds_q == parity_hits_q) && (parity_slots_q == parity_hits_q) && (parity_head_q == parity_hits_q) && (parity_hits_q == copy_offset_q[UcIndexLow]))
+  `CU_ASSERT(HeadIsQueued, (steer_valid_i && !p2_offer_o) |-> copy_queued_q)
+  `CU_ASSERT(
+      HeadAsRecord,
+      (steer_valid_i && !p2_offer_o) |-> (head_hit_first == hit_first) && (head_entry_guess == entry_guess) && (head_span_cover == span_cover) && (head_starts == starts))
 
   // kinds only mark starts
   for (genvar b = 0; b < UcBanks; b++) begin : g_kinds_check

@@ -1605,16 +1605,16 @@ module cu_tb_uc;
       if (!enable_i || (read[0] == 1 && read[1] == 1)) exp_tags = 1;
       else if (rows_lost) exp_tags = 0;
       else exp_tags = tags_ready_o;
-      if (tags_ready_o !== exp_tags || hit_first_o !== first_now || hit_full_o !== 1'b0) begin
+      // the hit outputs serve heads only
+      if (tags_ready_o !== exp_tags || hit_first_o !== 1'b0 || hit_full_o !== 1'b0) begin
         fail($sformatf(
-             "P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected %b %b 0",
+             "P2 block %h start %h: tags_ready %b hit_first %b hit_full %b, expected %b 0 0",
              offer.ptr,
              offer.start,
              tags_ready_o,
              hit_first_o,
              hit_full_o,
-             exp_tags,
-             first_now
+             exp_tags
              ));
       end
       if (rows_lost) begin
@@ -1655,7 +1655,8 @@ module cu_tb_uc;
         end
       end
       cov_p2_dual++;
-      go_fast = hit_first_o === 1'b1;
+      // like the FTQ, offer a P2 block to the fast path unless the cache is off or it faults
+      go_fast = first_now;
       if (go_fast && rand_steer && $urandom() % 100 < 3) go_fast = 0;
       fast_valid_i = go_fast && sp_ready;
     end else if (steer_valid_i) begin
@@ -1848,7 +1849,8 @@ module cu_tb_uc;
     steer_next_i.ppn1 = next.trans.ppn1;
     steer_next_i.fault = block_faulty(next);
     if (next_valid && !(steer_valid_i && !steer_fire_i) && $urandom() % 100 < p2_pct) begin
-      steer_next_i.queued = 0;
+      // as in the FTQ, only a provisional block comes straight from P2
+      steer_next_i.queued = !next.provisional;
       if (!p2_known || p2_offset != next.start[PageOffsetWidth-1:1] || $urandom() % 2) begin
         p1_fire_i   = 1;
         p1_offset_i = next.start[PageOffsetWidth-1:1];

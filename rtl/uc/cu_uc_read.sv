@@ -548,15 +548,35 @@ module cu_uc_read
   // The count, the ends and each instruction's prediction bits were checked in
   // F1. The check on the rebuilt parcels stays only for the early redirect,
   // whose target needs the instruction bytes.
-  logic     [BlockUopCntWidth-1:0] pd_count;
-  logic     [      VaddrWidth-1:0] pd_first_pc;
-  logic     [      VaddrWidth-1:0] pd_exit_pc;
-  logic                            pd_fell_through;
-  logic     [      VaddrWidth-1:0] pd_end_pc;
-  logic                            pd_straddle;
-  logic     [   MaxBlockInsns-1:0] pd_insn_valid;
-  pd_insn_t [   MaxBlockInsns-1:0] pd_insn;
-  logic                            pd_early_valid;
+  logic         [BlockUopCntWidth-1:0] pd_count;
+  logic         [      VaddrWidth-1:0] pd_first_pc;
+  logic         [      VaddrWidth-1:0] pd_exit_pc;
+  logic                                pd_fell_through;
+  logic         [      VaddrWidth-1:0] pd_end_pc;
+  logic                                pd_straddle;
+  logic         [   MaxBlockInsns-1:0] pd_insn_valid;
+  pd_insn_t     [   MaxBlockInsns-1:0] pd_insn;
+  logic                                pd_early_valid;
+
+  // The start and the entry parcel drive the lanes' pcs and the allocation as
+  // well as the check, where every pc and target compare reads the start. The
+  // check takes its own copies, loaded exactly like the F2 register, so that
+  // neither net is buffered as one long chain.
+  logic         [      VaddrWidth-1:0] f2_start_check_q;
+  logic                                f2_entry_check_q;
+  fetch_block_t                        check_block;
+
+  always_ff @(posedge clk_i) begin
+    if (f2_load) begin
+      f2_start_check_q <= f2_in.block.start;
+      f2_entry_check_q <= f2_in.entry;
+    end
+  end
+
+  always_comb begin
+    check_block       = f2_block_q;
+    check_block.start = f2_start_check_q;
+  end
 
   cu_pdcheck u_check (
       .clk_i         (clk_i),
@@ -567,11 +587,11 @@ module cu_uc_read
       .s1_fault_lo_i (FaultNone),
       .s1_fault_hi_i (FaultNone),
       .valid_i       (f2_valid_q),
-      .blk_i         (f2_block_q),
+      .blk_i         (check_block),
       .parcels_i     (f2_parcels_q),
       .fault_lo_i    (FaultNone),
       .fault_hi_i    (FaultNone),
-      .entry_i       (f2_entry_q),
+      .entry_i       (f2_entry_check_q),
       .alloc_slot_i  ('0),
       .count_o       (pd_count),
       .first_pc_o    (pd_first_pc),
@@ -754,6 +774,9 @@ module cu_uc_read
                    pd_insn_valid, pd_insn, alloc_uops_o[n].offset
                )))
   end
+  `CU_ASSERT(
+      CheckCopies,
+      f2_valid_q |-> (f2_start_check_q == f2_block_q.start) && (f2_entry_check_q == f2_entry_q))
   `CU_ASSERT(CutAsChecked,
              f2_live |-> (f2_end.cut ? pd_early_valid : (!pd_early_valid || early_o.taken)))
 

@@ -561,13 +561,18 @@ module cu_uc_read
   // The start and the entry parcel drive the lanes' pcs and the allocation as
   // well as the check, where every pc and target compare reads the start. The
   // check takes its own copies, loaded exactly like the F2 register, so that
-  // neither net is buffered as one long chain.
+  // neither net is buffered as one long chain. The copies are reset only so
+  // that synthesis keeps them apart, because Yosys merges flops of the same
+  // type whose inputs are the same.
   logic         [      VaddrWidth-1:0] f2_start_check_q;
   logic                                f2_entry_check_q;
   fetch_block_t                        check_block;
 
-  always_ff @(posedge clk_i) begin
-    if (f2_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_start_check_q <= '0;
+      f2_entry_check_q <= 1'b0;
+    end else if (f2_load) begin
       f2_start_check_q <= f2_in.block.start;
       f2_entry_check_q <= f2_in.entry;
     end

@@ -515,3 +515,99 @@ below. They concern function rather than the clock.
      - ``CU_BUILD=reduced NETLIST_RTL_UNITS=cu_uc make netlist-test``, seeds
        1 to 20, and with ``cu_uopq`` and ``cu_uc_fill`` as RTL too, seeds 1
        to 40 (:doc:`netlist`, "Counter mismatch").
+
+Review of the P2 offer's RTL
+----------------------------
+
+The RTL of the P2 offer was read as it landed, as a reviewer reads a change,
+against the plan's rules for timing between units. No functional fault was
+found or confirmed by a test. The findings below are paths, assertions and
+one flow effect, with what was done about each. The timing figures are those
+of :doc:`synthesis`, "Bottom-up run of the P2 offer".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Finding
+     - Severity
+     - Action
+     - Checked by
+   * - The keep-or-drop of a provisional block was formed in F1 from the
+       final record and P3's entry, both late inputs, and left the micro-op
+       cache as the cancel of the slow path's copy in the same cycle, into
+       the aligner's drop and the instruction cache's demand register.
+     - high (timing)
+     - The coverage of every end and the record's pick are registered at the
+       end of F1, and the cancel and the bounce follow in the next cycle
+       from those registers. The slow path drops a cancelled copy in S1 or
+       in S2 before it allocates.
+     - ``offer_*``, ``uc_switch``, ``uc_redirect_*`` and ``perf_redirect``
+       keep their figures, ``unit_uc`` and ``unit_predecode`` (cover point
+       ``CancelS2``), and the unit timing of ``cu_predecode``.
+   * - The window key of the lookup selected between the registered key of
+       a head and one formed from P2's translation, so the timer saw the
+       ITLB's answer through the compare and the coverage into the head's
+       hit outputs (-739.7 ps in ``cu_uc`` alone, -801.9 ps joined). The
+       FTQ reads those outputs only for a head.
+     - high (timing)
+     - The head's outputs have a compare of their own, keyed by the
+       registered key and the copy's fault. P2's compare feeds only the
+       record for F1, and the hit outputs are low for a P2 block.
+     - Assertions ``HeadAsRecord`` and ``HeadIsQueued``, a Yosys cone check
+       of the unit (no path from ``p2_trans_i`` to the hit outputs), the
+       ``uc_*``, ``offer_*`` and ``steer_*`` rows.
+   * - F2's prediction check into ``early_o`` began with a chain of five
+       buffers on one bit of the F2 block's start (-238.1 ps in ``cu_uc``
+       alone).
+     - medium (timing)
+     - The check reads its own copy of the start and the entry parcel.
+     - Assertion ``CheckCopies``. The run of ``cu_uc`` on this RTL is in
+       :doc:`synthesis`.
+   * - Yosys merges flops of the same type whose inputs are the same. The
+       lookup's replicated registers (the parity copies, the row copies and
+       the per-bank start) each came out of synthesis as one flop, so the
+       replication that the plan asks for did not reach the netlist.
+     - medium (timing)
+     - The F2 check's copies are reset and their originals are not, which
+       keeps them apart. The lookup's copies were left as they are, because
+       their paths meet the clock. A kept wrapper module would be the
+       general fix, and it was not tried.
+     - The netlist of ``cu_uc``, which has one ``parity_slots_q`` and no
+       other parity copy.
+   * - F1 places each lane from a 32-step count per line, and the F2 and
+       skid data registers load on enables that carry the final record and
+       the queue's ready.
+     - low (timing)
+     - None yet. F1's internal paths have +348.8 ps. A prefix-count version
+       with replicated selects passed every test, but mapping its lane
+       compares took Yosys's abc far longer than the old form on a small
+       wrapper, so it was not merged.
+     - Not applicable.
+   * - ``P3HoldsP2Block`` had P3's valid in its antecedent and passed when
+       P3 held nothing. ``f1_choice_ok_q`` had no reset. The end choice and
+       the verdict were typed in the module.
+     - low
+     - The valid moved to the consequent, the flag is reset, and the types
+       are in ``cu_uc_pkg``.
+     - ``unit_uc`` and the ``offer_*`` rows.
+   * - Three FTQ assertions (``P2OfferRoom``, ``P2OfferTaken``,
+       ``P2OfferNoFinal``) restate the expressions that define the offer,
+       two cover points (``OfferCancelReload`` in the aligner,
+       ``OfferCancelWithUcCancel`` in predecode) are reached only by the unit
+       bench, and the micro-op queue still keeps its late-flag registers,
+       which the fast path no longer needs.
+     - low
+     - Left as they are.
+     - Not applicable.
+   * - The line checker and the inclusion rule took the cycle before a
+       block's own trace record as its earliest steer. With a return stack
+       of two entries in the reduced build, a block held in F1 while P3
+       waited on the full stack was read before an invalidation and
+       delivered after it, which the interface allows, and the checker
+       reported it.
+     - low (testbench)
+     - The checker takes the trace record before the block's own as the
+       earliest steer.
+     - ``reduced_ras_inval`` (fails with the old checker) and
+       ``reduced_ras_deep`` with the stack at two entries.

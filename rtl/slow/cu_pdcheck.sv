@@ -22,13 +22,15 @@ module cu_pdcheck
     input fault_e                                        s1_fault_lo_i,
     input fault_e                                        s1_fault_hi_i,
 
-    input logic                                          valid_i,
-    input fetch_block_t                                  blk_i,
-    input logic         [BlockParcels:0][ParcelBits-1:0] parcels_i,
-    input fault_e                                        fault_lo_i,
-    input fault_e                                        fault_hi_i,
-    input logic                                          entry_i,
-    input uopq_ptr_t                                     alloc_slot_i,
+    input logic                                                        valid_i,
+    input fetch_block_t                                                blk_i,
+    input logic         [              BlockParcels:0][ParcelBits-1:0] parcels_i,
+    input fault_e                                                      fault_lo_i,
+    input fault_e                                                      fault_hi_i,
+    input logic                                                        entry_i,
+    input uopq_ptr_t                                                   alloc_slot_i,
+    // upper bits of blk_i's start plus one, used when CheckInS1 is clear
+    input logic         [VaddrWidth-1:LineOffsetWidth]                 up_inc_i,
 
     // allocation record
     output logic [BlockUopCntWidth-1:0] count_o,
@@ -118,8 +120,21 @@ module cu_pdcheck
     assign unused_s1 = ^{s1_load_i, s1_blk_i, s1_parcels_i, s1_fault_lo_i, s1_fault_hi_i};
   end
 
+  // The S2 check's block is a register, so its caller registers the
+  // incremented upper bits beside it and keeps the incrementer off the check.
   logic [VaddrWidth-1:LowWidth] start_up_inc;
-  assign start_up_inc = chk_blk.start[VaddrWidth-1:LowWidth] + 1'b1;
+  logic [VaddrWidth-1:LowWidth] up_inc;
+
+  if (CheckInS1) begin : gen_up_inc_s1
+    assign start_up_inc = chk_blk.start[VaddrWidth-1:LowWidth] + 1'b1;
+    assign up_inc = blk_i.start[VaddrWidth-1:LowWidth] + 1'b1;
+
+    logic unused_up_inc;
+    assign unused_up_inc = ^up_inc_i;
+  end else begin : gen_up_inc_s2
+    assign start_up_inc = up_inc_i;
+    assign up_inc = up_inc_i;
+  end
 
   // ---------------------------------------------------------------------------
   // Per-parcel decode
@@ -441,11 +456,9 @@ module cu_pdcheck
   // ---------------------------------------------------------------------------
   // Result for the entry parcel
   // ---------------------------------------------------------------------------
-  pd_outcome_t                         result;
-  logic        [VaddrWidth-1:LowWidth] up_inc;
+  pd_outcome_t result;
 
   assign result = held.outcome[entry_i];
-  assign up_inc = blk_i.start[VaddrWidth-1:LowWidth] + 1'b1;
 
   assign count_o = result.count;
   assign first_pc_o = pc_at(blk_i.start, up_inc, BlockLenWidth'(entry_i));
@@ -512,6 +525,8 @@ module cu_pdcheck
   `CU_ASSERT(CountWithinBlock, valid_i |-> count_o <= BlockUopCntWidth'(MaxBlockUops))
   `CU_ASSERT(LanesContiguous, valid_i |-> $onehot0(insn_valid_o + 1'b1))
   `CU_ASSERT(ParcelAligned, valid_i |-> !blk_i.start[0])
+  `CU_ASSERT(UpIncGiven,
+             !CheckInS1 && valid_i |-> up_inc_i == blk_i.start[VaddrWidth-1:LowWidth] + 1'b1)
   `CU_ASSERT(LenNonZero, valid_i |-> blk_i.len != '0 && blk_i.len <= BlockLenWidth'(BlockParcels))
   `CU_COVER(FullBlockUops, valid_i && count_o == BlockUopCntWidth'(MaxBlockUops))
   `CU_COVER(EarlyTaken, early_valid_o && early_o.taken)

@@ -249,6 +249,7 @@ module cu_predecode
       .fault_hi_i    (s2_fault_hi_q),
       .entry_i       (entry),
       .alloc_slot_i  (alloc_slot_i),
+      .up_inc_i      ('0),
       .count_o       (pd_count),
       .first_pc_o    (pd_first_pc),
       .exit_pc_o     (pd_exit_pc),

@@ -548,33 +548,37 @@ module cu_uc_read
   // The count, the ends and each instruction's prediction bits were checked in
   // F1. The check on the rebuilt parcels stays only for the early redirect,
   // whose target needs the instruction bytes.
-  logic         [BlockUopCntWidth-1:0] pd_count;
-  logic         [      VaddrWidth-1:0] pd_first_pc;
-  logic         [      VaddrWidth-1:0] pd_exit_pc;
-  logic                                pd_fell_through;
-  logic         [      VaddrWidth-1:0] pd_end_pc;
-  logic                                pd_straddle;
-  logic         [   MaxBlockInsns-1:0] pd_insn_valid;
-  pd_insn_t     [   MaxBlockInsns-1:0] pd_insn;
-  logic                                pd_early_valid;
+  logic         [ BlockUopCntWidth-1:0] pd_count;
+  logic         [       VaddrWidth-1:0] pd_first_pc;
+  logic         [       VaddrWidth-1:0] pd_exit_pc;
+  logic                                 pd_fell_through;
+  logic         [       VaddrWidth-1:0] pd_end_pc;
+  logic                                 pd_straddle;
+  logic         [    MaxBlockInsns-1:0] pd_insn_valid;
+  pd_insn_t     [    MaxBlockInsns-1:0] pd_insn;
+  logic                                 pd_early_valid;
 
   // The start and the entry parcel drive the lanes' pcs and the allocation as
   // well as the check, where every pc and target compare reads the start. The
   // check takes its own copies, loaded exactly like the F2 register, so that
-  // neither net is buffered as one long chain. The copies are reset only so
+  // neither net is buffered as one long chain, and the start's upper bits plus
+  // one, so that the incrementer sits before the register. The copies are reset only so
   // that synthesis keeps them apart, because Yosys merges flops of the same
   // type whose inputs are the same.
-  logic         [      VaddrWidth-1:0] f2_start_check_q;
-  logic                                f2_entry_check_q;
-  fetch_block_t                        check_block;
+  logic         [       VaddrWidth-1:0] f2_start_check_q;
+  logic         [VaddrWidth-1:LowWidth] f2_up_inc_check_q;
+  logic                                 f2_entry_check_q;
+  fetch_block_t                         check_block;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_start_check_q <= '0;
-      f2_entry_check_q <= 1'b0;
+      f2_start_check_q  <= '0;
+      f2_up_inc_check_q <= '0;
+      f2_entry_check_q  <= 1'b0;
     end else if (f2_load) begin
-      f2_start_check_q <= f2_in.block.start;
-      f2_entry_check_q <= f2_in.entry;
+      f2_start_check_q  <= f2_in.block.start;
+      f2_up_inc_check_q <= f2_in.block.start[VaddrWidth-1:LowWidth] + 1'b1;
+      f2_entry_check_q  <= f2_in.entry;
     end
   end
 
@@ -598,6 +602,7 @@ module cu_uc_read
       .fault_hi_i    (FaultNone),
       .entry_i       (f2_entry_check_q),
       .alloc_slot_i  ('0),
+      .up_inc_i      (f2_up_inc_check_q),
       .count_o       (pd_count),
       .first_pc_o    (pd_first_pc),
       .exit_pc_o     (pd_exit_pc),

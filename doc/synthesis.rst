@@ -853,6 +853,77 @@ sixth rows are the keep-or-drop that formed the slow path's cancel in F1.
 F2's block into the queue's allocation slot, the fill collector's path from
 the early redirect and the P2 compare into F1's slot bases are gone.
 
+Second bottom-up run of the P2 offer
+------------------------------------
+
+The run above was repeated on the RTL with the fixes of "Review of the P2
+offer's RTL" in :doc:`design_review`: the keep-or-drop of a provisional block
+from registers, the head's own compare in the lookup, and a copy of the F2
+block's start and entry parcel for the F2 check. It is again
+``CU_PORT_DELAYS=1 make synth-units``, but it ran in two parts. The parts
+whose RTL was final at the time (all but the four below) were mapped first.
+``cu_uc``, ``cu_uc_fill``, ``cu_csr``, ``cu_recovery``, ``cu_ras`` and
+``cu_early_arb`` were mapped again on the RTL with the F2 check's copies
+(``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <unit>``), because their
+first run was stopped by mistake, and then the joined netlist was timed
+(``SYNTH_MODE=part scripts/synth.sh joined``). The later RTL changes
+``cu_predecode`` only by a port of its check instance that it ties to zero.
+``cu_uc`` took 52 minutes. Slack is in ps.
+
+================  =======  ======  ========  ========  =======  =======  ===================================================
+Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst group (WC)
+================  =======  ======  ========  ========  =======  =======  ===================================================
+``cu_uc``         681,823  77,891  -291.9    +632.0    +58.5    +17.2    F2's check into ``early_o`` (63 endpoints)
+``cu_uc_fill``    157,341  10,544  +18.2     +1,411.9  +68.1    +25.9    a collector record into the window queue's dead
+                                                                         bits
+``cu_predecode``  61,829   2,019   +39.9     +570.3    +63.9    +19.5    ``final_i`` to ``ic_req_o``, straight through
+================  =======  ======  ========  ========  =======  =======  ===================================================
+
+Every other unit has the figures of the table above, from the same RTL.
+``cu_uc`` now fails in one group. P2's translation no longer reaches the hit
+outputs (that group has +172.9 ps), and P2's compare into the lookup's
+registers has +140.3 ps. F2's check into ``early_o`` got worse (-291.9 ps
+against -238.1 ps), although the start bit that began the buffer chain now
+drives only the check's copy. The worst path now starts at an upper bit of
+the copy and runs through the incrementer of the start's upper bits, the pc
+of each parcel, the target adders and compares and the redirect select. A
+third attempt registers the incremented upper bits beside the block (see
+below).
+
+The joined netlist:
+
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+cells                           2,046,741, of which 218,447 flops and 140
+                                macros
+area                            410,398 um² (159,600 um² in macros)
+worst setup slack, WC           -138.6 (total -4,753.9)
+worst setup slack, BC           +1,005.5
+worst hold slack, WC and BC     +54.0 and +14.2
+==============================  ==========================================
+
+=========  ===========  ==========================================  ================================================
+Endpoints  Worst slack  Units passed                                Path
+=========  ===========  ==========================================  ================================================
+2,415      -138.6       ``cu_ras``, ``cu_pred``, ``cu_ftq``,        the return stack's hold through P3's block
+                        ``cu_uc``, ``cu_ftq``, ``cu_uc``            flag, the P2 offer, the lookup and the steer
+                                                                    choice into the replacement touch (-240.4 in the
+                                                                    first run)
+581        +18.2        ``cu_uc_fill``                              inside the fill collector
+3          +71.2        ``cu_ras``, ``cu_pred``, ``cu_ftq``,        the same hold into the demand register
+                        ``cu_predecode``, ``cu_icache``
+=========  ===========  ==========================================  ================================================
+
+The ITLB's answer through the head outputs, the keep-or-drop into the
+instruction cache and the fill collector, and the ITLB into the aligner are
+gone. What fails is the P2 offer's valid itself. It is formed from registers
+of ``cu_ras`` and ``cu_pred`` (the hold flag and P3's may-push flag) but
+crosses the FTQ into the lookup and back into the FTQ before the micro-op
+cache takes the dispatch, which leaves about 1,100 ps for the touch logic in
+``cu_uc``. The hold reaches the P2 offer at 689 ps, the FTQ at 771 ps, the
+lookup at 851 ps, the FTQ again at 1,082 ps and ``cu_uc`` at 1,395 ps.
+
 Unit timing of the P2 offer
 ---------------------------
 

@@ -887,8 +887,8 @@ against -238.1 ps), although the start bit that began the buffer chain now
 drives only the check's copy. The worst path now starts at an upper bit of
 the copy and runs through the incrementer of the start's upper bits, the pc
 of each parcel, the target adders and compares and the redirect select. A
-third attempt registers the incremented upper bits beside the block (see
-below).
+third attempt registered the incremented upper bits beside the block (see
+"Third run of the micro-op cache").
 
 The joined netlist:
 
@@ -923,6 +923,31 @@ crosses the FTQ into the lookup and back into the FTQ before the micro-op
 cache takes the dispatch, which leaves about 1,100 ps for the touch logic in
 ``cu_uc``. The hold reaches the P2 offer at 689 ps, the FTQ at 771 ps, the
 lookup at 851 ps, the FTQ again at 1,082 ps and ``cu_uc`` at 1,395 ps.
+
+Third run of the micro-op cache
+-------------------------------
+
+The F2 check now takes the start's upper bits plus one from a register
+beside its copy of the start, so that the incrementer sits before the
+register. ``cu_uc`` alone on that RTL (``CU_PORT_DELAYS=1 SYNTH_MODE=part
+scripts/synth.sh cu_uc``, 57 minutes beside a ``.ci/run``) maps to 675,617
+cells with 77,931 flops and 64 macros. It misses by 315.4 ps at WC (total
+-14,431.2 ps) in the same group of 63 endpoints into ``early_o``, now from
+a low bit of the start's copy, and meets at BC (+583.3 ps), with hold slack
+of +58.6 ps and +17.3 ps. Its other groups are the head outputs (+61.0 ps),
+P2's compare into the lookup's registers (+75.3 ps) and F1 (+334.7 ps).
+
+Three attempts have now moved the start of the worst path without
+shortening it. The check runs from F2's registers through every parcel's pc,
+the target adders, the target compares and the redirect select, about
+2,100 ps before the output delay, so it cannot meet 1,895 ps by moving a
+few terms. The fix we would try next is structural and adds no cycle. The
+early arbiter already loads the fast path's redirect data into a register
+every cycle (``fast_q``) and its valid into another after the squash
+filter. If ``cu_uc`` registered the redirect's data itself and passed the
+pointer and valid as now, ``cu_early_arb`` could use the data straight from
+its port in the next cycle. That changes the interface of both units and was
+not built.
 
 Unit timing of the P2 offer
 ---------------------------

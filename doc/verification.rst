@@ -661,8 +661,8 @@ Results
 ~~~~~~~
 
 The sweep below ran on the RTL of commit ``4ee4fdf`` with ``SEEDS=40
-SEED_BASE=2000 JOBS=2``, beside other work, and it was still running when
-this was written. Its first group ran with the testbench of that commit, and
+SEED_BASE=2000 JOBS=2``, beside other work, and was stopped in its second
+group after three seeds. Its first group ran with the testbench of that commit, and
 the later groups with the probe change described below. The table gives only
 the rows whose 40 runs had all finished, which are those of the first group
 (640 runs, all passed, with no assertion message in their logs). The timing
@@ -689,6 +689,14 @@ Test                                    Seeds       Runs passed  Failed
 ``deliver_backpressure``                2000-2039   40 of 40     0
 every swept row, timing trial           1998-1999   301 of 302   1
 ======================================  ==========  ===========  ======
+
+A second sweep ran on the RTL of commit ``a71caff``, which differs from
+the final RTL only by the registered incrementer of the fast path's F2
+check, with ``SEEDS=40 SEED_BASE=2000 JOBS=5 SWEEP_GROUPS='injected|other|unit'
+make sweep``. The first group passed all 640 runs. The 21 rows of the other
+builds passed every seed that ran, 31 to 34 seeds each (690 runs), when the
+sweep was stopped to free the machine. The unit benches and the second group
+did not run on that RTL.
 
 ``uc_inclusion_probe`` failed on seed 1999 of the trial, and again when it
 was run a second time: ``inclusion probe hits read after the kill: 0, expected

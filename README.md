@@ -91,8 +91,9 @@ the micro-op cache, the prefetcher and the indirect table. Each of these
 builds lints and runs its own tests. The build `reduced` (`rtl/builds/reduced.f`)
 keeps every unit, port and stage and shrinks entry and row counts (FTQ,
 BTB, micro-BTB, TAGE rows, instruction cache sets, MSHRs, ITLB, micro-op
-cache rows) for layout and netlist checks; it lints and runs six top-level
-tests, and its sizes are in `doc/layout.rst`, "Reduced parameter set".
+cache rows, return stack, prefetch queue, update buffer, fill records) for
+layout and netlist checks. It lints and runs eleven top-level tests, and its
+sizes are in `doc/layout.rst`, "Reduced parameter set".
 
 ## Using it
 
@@ -128,7 +129,7 @@ Each figure comes from one run of `make test` on main, seed as in
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.88 | `make test` (`perf_decode`) |
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.83 | `make test` (`perf_decode`) |
 | Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 7, mean 6.01 over 184 redirects | `make test` (`perf_redirect`) |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 181 redirects (`uc_redirect_branchy`) and over 1,972 (`uc_redirect_latency`) | `make test` (`uc_redirect_*`) |
 | Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 8.00, `uc_k_copy` 7.00, `uc_k_hash` 8.00, `uc_k_mixed` 8.00, `uc_k_fp` 6.00, `uc_k_rows` 8.00 and `uc_k_long` 8.00, all from the cache | `make test` (`uc_k_*`) |
@@ -137,7 +138,7 @@ Each figure comes from one run of `make test` on main, seed as in
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.8% (2,358 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.50, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
-| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.2% of lines, 98.7% of branches, 259 of 260 cover points (1 missed, known issue) | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.2% of lines, 99.0% of branches, 266 of 266 cover points | `make coverage` |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
@@ -156,58 +157,50 @@ proved.
 Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
 
-- The seed sweep outside CI (`SEEDS=40 dv/run_tests.sh`, `doc/verification.rst`,
-  "Seed sweep") was not repeated on the RTL with the P2 offer. It last ran
-  before it, on the random top-level tests, the reduced build's rows and the
-  random rows of the other builds (1,120 runs, all passed) and `unit_uopq`
-  (100 seeds), but not on `indirect_no_table` or the other unit benches. On
-  the new RTL only the changed units' benches ran on more seeds
-  (`unit_uopq` 40, `unit_ftq`, `unit_predecode`, `unit_uc` and
-  `unit_uc_fill` 5 to 18 each) and the new top-level rows on 5 more seeds
-  each before the units were merged.
+- The 40-seed sweep of the release (`make sweep`, `doc/verification.rst`,
+  "Seed sweep") has not run in full on the final RTL. Its row list
+  (`dv/tests/sweep.txt`) covers every row of the test list but one, and a
+  whole sweep takes about 3.5 to 4.6 hours with four jobs. On the RTL of
+  commit `a71caff`, which differs from the final RTL only by the registered
+  incrementer of the fast path's F2 check, the 16 random rows of the default
+  build passed 40 seeds each (640 runs) and the 21 rows of the other builds
+  passed every seed that ran (31 to 34 seeds each, 690 runs, none failed)
+  before the sweep was stopped. The 107 other rows of the default build and the unit
+  benches were not swept on this RTL. One seed of `uc_inclusion_probe`
+  (1999) failed on a testbench fault, which is fixed, and the seed is kept
+  as a row.
 
-- One cover point is not hit (`make coverage`): `cu_pred.RasBlockWithoutStall`,
-  the P2 hold on a registered possible push that the exact return-stack
-  stall would not have needed. No program fills the speculative store with
-  a call at P3 in that way.
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing closure at 360 MHz is not reached. The joined timing
-  (`make synth-units`; `doc/synthesis.rst`, "Joined timing after the cut
-  paths") misses the clock by 780.5 ps at WC (total -206,538.2 ps) and meets
-  it at BC (+1,039.2 ps), with positive hold slack at both corners. The
-  misses below are listed with their best figures after two or more RTL
-  attempts each. The steer choice of a block offered in its P2 cycle, whose
-  translation reaches the micro-op cache's compare from the ITLB and the
-  predictor's P2 registers: -780.5 ps into the cache's row copy, -515.4 ps
-  into the steer pointer and -466.8 ps into F1's slot bases. The attempts
-  were the steer head register and a compare that takes every term known at
-  P1 from registers, which made the paths inside `cu_uc` worse and was not
-  merged. The valids that this choice drives in the same cycle: -306.5 ps
-  into the instruction cache's demand register, -222.0 ps into the fill
-  collector, -98.3 ps and -85.0 ps into the aligner's and the demand valid
-  bits, -8.9 ps into the data macros' enables and -5.2 ps into the event
-  counters. F2's block into the micro-op queue's allocation slot: -233.6 ps,
-  after the queue's ready lost the block's count and the queue took the
-  fast path's late flags a cycle later, which moved the miss from the
-  entries to the allocation slot.
-  Every other changed unit meets the clock alone with its port delays
-  (`CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <unit>`), and `cu_uc`
-  alone misses by 865.8 ps on the same P2 compare and on F2's check into
-  its allocation output. abc maps without a delay target, because the flow's abc script
-  ignores the period Yosys passes it, and buffers a high-fanout net as a
-  chain of buffers. Placement and the flow's buffering were not run on the
-  joined netlist. These figures are of the RTL before the P2 offer, which
-  now sends a block offered in its P2 cycle to both paths from registered
-  terms and registers the micro-op cache's compare of it for F1. That change
-  was timed only unit by unit (`doc/synthesis.rst`, "Unit timing of the P2
-  offer"): `cu_ftq` +54.0 ps, `cu_pred` +212.3 ps, `cu_predecode` +66.5 ps,
-  `cu_uc_fill` +131.3 ps and `cu_uopq` +627.9 ps at WC, with positive hold
-  slack. `cu_uc` was not timed on it (its run was lost), and the joined
-  timing was not run on it, so it is not known whether the misses above are
-  gone. The micro-op cache still forms its cancel of the slow path's copy in
-  the final record's cycle, a path straight through the unit, rather than
-  from the registered end choice.
+- Timing closure at 360 MHz is not reached. The joined timing of the P2
+  offer with its review fixes (`CU_PORT_DELAYS=1 make synth-units`, run in
+  parts; `doc/synthesis.rst`, "Second bottom-up run of the P2 offer") misses
+  the clock by 138.6 ps at WC (total -4,753.9 ps) in one group of 2,415
+  endpoints and meets it at BC (+1,005.5 ps), with positive hold slack at
+  both corners. That group is the P2 offer's valid, formed from the return
+  stack's hold flag and P3's registers, which crosses the FTQ into the
+  micro-op cache's lookup and back into the FTQ before the cache takes the
+  dispatch into its replacement touch. It was -240.4 ps in the first run on
+  the P2 offer and -138.6 ps in this second one, and it is listed here with
+  that figure. The first run missed by 801.9 ps, on the ITLB's answer through
+  the head's hit outputs and on the keep-or-drop formed in F1, both fixed.
+  Every unit meets the clock alone with its port delays except `cu_uc`,
+  whose F2 prediction check misses its output delay on the way to `early_o`
+  (63 endpoints). It was -238.1 ps in the first run, -291.9 ps with a copy
+  of the start for the check, and -315.4 ps with the start's incremented
+  upper bits registered beside it as well, so -238.1 ps is its best figure
+  and it is listed here after those attempts. The check is about 2,100 ps
+  of logic from F2's registers, so the next step is structural: register
+  the early redirect's data in `cu_uc` and drop the data register that
+  `cu_early_arb` keeps for it, which adds no cycle (`doc/synthesis.rst`,
+  "Third run of the micro-op cache"). In the joined netlist that path has a
+  whole cycle into the arbiter's register and does not fail.
+  abc maps without a delay target, because the flow's abc script ignores the
+  period Yosys passes it, and Yosys merges flops of the same type with the
+  same inputs, so registers replicated in the RTL reach the netlist as one
+  flop unless something keeps them apart (`doc/design_review.rst`, "Review
+  of the P2 offer's RTL"). Placement and the flow's buffering were not run
+  on the joined netlist.
 - Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
   size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
   `cu_ras`, the first and the last on their RTL before their outputs were
@@ -216,15 +209,20 @@ Every failing test and missed cover point is listed in
   allocation, decoder, early redirect and fill outputs without a register.
   Its checks now run in S1 and every output meets its delay when the unit is
   synthesized alone, but it maps to 60,843 cells and was not laid out again.
-  The reduced build (`CU_BUILD=reduced`) brings only `cu_itlb` under the
-  45,000 cells that a layout can have here, and it passed in that build
-  (29,793 cells, +35 ps setup and +18 ps hold at the worst corners, no DRC
-  violation) on a machine it had to itself, after two runs beside other
-  work had been killed for memory. `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache`
-  and `cu_uc_fill` map to 61,551 to 137,712 cells even reduced, `cu_uopq`
-  is not reduced (its depth must be a power of two, and 32 was left out to
-  keep room for two blocks of 17 micro-ops), and
-  `cu_uc` and `cu_decode` have no reduced size yet. The micro-op queue maps
+  The reduced build (`CU_BUILD=reduced`) of the earlier, larger counts
+  brought only `cu_itlb` under the 45,000 cells that a layout can have here,
+  and it passed in that build (29,793 cells, +35 ps setup and +18 ps hold at
+  the worst corners, no DRC violation) on a machine it had to itself, after
+  two runs beside other work had been killed for memory. In that build
+  `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache` and `cu_uc_fill` mapped to
+  61,551 to 137,712 cells. The reduced counts have since gone down to the
+  smallest each structure allows (the FTQ to 8 entries, the MSHRs to 4, the
+  return stack to 2, and new counts for the prefetch queue, the update buffer
+  and the fill unit's records), which a Yosys read puts at 102,472 flop bits
+  against 118,938 before (`doc/layout.rst`, "Reduced parameter set"). The new
+  set was not synthesized. `cu_uopq` is not reduced (its depth must be a
+  power of two, and 32 was left out to keep room for two blocks of 17
+  micro-ops), and `cu_decode` has no count to reduce. The micro-op queue maps
   to 221,820 cells even with its banked storage, because every entry must
   take any of the eight decoder lanes, so it is split into eight
   `cu_uopq_bank` modules of 20,022 cells each, which meet their port delays
@@ -248,20 +246,23 @@ Every failing test and missed cover point is listed in
   the RTL before the P2 offer changes, and the reset check from X was not
   repeated on them.
 - The top-level inclusion check allows a micro-op cache hit on a line that
-  has left the instruction cache when its block was traced less than two
-  cycles after the kill, because a block steered before the kill may wait in
-  the queue for any time and the trace is the only bound on the steer time
-  at the ports. A block traced before a kill but steered after it is
-  therefore not caught (`doc/verification.rst`, "Inclusion").
-- A block that the fast path bounces to the slow path on its final range
-  left at dispatch + 5 in `offer_final_range` on the RTL before the P2 offer,
-  a cycle later than `doc/uop_cache.rst` gives, and one fast-to-slow switch
-  there cost two bubbles because its block was steered a cycle late from the
-  head. The budget counts only blocks steered in consecutive cycles, so no
-  test fails, and neither case was examined.
-- The fill collector still drops a complete window when the lane refused for
-  room starts the next block and nothing is squashed. That costs hit rate
-  only.
+  has left the instruction cache when its block could have been steered
+  before the kill. The ports give no steer time, so the checker takes the
+  trace record before the block's own as its earliest steer, because a block
+  can wait in F1 while P3 holds it at a full return stack. A block traced
+  before a kill but steered after it is therefore not caught
+  (`doc/verification.rst`, "Inclusion").
+- A block that P3 lengthens into a half-line that its first instruction
+  cache request did not read leaves the queue a cycle later than a plain
+  slow-path block, because S1 requests the line again. When such a block
+  follows a fast-path block, or when a fill that waited its limit takes the
+  lookup of a P2 block's rows so that it is held for a cycle, the switch
+  shows two bubbles at the ports. Neither delay depends on the path of the
+  block before, so the switch budget does not count them
+  (`doc/verification.rst`, "Path switch"), but the ports alone cannot tell
+  them from a switch cost. A fix for the first was outlined (ask for the
+  upper half-line of a provisional block whenever it is in the same line)
+  and not built.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -949,6 +949,11 @@ pointer and valid as now, ``cu_early_arb`` could use the data straight from
 its port in the next cycle. That changes the interface of both units and was
 not built.
 
+The joined netlist with this ``cu_uc`` was not timed. Its timing step was
+killed once for lack of memory and stopped a second time to leave the
+memory to a ``.ci/run``, so the joined figures are those of the second run,
+whose ``cu_uc`` differs only by the registered incrementer.
+
 Unit timing of the P2 offer
 ---------------------------
 

@@ -11,9 +11,15 @@ Clock, reset and build options
 ------------------------------
 
 There is one clock, ``clk_i``, and one active-low asynchronous reset,
-``rst_ni``. The L2, the page walker and the back end share the reset. While
-``rst_ni`` is low every valid output and every ready output is low, so no
-port accepts a transfer. When ``rst_ni`` is low from power-up, the outputs
+``rst_ni``. The L2, the page walker and the back end share the reset. The
+block has no reset synchronizer. ``rst_ni`` may be asserted at any time, but
+it must be released synchronously to ``clk_i``, from a flop clocked by
+``clk_i``, within the input delay of the constraints (see Constraints in
+:doc:`synthesis`), because the layout times recovery and removal against
+that delay.
+
+While ``rst_ni`` is low every valid output and every ready output is low, so
+no port accepts a transfer. When ``rst_ni`` is low from power-up, the outputs
 are undefined until the first rising edge of ``clk_i``, so reset must span
 at least one rising edge and the other side must ignore the ports until then.
 Reset returns the block to its initial state: caches, ITLB, predictors and
@@ -47,11 +53,11 @@ Port                     First cycle after reset
 ``reset_pc_i``           taken in cycle 0
 =======================  ======================================================
 
-A request raised on the register or invalidation port in cycle 0 is held
-until cycle 1. A redirect or a commit must not come before the back end has
-received the block it names, and a walk response must not come before a walk
-request. No lane is valid in cycle 0, but ``cuidle`` counts that cycle when
-``deliver_ready_i`` is high.
+A request raised on the register or invalidation port in cycle 0 is held until
+cycle 1. A redirect or a commit may name a micro-op (a commit through its
+block) from the cycle after the one that delivered it, and not earlier. A walk
+response must not come before a walk request. No lane is valid in cycle 0, but
+``cuidle`` counts that cycle when ``deliver_ready_i`` is high.
 
 Every unit inside the block is reset by the same ``rst_ni``, so the rule on
 ready outputs applies to the block's ports and not between its units. Inside,

@@ -142,7 +142,10 @@ cycle later: at the end of the cycle after the redirect cycle it drops every
 undelivered micro-op and every block younger than ``ptr``. Micro-ops taken in
 the redirect cycle itself still belong to the old path, and the back end
 discards them. In the cycle after the redirect cycle no lane is valid. The
-first micro-op delivered after the redirect cycle has ``pc == target``.
+first micro-op delivered after the redirect cycle has ``pc == target``, unless
+``target`` bits 63:48 are not all equal to bit 47. That micro-op is then the
+fault (see Translation and fetch faults), its ``pc`` is ``target`` bits 47:0
+sign-extended, and the back end takes the trap value from its own target.
 
 ========================  ======================================================
 Field                     Meaning
@@ -168,8 +171,10 @@ an instruction the front end predicted taken that is not a taken control
 transfer, a trap, ``mret`` or ``sret``, ``fence.i``, ``sfence.vma``, and a
 write to ``satp`` or to a PMP register (through the register port, before
 the redirect). In the last three cases ``target`` is the next instruction,
-so that younger blocks are fetched, translated and checked again. A redirect must name an entry whose
-micro-ops the back end has received and not yet committed past.
+so that younger blocks are fetched, translated and checked again. The back
+end may also redirect at any other delivered instruction (a flush, for
+example), with ``br_type`` ``BrNone`` and ``taken`` clear. A redirect must not
+name an instruction that the back end has committed past.
 
 Effects at the end of the cycle after the redirect cycle:
 

@@ -217,7 +217,8 @@ taken slot, 0 for the others. When it ends in a taken transfer at address
 ``b``, ``path`` becomes ``{path[14:0], 1'b0} ^ b[16:1]``. A call pushes
 ``b + size`` and a return pops. So the next block's reported state is the
 previous block's plus that block's effect, unless a redirect or an override
-came between.
+came between. The first block after reset reports ``ghist_ptr``,
+``ghist_recent``, ``path`` and ``ras_depth`` as zero.
 
 After a back-end redirect naming entry ``p`` at offset ``k``, the first block
 traced afterwards must report the state of ``p`` plus the resolved outcome:
@@ -227,6 +228,14 @@ then the ``taken`` bit if ``br_type`` is ``BrCond``. ``path`` changes with
 ``br_type`` is not ``BrNone``. A ``BrCall`` or ``BrIndCall`` pushes ``b``
 plus 2 or 4 (``rvc``), and a ``BrRet`` pops. The slots of ``p`` used here are
 those of its last trace record. This is invariant three.
+
+Early redirects (from predecode or the fast path) and the queue's continuity
+check restart prediction as well, and the blocks that they drop are traced
+again. After an early redirect, the first block traced reports the state of
+the named entry plus its outcome up to the resolving instruction, formed as
+above, except that a false slot (one on no control transfer of its type) adds
+no bit. After the continuity check, the refused block is traced again at its
+own start, with the state of its earlier record.
 
 A push with depth 32 leaves the depth at 32 and loses the oldest entry. A pop
 at depth 0 leaves it at 0.

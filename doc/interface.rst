@@ -243,13 +243,14 @@ at depth 0 leaves it at 0.
 Block commit
 ------------
 
-``commit_i.ptr`` names the youngest block that the back end has finished:
-all its micro-ops retired, or discarded by a redirect. Commit is cumulative
-and names entries in order; naming the same entry twice is allowed. The
-committed blocks train the predictors in order. A block is committed only
-after every redirect that names it. Like the redirect, a commit is registered
-and takes effect one cycle after its handshake, so a redirect and a commit
-keep the order in which they were presented.
+``commit_i.ptr`` names the youngest block that the back end has finished: all
+its micro-ops retired, or discarded by a redirect. Commit is cumulative and
+names entries in order; naming the same entry twice is allowed. The committed
+blocks train the predictors in order. No redirect may name a block after the
+cycle of its commit, but a commit may name the entry of a redirect presented
+in the same cycle. Like the redirect, a commit is registered and takes effect
+one cycle after its handshake, so a redirect and a commit keep the order in
+which they were presented.
 
 AXI4 read master
 ----------------

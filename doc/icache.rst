@@ -165,8 +165,11 @@ data banks of the victim way, both tag copies, the valid bit and the
 replacement state in one cycle. Because a fetch reads every way, the fill
 can go only in a cycle in which no request can be accepted (see Fill
 choice). A fill that is stale or in error installs nothing and goes at once.
-A prefetch fill is installed like any other and touches the replacement
-state of its way.
+An entry in error therefore leaves in the first cycle it is offered, two
+cycles after its last beat at the earliest, and a request accepted before
+that cycle merges with it and takes the error (see AXI4 read master in
+:doc:`interface`). A prefetch fill is installed like any other and touches
+the replacement state of its way.
 
 Fill choice
 -----------

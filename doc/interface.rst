@@ -261,14 +261,23 @@ Every request is one line: ``len`` 1 (two beats), ``size`` 5 (32 bytes),
 are outstanding and no two outstanding requests share an id or a line
 address. Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63,
 ``last`` on beat 1. Responses of different ids may come in any order and
-interleave beat by beat. ``m_axi_rready_o`` may be low. A response with
-``resp`` not OKAY on either beat installs nothing, and the demand fetch that
-waits on it delivers an instruction access fault micro-op. Requests are demand
-misses or prefetches of lines that the FTQ holds ahead of the slow path, and
-nothing at the port tells them apart. A prefetch is never sent for a line in
-a faulting page or a PMP-denied line, and at most 12 prefetches are
-outstanding, so that four ids are always left for demand misses. A line that
-the cache holds is never requested.
+interleave beat by beat. ``m_axi_rready_o`` is high in every cycle from
+cycle 1.
+
+Requests are demand misses or prefetches of lines that the FTQ holds ahead of
+the slow path, and nothing at the port tells them apart. A prefetch is never
+sent for a line in a faulting page or a PMP-denied line, and at most 12
+prefetches are outstanding, so that four ids are always left for demand
+misses. A line that the cache holds is never requested.
+
+A response with ``resp`` not OKAY on either beat faults the whole line, and
+the line is not installed. The fetch waiting on the request delivers an
+instruction access fault micro-op for its first instruction with a byte in
+that line, and so does a fetch of the line that the cache accepts in the
+cycle of the last beat or in the cycle after it. A fetch of the line
+accepted later either takes the same fault or requests the line again. It
+requests the line again whenever, in the cycle after the last beat, no other
+line had both beats in and was still waiting for the cache to take it.
 
 Line invalidation
 -----------------

@@ -415,7 +415,10 @@ Address    Name                      Access  Meaning
                                              prefetch enable. Reset: the build
                                              options. A bit whose unit is not in
                                              the build reads 0 and ignores writes.
-``0xFC0``  ``cublocks``              RO      blocks predicted
+                                             Bits 63:2 read 0 and ignore writes.
+``0xFC0``  ``cublocks``              RO      blocks written into the FTQ,
+                                             including those that an override or a
+                                             redirect drops later
 ``0xFC1``  ``cuoverrides``           RO      P3 overrides
 ``0xFC2``  ``curedirects``           RO      redirects taken (all sources)
 ``0xFC3``  ``cuicmiss``              RO      instruction cache demand misses: the
@@ -424,7 +427,9 @@ Address    Name                      Access  Meaning
                                              again because its fill went stale is
                                              not a new miss)
 ``0xFC4``  ``cuuops``                RO      micro-ops delivered
-``0xFC5``  ``cuitlbmiss``            RO      ITLB misses
+``0xFC5``  ``cuitlbmiss``            RO      translations that missed the ITLB on
+                                             one or both of their pages, one count
+                                             per translation
 ``0xFC6``  ``cuearly``               RO      predecode early redirects
 ``0xFC7``  ``cuidle``                RO      cycles with the back end ready and no
                                              micro-op delivered
@@ -444,9 +449,12 @@ Address    Name                      Access  Meaning
                                              denies
 =========  ========================  ======  ======================================
 
-``0xFCE`` and ``0xFCF`` read as zero. Of the counters, ``cuicmiss`` counts at
-most two a cycle, ``cupfdrop`` at most three, ``cuuops`` at most eight and the
-others at most one.
+``0xFCE`` and ``0xFCF`` read as zero, and a write to either answers with
+``error``, as for the counters. Of the counters, ``cuicmiss`` counts at most
+two a cycle, ``cupfdrop`` at most three, ``cuuops`` at most eight and the
+others at most one. A read in handshake cycle h returns the events counted
+before cycle h. ``cuuops`` and ``cuidle`` count in the cycle of the delivery,
+and ``cupathswitch`` in the cycle after it.
 
 The C header ``sw/cu_ifu_regs.h`` gives these addresses and fields.
 

@@ -36,22 +36,24 @@
    while NAPOT and bits 3:0 as zeros while OFF or TOR */
 #define CU_PMP_GRAIN_BYTES 64u
 
-/* cuctrl */
+/* cuctrl, bits 63:2 read 0 and ignore writes */
 #define CU_CTRL_ADDR 0x7C0u
 #define CU_CTRL_UOP_CACHE_EN_SHIFT 0u
 #define CU_CTRL_UOP_CACHE_EN_MASK 0x1ull
 #define CU_CTRL_PREFETCH_EN_SHIFT 1u
 #define CU_CTRL_PREFETCH_EN_MASK 0x2ull
 
-/* event counters, read only, 64 bits each */
+/* Event counters, 64 bits each. A read returns the events counted before its
+   handshake cycle, and cupathswitch counts one cycle after the delivery. A
+   write answers with error, as it does at 0xFCE and 0xFCF, which read 0. */
 #define CU_EVENT_BASE_ADDR 0xFC0u
 #define CU_EVENT_COUNT 16u
-#define CU_BLOCKS_ADDR 0xFC0u
+#define CU_BLOCKS_ADDR 0xFC0u /* FTQ writes, dropped blocks included */
 #define CU_OVERRIDES_ADDR 0xFC1u
 #define CU_REDIRECTS_ADDR 0xFC2u
 #define CU_ICMISS_ADDR 0xFC3u
 #define CU_UOPS_ADDR 0xFC4u
-#define CU_ITLBMISS_ADDR 0xFC5u
+#define CU_ITLBMISS_ADDR 0xFC5u /* one per translation missing either page */
 #define CU_EARLY_ADDR 0xFC6u
 #define CU_IDLE_ADDR 0xFC7u
 #define CU_UCBLOCKS_ADDR 0xFC8u

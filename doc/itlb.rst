@@ -247,54 +247,15 @@ request then misses again and walks again.
 Register unit
 -------------
 
-An access is accepted at the handshake and answered in the next cycle.
-``csr_ready_o`` is a flop that reset clears and the first rising clock edge
-with ``rst_ni`` high sets, so the earliest handshake is one cycle after that
-edge. We keep ``rst_ni`` itself out of the port because the reset net is not
-buffered before placement. The read data is that of the handshake cycle.
-Writes answer with ``rdata`` zero.
+The registers, their addresses and the access rules are specified in Register
+port of :doc:`interface`. ``csr_ready_o`` is a flop that reset clears and the
+first rising clock edge with ``rst_ni`` high sets, so the earliest handshake
+is one cycle after that edge. We keep ``rst_ni`` itself out of the port
+because the reset net is not buffered before placement.
 
-=========  ===============  ======  ================================================
-Address    Name             Access  Content
-=========  ===============  ======  ================================================
-``0x180``  ``satp``         RW      MODE (63:60), ASID (59:44), PPN (43:0). A MODE
-                                    other than Bare (0), Sv39 (8) or Sv48 (9) leaves
-                                    MODE unchanged while ASID and PPN are written.
-                                    Reset 0.
-``0x3A0``  ``pmpcfg0``      RW      configuration bytes of entries 0 to 7
-``0x3A2``  ``pmpcfg2``      RW      configuration bytes of entries 8 to 15
-``0x3B0``  ``pmpaddr0``     RW      physical address bits 55:2 in bits 53:0.
-                                    ``pmpaddr1`` to ``pmpaddr15`` follow at
-                                    ``0x3B1`` to ``0x3BF``.
-``0x7C0``  ``cuctrl``       RW      bit 0 micro-op cache enable, bit 1 prefetch
-                                    enable, reset to ``UOP_CACHE_EN`` and
-                                    ``PREFETCH_EN``. A bit reads 0 and ignores
-                                    writes when its build option is 0.
-``0xFC0``  ``cublocks``     RO      blocks predicted
-``0xFC1``  ``cuoverrides``  RO      P3 overrides
-``0xFC2``  ``curedirects``  RO      redirects taken
-``0xFC3``  ``cuicmiss``     RO      instruction cache demand misses
-``0xFC4``  ``cuuops``       RO      micro-ops delivered
-``0xFC5``  ``cuitlbmiss``   RO      ITLB lookups that missed
-``0xFC6``  ``cuearly``      RO      predecode early redirects
-``0xFC7``  ``cuidle``       RO      cycles with the back end ready and nothing
-                                    delivered
-``0xFC8``  ``cuucblocks``   RO      blocks confirmed on the micro-op cache path
-``0xFC9``  ``cuswitch``     RO      steered blocks on another path than the one
-                                    before
-``0xFCA``  ``cuicstall``    RO      demand-miss stall cycles
-``0xFCB``  ``cupfreq``      RO      prefetch reads issued
-``0xFCC``  ``cupfdrop``     RO      prefetch candidates dropped
-``0xFCD``  ``cupmpdeny``    RO      answers whose start line PMP denies
-=========  ===============  ======  ================================================
-
-A write to a counter and any access to an unlisted address answer with
-``error`` set and change nothing. ``0xFCE`` and ``0xFCF`` read as zero. Each
-counter is 64 bits, reset to zero, and adds its 4-bit ``event_inc_i`` entry
-every cycle. The privilege register resets to M and is written by
-``priv_valid_i``. ``cuctrl.prefetch_en`` enables the prefetcher. The
-micro-op cache bit is register state until that cache is built.
-``sw/cu_ifu_regs.h`` gives the addresses, masks and shifts for software.
+Each counter is 64 bits, reset to zero, and adds its 4-bit ``event_inc_i``
+entry every cycle. The privilege register resets to M and is written by
+``priv_valid_i``.
 
 The PMP registers have the RV64 layout. Each configuration byte holds R
 (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read as

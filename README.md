@@ -134,7 +134,7 @@ Each figure comes from one run of `make test` on main, seed as in
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 181 redirects (`uc_redirect_branchy`) and over 1,972 (`uc_redirect_latency`) | `make test` (`uc_redirect_*`) |
 | Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 8.00, `uc_k_copy` 7.00, `uc_k_hash` 8.00, `uc_k_mixed` 8.00, `uc_k_fp` 6.00, `uc_k_rows` 8.00 and `uc_k_long` 8.00, all from the cache | `make test` (`uc_k_*`) |
 | Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 6.00 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
-| Path switch | at most one bubble (the specification's limit) | worst 1 fast to slow over 407 switches, 0 slow to fast over 405 | `make test` (`uc_switch`) |
+| Path switch, when the other path delivers the next block and no redirect or override came between | at most one bubble (the specification's limit), a bubble being a cycle with `deliver_ready_i` high and no valid lane between the last micro-op of one block and the first micro-op of the next | worst 1 fast to slow over 407 switches, 0 slow to fast over 405 | `make test` (`uc_switch`) |
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.8% (2,358 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
 | Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.50, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |

@@ -475,7 +475,7 @@ back end's target bits 63 to 47 are not all equal. A back-end redirect also
 raises ``fencei_o`` for ``CauseFenceI``, ``sfence_valid_o`` with the operands
 for ``CauseSfenceVma``, and ``priv_valid_o`` when the record carries a new
 privilege. ``ev_redirect_o`` counts every redirect taken and ``ev_early_o``
-the predecode ones.
+the early ones, of predecode and of the fast path.
 
 The history update has room for two bits. This is enough because a block
 ends after its second branch, so at most one conditional slot lies before a

@@ -430,7 +430,8 @@ Address    Name                      Access  Meaning
 ``0xFC5``  ``cuitlbmiss``            RO      translations that missed the ITLB on
                                              one or both of their pages, one count
                                              per translation
-``0xFC6``  ``cuearly``               RO      predecode early redirects
+``0xFC6``  ``cuearly``               RO      early redirects of predecode and of
+                                             the fast path that took effect
 ``0xFC7``  ``cuidle``                RO      cycles with the back end ready and no
                                              micro-op delivered
 ``0xFC8``  ``cuucblocks``            RO      blocks allocated by the micro-op cache

@@ -96,7 +96,12 @@ class cu_backend;
   longint warm_cycle;
   int warm_pos;
   int latencies[$];
-  int hit_latencies[$];
+  // micro-ops delivered in the decode window, and those with from_uc set
+  longint window_uops;
+  longint window_uops_from_uc;
+  // first micro-op of a redirect to a resident line, by path
+  int slow_hit_latencies[$];
+  int fast_hits;
 
   function new(virtual cu_tb_if vif, cu_tb_cfg cfg, cu_ref_model model, cu_commit_log log,
                cu_l2_model l2, cu_ptw_model ptw, cu_trace_checker trace, cu_csr_agent csr,
@@ -134,6 +139,8 @@ class cu_backend;
     uops_total = 0;
     idle_total = 0;
     warm_cycle = -1;
+    window_uops = 0;
+    window_uops_from_uc = 0;
     last_delivery = now;
   endfunction
 
@@ -546,7 +553,8 @@ class cu_backend;
     if (expect_first) begin
       expect_first = 0;
       latencies.push_back(int'(now - redirect_cycle));
-      if (redirect_hit) hit_latencies.push_back(int'(now - redirect_cycle));
+      if (redirect_hit && u.from_uc) fast_hits++;
+      else if (redirect_hit) slow_hit_latencies.push_back(int'(now - redirect_cycle));
       if (u.pc != cu_ref_model::sext_pc(first_target))
         fail($sformatf("first micro-op after the redirect has pc %h, target %h", u.pc, first_target
              ));
@@ -668,6 +676,10 @@ class cu_backend;
       for (int lane = 0; lane < DeliverWidth; lane++) begin
         if (!vif.deliver_valid[lane]) break;
         uops_total++;
+        if (warm_cycle >= 0 && !done) begin
+          window_uops++;
+          if (vif.deliver_uop[lane].from_uc) window_uops_from_uc++;
+        end
         take_correct = 0;
         take_uop(vif.deliver_uop[lane]);
         lane_correct[lane] = take_correct;

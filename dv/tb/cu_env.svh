@@ -212,6 +212,11 @@ class cu_env;
       l2.inval_line = (image.low_addr + l2.phys_offset) >> 6;
       l2.inval_byte = 0;
     end
+    // micro-op cache off, then read back
+    if (cfg.uop_cache_off != 0 && after_release == 2) begin
+      csr.write(CsrCtrl, Xlen'(csr.ctrl & 2'b10));
+      csr.read(CsrCtrl);
+    end
     if (backend.pos < log.size()) l2.demand_line = (log.at(backend.pos) + l2.phys_offset) >> 6;
     l2.drive();
     ptw.drive();
@@ -401,13 +406,23 @@ class cu_env;
   endfunction
 
   function void report_decode();
+    longint insns, cycles;
     real ipc;
-    if (backend.warm_cycle < 0 || !backend.done) begin
+    if (backend.warm_cycle < 0 || !backend.done || backend.done_cycle <= backend.warm_cycle) begin
       fail("decode path: no measurement window");
       return;
     end
-    ipc = real'(log.size() - backend.warm_pos) / real'(backend.done_cycle - backend.warm_cycle);
-    $display("decode path: %0.2f instructions per cycle (target 4.5)", ipc);
+    insns = longint'(log.size() - backend.warm_pos);
+    cycles = backend.done_cycle - backend.warm_cycle;
+    ipc = real'(insns) / real'(cycles);
+    $display(
+        "decode path: %0.2f instructions per cycle, %0d instructions in %0d cycles, %0d micro-ops delivered, %0d from the micro-op cache (target 4.5)",
+        ipc, insns, cycles, backend.window_uops, backend.window_uops_from_uc);
+    if (backend.window_uops_from_uc != 0)
+      fail($sformatf(
+           "decode path: %0d micro-ops of the window came from the micro-op cache",
+           backend.window_uops_from_uc
+           ));
     if (ipc < 4.5) fail("decode path below its target");
   endfunction
 
@@ -424,21 +439,26 @@ class cu_env;
   endfunction
 
   function void report_redirect();
+    int  count;
     int  worst;
     real mean;
-    if (backend.hit_latencies.size() == 0) begin
-      fail("redirect latency: no redirect to a resident line");
-      return;
-    end
+    count = backend.slow_hit_latencies.size();
     worst = 0;
     mean  = 0;
-    foreach (backend.hit_latencies[i]) begin
-      if (backend.hit_latencies[i] > worst) worst = backend.hit_latencies[i];
-      mean += real'(backend.hit_latencies[i]);
+    foreach (backend.slow_hit_latencies[i]) begin
+      if (backend.slow_hit_latencies[i] > worst) worst = backend.slow_hit_latencies[i];
+      mean += real'(backend.slow_hit_latencies[i]);
     end
-    mean /= real'(backend.hit_latencies.size());
-    $display("redirect latency: worst %0d mean %0.2f cycles over %0d redirects (limit 9)", worst,
-             mean, backend.hit_latencies.size());
+    if (count > 0) mean /= real'(count);
+    $display(
+        "redirect latency, slow path: worst %0d mean %0.2f cycles over %0d redirects, %0d micro-op cache hits left out (limit 9)",
+        worst, mean, count, backend.fast_hits);
+    if (count < cfg.perf_redirect_min)
+      fail($sformatf(
+           "redirect latency: %0d slow-path redirects to a resident line, %0d needed",
+           count,
+           cfg.perf_redirect_min
+           ));
     if (worst > 9) fail("redirect latency above its limit");
   endfunction
 

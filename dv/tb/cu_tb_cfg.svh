@@ -55,8 +55,12 @@ class cu_tb_cfg;
   // run control
   int perf_decode;
   int perf_redirect;
+  // fewest slow-path redirects that make a redirect figure
+  int perf_redirect_min;
   int perf_prefetch;
   int perf_warm;
+  // cuctrl bit 0 written to 0 after every reset
+  int uop_cache_off;
   int expect_faults;
   longint unsigned expect_second_fault;
   int steady_start;
@@ -118,8 +122,10 @@ class cu_tb_cfg;
     replay_permille = 0;
     perf_decode = 0;
     perf_redirect = 0;
+    perf_redirect_min = 1;
     perf_prefetch = 0;
     perf_warm = 0;
+    uop_cache_off = 0;
     expect_faults = 0;
     expect_second_fault = 0;
     steady_start = 0;
@@ -184,8 +190,10 @@ class cu_tb_cfg;
     get_int("replay_permille", replay_permille);
     get_int("perf_decode", perf_decode);
     get_int("perf_redirect", perf_redirect);
+    get_int("perf_redirect_min", perf_redirect_min);
     get_int("perf_prefetch", perf_prefetch);
     get_int("perf_warm", perf_warm);
+    get_int("uop_cache_off", uop_cache_off);
     get_int("expect_faults", expect_faults);
     if ($value$plusargs("expect_second_fault=%h", expect_second_fault)) begin
     end

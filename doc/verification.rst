@@ -996,17 +996,37 @@ Measurements
 ------------
 
 ``perf_decode`` runs ``perf_straight``, a loop of 512 32-bit ALU instructions,
-with the back end always ready and no injections. After 2,100 instructions
-the lines are resident and the loop branch is learned. From there to the end
-the testbench divides the correct-path instructions by the cycles and prints
-``decode path: X.XX instructions per cycle (target 4.5)``.
+with the back end always ready, no injections and the micro-op cache off.
+With the cache on, the loop is delivered from it after the first pass and the
+rate is the cache's, not the six decoders'. After 2,100 instructions the
+lines are resident and the loop branch is learned. From there to the end the
+testbench divides the correct-path instructions by the cycles. It also counts
+the micro-ops delivered in that window and fails the test if any of them has
+``from_uc`` set. It prints ``decode path: X.XX instructions per cycle, I
+instructions in C cycles, U micro-ops delivered, F from the micro-op cache
+(target 4.5)``.
 
 ``perf_redirect`` runs ``branchy``, whose branches follow a pseudo-random
-sequence, with the back end always ready. After 500 instructions, each
-back-end redirect whose target line was filled and not invalidated or cleared
-by ``fence.i`` since counts. The latency is the cycle of the first delivered
-micro-op minus the redirect cycle. It prints ``redirect latency: worst W mean
-M cycles over N redirects (limit 9)``.
+sequence, with the back end always ready. Its figure is the latency of a
+redirect that the slow path serves from the instruction cache, and the
+specification limits it to 9 cycles. A redirect counts when it comes after
+the first 500 instructions, its target line was filled and not invalidated or
+cleared by ``fence.i`` since, and the first micro-op delivered after it has
+``from_uc`` clear. Redirects served by the micro-op cache are checked against
+their own limit of 6 cycles by the ``uc_redirect_*`` rows. Once ``branchy``
+is warm, the cache serves nearly all of its redirects, so this row runs with
+the cache off as well. The latency is the cycle of the first delivered
+micro-op minus the redirect cycle. The test fails when the worst latency is
+above 9 cycles or when fewer redirects count than ``+perf_redirect_min``
+asks for (100 in the row, 1 by default, so an empty sample fails). It prints
+``redirect latency, slow path: worst W mean M cycles over N redirects, H
+micro-op cache hits left out (limit 9)``.
+
+Both rows turn the cache off with ``+uop_cache_off=1``, which writes
+``cuctrl`` bit 0 to 0 in cycle 1 after every reset and reads the register
+back. We chose the register over the ``no_uop_cache`` build so that the
+figures are those of the build that ships. On the rows' seeds the
+``no_uop_cache`` build gives the same figures.
 
 ``steady_loop`` runs ``steady_loop``, 2,000 iterations of a loop with a
 direct call and its return, a conditional branch that is always taken, one
@@ -1029,9 +1049,10 @@ R% (target 40%)`` as the pseudo-test ``prefetch_benefit``. It fails when
 either figure is missing, either test failed, ``B`` is zero or the reduction
 is below 40 %.
 
-A figure below its target fails the test. The last full run of the tests
-(``dv/run_tests.sh``, as ``make test`` runs them) measured 7.80 instructions
-per cycle and a worst redirect latency of 6 cycles, mean 6.00, over 188
+A figure below its target fails the test. In ``make test``, ``perf_decode``
+measures 5.97 instructions a cycle (18,465 instructions in 3,091 cycles,
+18,507 micro-ops delivered, none from the micro-op cache) and
+``perf_redirect`` a worst slow-path latency of 8 cycles, mean 7.01, over 179
 redirects.
 
 Fast path and prediction

@@ -129,8 +129,8 @@ Each figure comes from one run of `make test` on main, seed as in
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 7.83 | `make test` (`perf_decode`) |
-| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 7, mean 6.01 over 184 redirects | `make test` (`perf_redirect`) |
+| Decode path, straight-line code hitting the I-cache | at least 4.5 instructions a cycle | 5.97 with the micro-op cache off (18,465 instructions in 3,091 cycles, none of the 18,507 micro-ops from the cache) | `make test` (`perf_decode`) |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles (the specification's limit) | worst 8, mean 7.01 over 179 redirects served by the slow path, micro-op cache off | `make test` (`perf_redirect`) |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles (the specification's limit) | worst 6 over 181 redirects (`uc_redirect_branchy`) and over 1,972 (`uc_redirect_latency`) | `make test` (`uc_redirect_*`) |
 | Micro-op cache delivery, compressed loop kernels | at least 6.0 micro-ops a cycle | `uc_k_sum` 8.00, `uc_k_copy` 7.00, `uc_k_hash` 8.00, `uc_k_mixed` 8.00, `uc_k_fp` 6.00, `uc_k_rows` 8.00 and `uc_k_long` 8.00, all from the cache | `make test` (`uc_k_*`) |
 | Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 6.00 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |

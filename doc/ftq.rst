@@ -435,7 +435,9 @@ Recovery
 Three sources can redirect, in age order, which is also their priority. The
 early redirects of predecode and of the fast path's F2 stage come through
 ``cu_early_arb``, which registers each of them in its own flops and passes
-the one with the older FTQ pointer in the next cycle. A source keeps raising
+the one with the older FTQ pointer in the next cycle. Both sources raise only
+for the block that the micro-op queue will take next, so at most one of them
+raises in a cycle and they raise in FTQ order. A source keeps raising
 its redirect until a squash keeps its block, so a raise is not registered when
 the cycle's squash drops its block or keeps exactly that block, which is the
 registered redirect taking effect. A redirect therefore sits in the arbiter

@@ -278,8 +278,11 @@ that is still in predecode or waiting to allocate. Between the two internal
 sources the one naming the older block wins, and on the same block the
 continuity redirect wins because it drops that block.
 
-An early redirect takes effect one cycle after predecode raises it. Predecode
-keeps raising it until a squash keeps its block, so the register takes a raise
+An early redirect takes effect one cycle after predecode raises it.
+Predecode and F2 raise it only for the next block to allocate, whose entry
+parcel is final and whose older blocks have all allocated, so early redirects
+take effect in FTQ order. Predecode keeps raising it until a squash keeps its
+block, so the register takes a raise
 only when the squash of that cycle neither drops the block nor keeps exactly
 that block. A block younger than the one named can reach S2 in the cycle the
 redirect takes effect, but it is dropped there before it allocates, so no

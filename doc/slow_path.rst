@@ -197,12 +197,24 @@ Instruction starts
 ------------------
 
 An instruction belongs to the block that holds its first parcel. The entry
-parcel is 1 when the previous block handed to S2 fell through, its last
-instruction straddled its end, and this block starts at that end. Otherwise
-it is 0. S2 keeps the end address and the straddle flag of the last block it
-allocated for this comparison, and clears the flag on a squash with ``all``.
-The comparison is made in S2, but the block is checked in S1 (see Check
-ahead of S2), so the check runs for both entry parcels and S2 picks one.
+parcel is 1 when the previous block fell through, its last instruction
+straddled its end, and this block starts at that end. Otherwise it is 0. S2
+keeps the end address and the straddle flag of the last block that allocated
+on either path for this comparison, and clears the flag on a squash with
+``all``. The comparison is made in S2, but the block is checked in S1 (see
+Check ahead of S2), so the check runs for both entry parcels and S2 picks one.
+
+The entry parcel is therefore final only once the block before has
+allocated. The micro-op queue shows this with ``next_ptr_o``, the FTQ
+pointer of the next block it will take, and S2 uses nothing that depends on
+the entry parcel until that pointer names its block. Allocation and the
+hand-off to the decoders wait anyway, because the queue takes only the next
+block, and the early redirect waits too. For example, a fast-path block whose
+last 32-bit instruction straddles into the S2 block may allocate in the same
+cycle as the S2 block is checked. In that cycle S2 still holds the end of an
+older block, so the check for entry parcel 0 would read the upper half of the
+straddling instruction as an instruction start. S2 raises nothing until the
+next cycle, when its entry parcel is 1.
 
 From the entry parcel, parcel ``k + 1`` starts an instruction when parcel
 ``k`` starts a 16-bit one, and parcel ``k + 2`` does when parcel ``k``
@@ -282,8 +294,11 @@ false slot     a slot on a start that holds no     to the next instruction, ``Br
 fault          see Faults                          none
 =============  ==================================  =====================================
 
-The redirect carries the resolving instruction's parcel offset, the new
-length (offset plus size, at most 16), its type, size and target.
+S2 raises the redirect only while the queue names its block as the next to
+allocate (see Instruction starts), so early redirects reach recovery in FTQ
+order whichever path raises them. The redirect carries the resolving
+instruction's parcel offset, the new length (offset plus size, at most 16),
+its type, size and target.
 ``false_slot`` marks every false slot that lies at or before the end of the
 resolving instruction. A slot on parcel 0 of a block with entry parcel 1 lies
 in the previous block's instruction. It raises a false-slot redirect with

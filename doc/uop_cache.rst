@@ -428,9 +428,12 @@ bytes, and an assertion checks that both agree on the count, the PCs and the
 cut. The check reads its own copies of F2's start and entry parcel
 (``f2_start_check_q``, ``f2_entry_check_q``), loaded with the F2 register.
 Without them the start drives the lanes' PCs as well as every PC and target
-compare of the check, and synthesis buffers it as one long chain. The early
-redirects of F2 and predecode are merged by ``cu_early_arb``, where the older
-FTQ pointer wins, before recovery.
+compare of the check, and synthesis buffers it as one long chain. F2 raises
+its early redirect only while the micro-op queue's ``next_ptr_o`` names its
+block, as predecode does (see :doc:`slow_path`, "Prediction check"), so an
+older slow-path block that has not allocated always raises its own redirect
+first. The early redirects of F2 and predecode are merged by
+``cu_early_arb`` before recovery.
 
 Ends of a provisional block
 ---------------------------
@@ -644,6 +647,8 @@ Port                       Dir   Meaning
 ``end_valid_o``,           out   end PC and straddle of a block as it allocates
 ``end_pc_o``,
 ``end_straddle_o``
+``alloc_next_ptr_i``       in    next block the micro-op queue takes, which
+                                 gates the early redirect
 ``early_valid_o``,         out   early redirect of the F2 block
 ``early_o``
 ``kill_valid_i``,          in    I-cache kills, two per cycle

@@ -169,6 +169,7 @@ module cu_ifu
   uopq_write_t     [DecodeWriteWidth-1:0]               uop_wr;
   logic                                                 cont_valid;
   cont_redirect_t                                       cont;
+  ftq_ptr_t                                             alloc_next_ptr;
   logic                                                 pd_fill_valid;
   pd_fill_t                                             pd_fill;
   logic            [                 1:0]               ic_kill_valid;
@@ -644,6 +645,7 @@ module cu_ifu
       .alloc_ready_i      (alloc_ready),
       .alloc_o            (alloc),
       .alloc_slot_i       (alloc_slot),
+      .alloc_next_ptr_i   (alloc_next_ptr),
       .insn_valid_o       (pd_valid),
       .insn_o             (pd_insn),
       .insn_ready_i       (pd_ready),
@@ -718,6 +720,7 @@ module cu_ifu
         .alloc_ready_i       (fast_alloc_ready),
         .alloc_o             (fast_alloc),
         .alloc_uops_o        (fast_uops),
+        .alloc_next_ptr_i    (alloc_next_ptr),
         .end_valid_o         (fast_end_valid),
         .end_pc_o            (fast_end_pc),
         .end_straddle_o      (fast_end_straddle),
@@ -810,6 +813,7 @@ module cu_ifu
       .squash_i       (squash),
       .cont_valid_o   (cont_valid),
       .cont_o         (cont),
+      .next_ptr_o     (alloc_next_ptr),
       .deliver_valid_o(deliver_valid),
       .deliver_uop_o  (deliver_uop_o),
       .deliver_ready_i(deliver_ready_i),

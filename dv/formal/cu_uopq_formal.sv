@@ -56,6 +56,7 @@ module cu_uopq_formal
   logic                              fast_ready_o;
   logic                              cont_valid_o;
   cont_redirect_t                    cont_o;
+  ftq_ptr_t                          next_ptr_o;
   logic           [DeliverWidth-1:0] deliver_valid_o;
   uop_t           [DeliverWidth-1:0] deliver_uop_o;
   logic           [ EvUopsWidth-1:0] ev_uops_o;
@@ -77,6 +78,7 @@ module cu_uopq_formal
       .squash_i       (squash_i),
       .cont_valid_o   (cont_valid_o),
       .cont_o         (cont_o),
+      .next_ptr_o     (next_ptr_o),
       .deliver_valid_o(deliver_valid_o),
       .deliver_uop_o  (deliver_uop_o),
       .deliver_ready_i(deliver_ready_i),

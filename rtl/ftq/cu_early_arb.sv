@@ -70,7 +70,9 @@ module cu_early_arb
   `CU_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `CU_ASSERT_KNOWN(SquashValidKnown, squash_i.valid)
   `CU_ASSERT_KNOWN(EarlyKnown, early_valid_o ? early_o : '0)
-  // the redirect passed on is taken or dropped by recovery in its own cycle
+  // Both paths raise only for the next block to allocate, so while a registered
+  // redirect is passed on every raise names its block or a younger one, which
+  // the squash of that cycle keeps or drops. Each redirect is registered once.
   `CU_ASSERT(RegisteredOnce, early_valid_o |-> !(slow_load || fast_load))
   `CU_ASSERT(PassedSquashes, early_valid_o |-> squash_i.valid)
   `CU_COVER(CoverBoth, slow_valid_q && fast_valid_q)

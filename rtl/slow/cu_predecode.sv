@@ -43,6 +43,7 @@ module cu_predecode
     input  logic        alloc_ready_i,
     output uopq_alloc_t alloc_o,
     input  uopq_ptr_t   alloc_slot_i,
+    input  ftq_ptr_t    alloc_next_ptr_i,
 
     output logic     [MaxBlockInsns-1:0] insn_valid_o,
     output pd_insn_t [MaxBlockInsns-1:0] insn_o,
@@ -134,6 +135,7 @@ module cu_predecode
   logic                                                s2_live;
   logic                                                s2_drop;
   logic                                                s2_load;
+  logic                                                s2_next;
   logic                                                early_taken;
   logic                                                entry;
 
@@ -163,6 +165,10 @@ module cu_predecode
   assign early_taken = early_valid_o && squash_i.valid && !squash_i.all &&
       (squash_i.keep_ptr == s2_blk_q.ptr);
 
+  // The end of the block before is final only once that block has allocated,
+  // which the queue shows by naming ours as the next block. Until then the entry
+  // parcel may still change, so nothing that depends on it leaves S2.
+  assign s2_next = s2_blk_q.ptr == alloc_next_ptr_i;
   assign entry = prev_straddle_q && (s2_blk_q.start == prev_end_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +311,9 @@ module cu_predecode
       (s2_blk_q.trans.fault0 == FaultNone) && (s2_blk_q.trans.fault1 == FaultNone) &&
       !s2_blk_q.trans.pmp_deny0 && !s2_blk_q.trans.pmp_deny1 &&
       (exit_reach <= (PageOffsetWidth + 1)'(1 << PageOffsetWidth));
-  assign early_valid_o = pd_early_valid && !s2_early_done_q && !s2_cancel;
+  // Raised only for the next block, so early redirects also reach recovery in
+  // FTQ order.
+  assign early_valid_o = pd_early_valid && !s2_early_done_q && !s2_cancel && s2_next;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -329,5 +337,6 @@ module cu_predecode
             offer_cancel_i.valid && cancel_valid_i && (cancel_ptr_i != offer_cancel_i.ptr))
   `CU_COVER(ZeroUopBlock, alloc_valid_o && alloc_ready_i && alloc_o.count == '0)
   `CU_COVER(EntryParcelOne, s2_valid_q && entry)
+  `CU_COVER(EarlyWaitsForOlder, s2_live && pd_early_valid && !s2_early_done_q && !s2_next)
 
 endmodule

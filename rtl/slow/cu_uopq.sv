@@ -34,6 +34,9 @@ module cu_uopq
     output logic           cont_valid_o,
     output cont_redirect_t cont_o,
 
+    // next block to allocate, whose predecessor is final
+    output ftq_ptr_t next_ptr_o,
+
     output logic [DeliverWidth-1:0] deliver_valid_o,
     output uop_t [DeliverWidth-1:0] deliver_uop_o,
     input  logic                    deliver_ready_i,
@@ -441,6 +444,7 @@ module cu_uopq
   end
 
   assign next_ptr_d = alloc_fire ? ftq_inc(alloc.ptr) : next_ptr_q;
+  assign next_ptr_o = next_ptr_q;
 
   // flags, late flags and the block table need no reset
   always_ff @(posedge clk_i) begin

@@ -54,6 +54,7 @@ module cu_uc
     input  logic                           alloc_ready_i,
     output uopq_alloc_t                    alloc_o,
     output uop_t        [MaxBlockUops-1:0] alloc_uops_o,
+    input  ftq_ptr_t                       alloc_next_ptr_i,
 
     // end of an allocated block, for the slow path's entry parcel
     output logic                  end_valid_o,
@@ -491,6 +492,7 @@ module cu_uc
       .alloc_ready_i    (alloc_ready_i),
       .alloc_o          (alloc_o),
       .alloc_uops_o     (alloc_uops_o),
+      .alloc_next_ptr_i (alloc_next_ptr_i),
       .end_valid_o      (end_valid_o),
       .end_pc_o         (end_pc_o),
       .end_straddle_o   (end_straddle_o),

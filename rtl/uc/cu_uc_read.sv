@@ -42,6 +42,7 @@ module cu_uc_read
     input  logic                           alloc_ready_i,
     output uopq_alloc_t                    alloc_o,
     output uop_t        [MaxBlockUops-1:0] alloc_uops_o,
+    input  ftq_ptr_t                       alloc_next_ptr_i,
 
     output logic                  end_valid_o,
     output logic [VaddrWidth-1:0] end_pc_o,
@@ -473,6 +474,7 @@ module cu_uc_read
   logic                                          f2_load;
   logic                                          skid_load;
   logic                                          early_taken;
+  logic                                          f2_next;
 
   assign f1_out.block = f1_block;
   assign f1_out.entry = f1_hit_q.entry;
@@ -638,7 +640,10 @@ module cu_uc_read
   assign alloc_o.fell_through = f2_end.fell_through;
   assign alloc_o.from_fast = 1'b1;
 
-  assign early_valid_o = pd_early_valid && !f2_early_done_q && !f2_bounce;
+  // The redirect waits until the block is the next to allocate, so that an older
+  // slow-path block can still raise its own first.
+  assign f2_next = f2_block_q.ptr == alloc_next_ptr_i;
+  assign early_valid_o = pd_early_valid && !f2_early_done_q && !f2_bounce && f2_next;
   assign end_valid_o = f2_fire;
   assign end_pc_o = pc_at(f2_block_q.start, start_up_inc, f2_end.end_len);
   assign end_straddle_o = f2_end.straddle;
@@ -824,6 +829,8 @@ module cu_uc_read
   `CU_COVER(CancelFromSkid, cancel_valid_o && (verdict_q.at == AtSkid))
   `CU_COVER(Fast17Uops, f2_fire && (f2_end.count == BlockUopCntWidth'(MaxBlockUops)))
   `CU_COVER(CoverFastEarly, early_valid_o)
+  `CU_COVER(CoverFastEarlyWaits,
+            f2_valid_q && !f2_bounce && pd_early_valid && !f2_early_done_q && !f2_next)
   `CU_COVER(CoverF2Wait, f2_valid_q && !alloc_ready_i)
   `CU_COVER(CoverSkidUsed, skid_load)
   `CU_COVER(CoverSkidToF2, f2_load && skid_valid_q)

@@ -35,6 +35,8 @@ module cu_tb_predecode;
   logic alloc_ready_i;
   uopq_alloc_t alloc_o;
   uopq_ptr_t alloc_slot_i;
+  // next block the queue takes; an older fast-path block may still be ahead
+  ftq_ptr_t alloc_next_ptr_i;
   logic [MaxBlockInsns-1:0] insn_valid_o;
   pd_insn_t [MaxBlockInsns-1:0] insn_o;
   logic insn_ready_i;
@@ -98,6 +100,8 @@ module cu_tb_predecode;
     bit in_s2;
     bit answered;
     int early_delay;
+    // cycles in S2 behind an older block that has not allocated
+    int wait_older;
     cu_expect exp;
   endclass
 
@@ -192,6 +196,7 @@ module cu_tb_predecode;
   int seen_unsent_sent = 0;
   int seen_unsent_rereq = 0;
   int seen_squash_offer = 0;
+  int seen_early_wait = 0;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -948,6 +953,11 @@ module cu_tb_predecode;
     insn_ready_i   = !chance(25);
     alloc_slot_i   = uopq_ptr_t'($urandom());
     if (s2 != null && s2.exp.redirect && !s2.answered && s2.early_delay > 0) alloc_ready_i = 0;
+    alloc_next_ptr_i = (s2 != null) ? s2.blk.ptr : steer_ptr;
+    if (s2 != null && s2.wait_older > 0) begin
+      alloc_next_ptr_i = ftq_dec(s2.blk.ptr);
+      alloc_ready_i = 0;
+    end
 
     // the cancel of last cycle's P2 offer, which no squash holds back
     if (offer_victim != null) begin
@@ -1058,7 +1068,9 @@ module cu_tb_predecode;
   function automatic void answer_early();
     cu_block s2;
     s2 = s2_block();
-    if (squash_this || s2 == null || !s2.exp.redirect || s2.answered || s2.early_delay > 0) return;
+    if (squash_this || s2 == null || !s2.exp.redirect || s2.answered || s2.early_delay > 0 ||
+        s2.wait_older > 0)
+      return;
     if (!early_valid_o) return;
     early_squash = 1;
     squash_this = 1;
@@ -1193,12 +1205,12 @@ module cu_tb_predecode;
     end
     e = s2 == null ? null : s2.exp;
 
-    // early redirect
-    if (early_valid_o !== (e != null && e.redirect && !s2.answered))
+    // early redirect, raised only once every older block has allocated
+    if (early_valid_o !== (e != null && e.redirect && !s2.answered && s2.wait_older == 0))
       fail($sformatf(
            "early_valid %b, expected %b (early_o off %0d len %0d %s taken %b target %h false %b)",
            early_valid_o,
-           (e != null && e.redirect && !s2.answered),
+           (e != null && e.redirect && !s2.answered && s2.wait_older == 0),
            early_o.offset,
            early_o.len,
            early_o.br_type.name(),
@@ -1534,7 +1546,9 @@ module cu_tb_predecode;
 
     // waiting early redirect
     s2 = s2_block();
-    if (s2 != null && s2.early_delay > 0 && !squash_i.valid) begin
+    if (s2 != null && s2.wait_older > 0 && !squash_i.valid) begin
+      s2.wait_older--;
+    end else if (s2 != null && s2.early_delay > 0 && !squash_i.valid) begin
       s2.early_delay--;
       if (s2.early_delay == 0) s2.early_delay = -1;
     end
@@ -1549,6 +1563,8 @@ module cu_tb_predecode;
         b.in_s2 = 1;
         b.exp = model_block(b.fin, b.blk.ptr, (rec_straddle && b.fin.start == rec_end) ? 1 : 0);
         b.early_delay = (b.exp.redirect && chance(25)) ? 1 + $urandom() % 4 : 0;
+        b.wait_older = chance(15) ? 1 + $urandom() % 3 : 0;
+        if (b.exp.redirect && b.wait_older > 0) seen_early_wait++;
         if (trace)
           $display(
               "  S2 %h: start %h len %0d slots %h taken %b/%0d target %h entry %0d: %0d insns, %0d uops, %s, early off %0d len %0d target %h false %b",
@@ -2165,6 +2181,7 @@ module cu_tb_predecode;
         "P2 offers cancelled %0d (request flushed %0d, taken again at once %0d), kept by the fast path %0d, both in one cycle %0d",
         seen_offer_cancel, seen_offer_flush, seen_offer_reload, seen_uc_cancel, seen_both_cancels);
     $display("fast-path keeps that found the block in S2 %0d", seen_s2_cancel);
+    $display("early redirects held behind an older block %0d", seen_early_wait);
     $display(
         "blocks taken with the request held %0d (cache busy %0d, behind a re-request %0d, behind a held request %0d), held requests sent %0d, re-requested %0d, P2 offers dropped on arrival %0d",
         seen_waits, seen_wait_cache, seen_wait_rereq, seen_wait_unsent, seen_unsent_sent,
@@ -2175,7 +2192,7 @@ module cu_tb_predecode;
         seen_fast_offers == 0 || seen_offer_cancel == 0 || seen_offer_flush == 0 ||
         seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0 || seen_s2_cancel == 0 ||
         seen_waits == 0 || seen_wait_cache == 0 || seen_wait_rereq == 0 || seen_wait_unsent == 0 ||
-        seen_unsent_sent == 0 || seen_squash_offer == 0)
+        seen_unsent_sent == 0 || seen_squash_offer == 0 || seen_early_wait == 0)
       fail("a case was never reached");
     $display("TEST PASSED");
     $finish;

@@ -49,6 +49,7 @@ module cu_tb_uc;
   squash_t                               squash_i;
   logic                                  alloc_valid_o;
   logic                                  alloc_ready_i;
+  ftq_ptr_t                              alloc_next_ptr_i;
   uopq_alloc_t                           alloc_o;
   uop_t            [   MaxBlockUops-1:0] alloc_uops_o;
   logic                                  end_valid_o;
@@ -105,6 +106,7 @@ module cu_tb_uc;
       .alloc_ready_i       (alloc_ready_i),
       .alloc_o             (alloc_o),
       .alloc_uops_o        (alloc_uops_o),
+      .alloc_next_ptr_i    (alloc_next_ptr_i),
       .end_valid_o         (end_valid_o),
       .end_pc_o            (end_pc_o),
       .end_straddle_o      (end_straddle_o),
@@ -143,6 +145,13 @@ module cu_tb_uc;
   int unsigned cov_chains_hit, cov_inv_same_way, cov_tags_wait;
   int unsigned cov_hold_ready, cov_hold_hit, cov_hold_tag_read, cov_hold_write;
   int unsigned cov_hold_capture_write, cov_same_pair, cov_p2_offer, cov_p2_held_start;
+  int unsigned cov_early_waits;
+
+  // An older slow-path block may still be ahead of the oldest fast block, for a
+  // few cycles after that block becomes the oldest.
+  ftq_ptr_t older_head;
+  int unsigned older_wait;
+  bit older_now;
   int unsigned cov_cut_jal, cov_cut_mid, cov_cut_false, cov_cut_none;
   int unsigned cov_steal_wait, cov_preempt, cov_p2_dual, cov_p2_stale, cov_p2_kept;
   int unsigned cov_p2_rows_lost;
@@ -1584,6 +1593,17 @@ module cu_tb_uc;
       end
     end
     alloc_ready_i = $urandom() % 100 < ready_pct;
+    if (fq.size() != 0 && fq[0].blk.ptr != older_head) begin
+      older_head = fq[0].blk.ptr;
+      older_wait = ($urandom() % 100 < 15) ? 1 + $urandom() % 3 : 0;
+    end
+    older_now = fq.size() != 0 && older_wait > 0;
+    alloc_next_ptr_i = (fq.size() != 0) ? fq[0].blk.ptr : '0;
+    if (older_now) begin
+      alloc_next_ptr_i = ftq_dec(fq[0].blk.ptr);
+      alloc_ready_i = 1'b0;
+      older_wait--;
+    end
     sp_ready = $urandom() % 100 < sp_ready_pct;
 
     #1;
@@ -2306,8 +2326,13 @@ module cu_tb_uc;
 
   function automatic void check_early();
     // an early redirect names the block in F2, the oldest one not allocated yet
+    if (older_now && fq.size() != 0 && fq[0].resolved && fq[0].early && !fq[0].early_seen)
+      cov_early_waits++;
     if (early_valid_o === 1'b1) begin
-      if (fq.size() == 0 || !fq[0].resolved || !fq[0].early || early_o.ptr != fq[0].blk.ptr) begin
+      if (older_now) begin
+        fail($sformatf("early redirect for block %h while an older block is not allocated",
+                       early_o.ptr));
+      end else if (fq.size() == 0 || !fq[0].resolved || !fq[0].early || early_o.ptr != fq[0].blk.ptr) begin
         fail($sformatf("early redirect for block %h", early_o.ptr));
       end else if (early_o.offset != BlockOffsetWidth'(fq[0].early_offset) ||
                    early_o.taken != fq[0].early_taken) begin
@@ -2561,6 +2586,7 @@ module cu_tb_uc;
       squash_i = '0;
       squash_i.valid = $urandom();
       alloc_ready_i = $urandom();
+      alloc_next_ptr_i = $urandom();
       kill_valid_i = $urandom();
       kill_set_i = $urandom();
       kill_way_i = $urandom();
@@ -3188,6 +3214,7 @@ module cu_tb_uc;
     check_cover("first cycle after reset", cov_first_cycle);
     check_cover("resets in traffic", cov_resets);
     check_cover("offer of a P2 block", cov_p2_offer);
+    check_cover("early redirect held behind an older block", cov_early_waits);
     check_cover("P2 start moved earlier", cov_p2_held_start);
     check_cover("P2 block offered to both paths", cov_p2_dual);
     check_cover("P2 block held back for its rows", cov_p2_rows_lost);

@@ -37,6 +37,7 @@ module cu_tb_uopq;
   squash_t squash_i;
   logic cont_valid_o;
   cont_redirect_t cont_o;
+  ftq_ptr_t next_ptr_o;
   logic [DeliverWidth-1:0] deliver_valid_o;
   uop_t [DeliverWidth-1:0] deliver_uop_o;
   logic deliver_ready_i;

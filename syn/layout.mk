@@ -18,3 +18,15 @@ CU_UTILIZATION_cu_recovery = 8
 ifneq ($(CU_UTILIZATION_$(CU_UNIT)),)
 export CORE_UTILIZATION = $(CU_UTILIZATION_$(CU_UNIT))
 endif
+
+# The early redirect arbiter registers about 140 input bits straight from its
+# ports, so nearly every flop needs hold buffers after clock tree synthesis,
+# more than the repair's default cap of 20 % of the instances. For such a unit
+# we skip the flow's repair in that step and run the same repair in the step's
+# post script with a higher cap.
+CU_HOLD_BUFFER_PERCENT_cu_early_arb = 200
+ifneq ($(CU_HOLD_BUFFER_PERCENT_$(CU_UNIT)),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export CU_HOLD_BUFFER_PERCENT = $(CU_HOLD_BUFFER_PERCENT_$(CU_UNIT))
+export POST_CTS_TCL = $(CU_ROOT)/syn/cts_repair.tcl
+endif

@@ -24,7 +24,7 @@ endif
 # more than the repair's default cap of 20 % of the instances. For such a unit
 # we skip the flow's repair in that step and run the same repair in the step's
 # post script with a higher cap.
-CU_HOLD_BUFFER_PERCENT_cu_early_arb = 200
+CU_HOLD_BUFFER_PERCENT_cu_early_arb = 100
 ifneq ($(CU_HOLD_BUFFER_PERCENT_$(CU_UNIT)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export CU_HOLD_BUFFER_PERCENT = $(CU_HOLD_BUFFER_PERCENT_$(CU_UNIT))

@@ -206,10 +206,11 @@ Check ahead of S2), so the check runs for both entry parcels and S2 picks one.
 
 The entry parcel is therefore final only once the block before has
 allocated. The micro-op queue shows this with ``next_ptr_o``, the FTQ
-pointer of the next block it will take, and S2 uses nothing that depends on
-the entry parcel until that pointer names its block. Allocation and the
-hand-off to the decoders wait anyway, because the queue takes only the next
-block, and the early redirect waits too. For example, a fast-path block whose
+pointer of the next block it will take. Nothing that depends on the entry
+parcel is accepted or raised until that pointer names the S2 block. The
+allocation and the hand-off to the decoders are accepted only then anyway,
+because the queue takes only the next block, and the early redirect is not
+raised before then. For example, a fast-path block whose
 last 32-bit instruction straddles into the S2 block may allocate in the same
 cycle as the S2 block is checked. In that cycle S2 still holds the end of an
 older block, so the check for entry parcel 0 would read the upper half of the
@@ -316,8 +317,8 @@ Examples:
   ``0x6100``, but its offset gives ``0x6044``. The redirect goes to
   ``0x6044``, ``BrCond``, taken, offset 2, length 4.
 
-S2 raises ``early_valid_o`` from the cycle the block enters until recovery
-takes it. The redirect is registered on its way to recovery, so the squash
+S2 raises ``early_valid_o`` from the first cycle in which ``next_ptr_o``
+names the block until recovery takes it. The redirect is registered on its way to recovery, so the squash
 that answers it comes one cycle later, and by then the block has usually
 allocated and left S2. The register does not take the repeat raised while the
 block waits in S2, nor a raise for a block that the squash of the same cycle
@@ -404,8 +405,9 @@ The fault and the second-half flag of an instruction at each parcel do not
 depend on the entry parcel and are held once. S2 compares the entry, picks
 the outcome, forms the addresses from ``s2_blk_q.start`` and selects the
 lane bits from ``s2_parcels_q`` by ``lane_offset``. Apart from the
-handshake gates, the only input that reaches an S2 output is
-``alloc_slot_i``, through one add into ``insn_o.slot``. The block's count
+handshake gates, the only inputs that reach an S2 output are
+``alloc_slot_i``, through one add into ``insn_o.slot``, and
+``alloc_next_ptr_i``, through one compare into ``early_valid_o``. The block's count
 is the count before the cut point plus the point itself, and each parcel's
 count before it is summed on its own, so nothing adds up the delivered
 instructions one after another behind the cut. The micro-op cache's F2

@@ -68,6 +68,8 @@ checked lane by lane, so any early or late lane fails. Writes fill random
 unfilled entries in any order, with ``ftq`` and ``offset`` following program
 order as the decoders produce them. A squash without ``all`` always keeps the
 block holding the head, since recovery never drops delivered micro-ops.
+Outside squash cycles ``next_ptr_o`` must name the block after the last one
+allocated, or the block after the one a squash kept.
 
 Fetch target queue
 ------------------
@@ -456,6 +458,14 @@ then make: high with every request, and for such a block when S1 has a free
 entry and no held request, its start does not fault and no squash or flush
 comes.
 
+About one block in seven waits in S2 for one to three cycles behind an
+older block that has not allocated. The bench then drives
+``alloc_next_ptr_i`` one entry behind the block and ``alloc_ready_i`` low,
+and expects no early redirect. In half of these waits the older block is a
+fast-path block that allocates in the last cycle of the wait with
+``fast_end_valid_i`` and a last instruction that straddles into the S2
+block, so the block's outcome is that of entry parcel 1.
+
 Recovery answers an early redirect in the cycle it appears, or up to four
 cycles later while the bench holds ``alloc_ready_i`` low. To answer in the
 same cycle, the bench drives the squash 1 ns after the other inputs and
@@ -571,6 +581,9 @@ write of the same cycle. It checks:
   ``alloc_uops_o``, ``end_pc_o``, ``end_straddle_o``, ``ev_block_o``, the
   order of allocations and that each block allocates within 12 cycles of
   ready,
+* the early redirect of the F2 block, which must not be raised while the
+  bench keeps ``alloc_next_ptr_i`` on an older block (for one to three
+  cycles after about one block in seven becomes the oldest),
 * the cancel of a provisional block whose final range is covered, in the
   cycle of its P3 record or the next, and no cancel or allocation after a
   bounce,
@@ -648,11 +661,9 @@ Early redirect arbiter
 path's early redirects, which registers each redirect that the cycle's squash
 leaves alive and passes the older one a cycle later. Its only state is those
 registers, so the bench has no directed or reset cases. It is
-a bench of its own because the top-level tests seldom raise both redirects
-in one cycle: the fast block must wait a cycle for its allocation while the
-slow block behind it reaches predecode. The earlier full run reached that
-case once, and after the timing changes of the steer stage and the ITLB the
-tests in the list no longer reach it. The bench drives 20,000 random pairs
+a bench of its own because at the top level both paths raise only for the
+next block to allocate, so the two redirects never meet in one cycle there,
+and ``CoverBoth`` and ``CoverFastOlder`` are reached by this bench alone. The bench drives 20,000 random pairs
 of distinct blocks at most 47 entries apart, on either side of a wrap of the
 FTQ index, with each port valid three times in four. In one cycle in three
 it also drives a squash that keeps one of the two blocks, a random block of

@@ -42,10 +42,9 @@ module cu_tb_predecode;
   logic insn_ready_i;
   logic early_valid_o;
   early_redirect_t early_o;
-  // fill tap and the fast path's block end, unused here
+  // fill tap, unused here
   logic fill_valid_o;
   pd_fill_t fill_o;
-  logic fast_end_valid_i = 1'b0;
   logic [1:0] kill_valid_i = '0;
   cu_uc_pkg::uc_kill_set_t kill_set_i = '0;
   cu_uc_pkg::uc_kill_way_t kill_way_i = '0;
@@ -53,8 +52,10 @@ module cu_tb_predecode;
   logic cancel_valid_i;
   ftq_ptr_t cancel_ptr_i;
   offer_cancel_t offer_cancel_i;
-  logic [VaddrWidth-1:0] fast_end_pc_i = '0;
-  logic fast_end_straddle_i = 1'b0;
+  // end of an older block allocated by the fast path
+  logic fast_end_valid_i;
+  logic [VaddrWidth-1:0] fast_end_pc_i;
+  logic fast_end_straddle_i;
 
   cu_predecode dut (.*);
 
@@ -102,6 +103,8 @@ module cu_tb_predecode;
     int early_delay;
     // cycles in S2 behind an older block that has not allocated
     int wait_older;
+    // that older block is a fast-path block straddling into this one
+    bit fast_before;
     cu_expect exp;
   endclass
 
@@ -197,6 +200,7 @@ module cu_tb_predecode;
   int seen_unsent_rereq = 0;
   int seen_squash_offer = 0;
   int seen_early_wait = 0;
+  int seen_fast_straddle = 0;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -882,6 +886,9 @@ module cu_tb_predecode;
   endfunction
 
   function automatic void drive_idle();
+    fast_end_valid_i = 0;
+    fast_end_pc_i = '0;
+    fast_end_straddle_i = 0;
     blk_valid_i = 0;
     blk_may_valid_i = 0;
     blk_i = '0;
@@ -1002,6 +1009,13 @@ module cu_tb_predecode;
       squash_i.valid = 1;
       squash_i.all = 0;
       squash_i.keep_ptr = ftq_dec(s2.blk.ptr);
+    end
+
+    // the older block allocates from the fast path in the last cycle of the wait
+    if (s2 != null && s2.fast_before && s2.wait_older == 1 && !squash_i.valid) begin
+      fast_end_valid_i = 1;
+      fast_end_pc_i = s2.fin.start;
+      fast_end_straddle_i = 1;
     end
     if (squash_i.valid) begin
       squash_this = 1;
@@ -1562,8 +1576,15 @@ module cu_tb_predecode;
       if (b.final_known && b.final_cycle <= now && resp_ok) begin
         b.in_s2 = 1;
         b.exp = model_block(b.fin, b.blk.ptr, (rec_straddle && b.fin.start == rec_end) ? 1 : 0);
-        b.early_delay = (b.exp.redirect && chance(25)) ? 1 + $urandom() % 4 : 0;
         b.wait_older = chance(15) ? 1 + $urandom() % 3 : 0;
+        b.fast_before = b.wait_older > 0 && chance(50);
+        if (b.fast_before) begin
+          cu_expect plain;
+          plain = b.exp;
+          b.exp = model_block(b.fin, b.blk.ptr, 1);
+          if (plain.redirect != b.exp.redirect || plain.early != b.exp.early) seen_fast_straddle++;
+        end
+        b.early_delay = (b.exp.redirect && chance(25)) ? 1 + $urandom() % 4 : 0;
         if (b.exp.redirect && b.wait_older > 0) seen_early_wait++;
         if (trace)
           $display(
@@ -2181,7 +2202,8 @@ module cu_tb_predecode;
         "P2 offers cancelled %0d (request flushed %0d, taken again at once %0d), kept by the fast path %0d, both in one cycle %0d",
         seen_offer_cancel, seen_offer_flush, seen_offer_reload, seen_uc_cancel, seen_both_cancels);
     $display("fast-path keeps that found the block in S2 %0d", seen_s2_cancel);
-    $display("early redirects held behind an older block %0d", seen_early_wait);
+    $display("early redirects held behind an older block %0d, outcomes changed by a fast-path straddle %0d",
+             seen_early_wait, seen_fast_straddle);
     $display(
         "blocks taken with the request held %0d (cache busy %0d, behind a re-request %0d, behind a held request %0d), held requests sent %0d, re-requested %0d, P2 offers dropped on arrival %0d",
         seen_waits, seen_wait_cache, seen_wait_rereq, seen_wait_unsent, seen_unsent_sent,
@@ -2192,7 +2214,8 @@ module cu_tb_predecode;
         seen_fast_offers == 0 || seen_offer_cancel == 0 || seen_offer_flush == 0 ||
         seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0 || seen_s2_cancel == 0 ||
         seen_waits == 0 || seen_wait_cache == 0 || seen_wait_rereq == 0 || seen_wait_unsent == 0 ||
-        seen_unsent_sent == 0 || seen_squash_offer == 0 || seen_early_wait == 0)
+        seen_unsent_sent == 0 || seen_squash_offer == 0 || seen_early_wait == 0 ||
+        seen_fast_straddle == 0)
       fail("a case was never reached");
     $display("TEST PASSED");
     $finish;

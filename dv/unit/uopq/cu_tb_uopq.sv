@@ -203,6 +203,10 @@ module cu_tb_uopq;
     if (ev_idle_o !== (deliver_ready_i && n == 0))
       $fatal(1, "ev_idle %b (cycle %0d)", ev_idle_o, cycle);
 
+    // the paths' early redirects wait for this pointer
+    if (!squash_i.valid && next_ptr_o !== next_ptr)
+      $fatal(1, "next_ptr_o %h, expected %h (cycle %0d)", next_ptr_o, next_ptr, cycle);
+
     mismatch = alloc_valid_i && rec_valid && rec_fell && alloc_i.first_pc != rec_exit;
     if (mismatch) begin
       if (alloc_ready_o) $fatal(1, "continuity mismatch not refused (cycle %0d)", cycle);

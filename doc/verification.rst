@@ -60,7 +60,9 @@ translation block every executed PC is logged, for example::
 
 The second field becomes one line of the trace (``0000000080000002``). The
 script fails when the number of converted lines differs from the number of
-``Trace`` lines. Every program starts with an instruction that is not a
+``Trace`` lines. A run of 64 KiB or more of zero bytes, which an ``.org``
+far ahead leaves behind, is dropped from the image, which reads 0 wherever it
+holds no byte. Every program starts with an instruction that is not a
 control transfer and ends with the ``exit`` system call (``a7`` = 93), whose
 ``ecall`` is the last entry of the log.
 

@@ -584,15 +584,15 @@ row, the runs passed and failed and the first error of each failing seed.
 Rows
 ~~~~
 
-The sweep covers every row of the test list with two exceptions, in four
+The sweep covers every row of the test list with three exceptions, in four
 groups:
 
 ======================================  ====  =================================
 Group                                   Rows  Builds
 ======================================  ====  =================================
 default build, injected traffic         16    ``default``
-default build                           107   ``default``
-other builds                            21    ``no_indirect``, ``no_prefetch``,
+default build                           110   ``default``
+other builds                            24    ``no_indirect``, ``no_prefetch``,
                                               ``no_uop_cache``, ``reduced``
 unit benches                            13    one model per bench
 ======================================  ====  =================================
@@ -601,9 +601,11 @@ The first group holds the 16 default-build rows of the earlier sweeps of the
 random tests, with injected events (redirects, CSR, ``satp`` and PMP writes,
 ``fence.i``, replays) or heavy stalls. ``random_mixed_2`` is left out
 because its plusargs are those of ``random_mixed_1`` apart from the seed, so
-on a sweep seed the two rows run the same stimulus. A row
-``<test>_s<seed>`` is left out because it pins one seed of a row that is
-swept. The script stops when a row of the test list is neither in
+on a sweep seed the two rows run the same stimulus. The ``_init<N>`` rows of
+``tage_loop29`` and ``tage_loop29_no_uop_cache`` are left out for the same
+reason, because they differ from their base row only in the Verilator seed.
+A row ``<test>_s<seed>`` is left out because it pins one seed of a row that
+is swept. The script stops when a row of the test list is neither in
 ``dv/tests/sweep.txt`` nor a pinned seed, so a new test must be placed in a
 group, or named under ``[not swept]`` with its reason.
 
@@ -617,9 +619,9 @@ seed their random numbers from ``+seed``. ``unit_early_arb`` reads no
 ``+seed`` but draws from Verilator's seed, which the sweep replaces as well.
 We checked this on the two seeds of the timing trial below (1998 and 1999).
 For each of the 151 rows then in the list the two logs differ in more than
-the lines that print the seed and the drawn configuration. The six rows added
-since (``ras_full_skip`` and five ``reduced_*`` rows) were placed in their
-groups without that check.
+the lines that print the seed and the drawn configuration. The rows added
+since (``ras_full_skip``, five ``reduced_*`` rows and the far ``tage_loop*``
+rows) were placed in their groups without that check.
 
 Run time
 ~~~~~~~~
@@ -1529,7 +1531,26 @@ Test                            Checks
                                 jumps before it (period 8, four handlers)
 ``ind_path_no_indirect``        the same in the ``no_indirect`` build, correctness
                                 and the figure only
+``tage_loop29``                 the loop exit kernel with 29 trips of four 32-bit
+                                instructions, the outer loop at ``0x80b0_0022``
+                                and the inner ``bne`` at ``0x80b0_0036``, from
+                                the RAM contents of Verilator seed 7; bound 1
+                                MPKI over 19,000 instructions after 4,000
+``tage_loop29_init*``           the same from the RAM contents of seeds 8, 9, 19
+                                and 23
+``tage_loop29_no_uop_cache``    the five rows above in the ``no_uop_cache`` build
+                                (also ``_init*``)
+``tage_loop26``                 the same kernel with 26 trips, in both builds
+                                (also ``_no_uop_cache``)
+``tage_loop21``                 the same with 21 trips
 ==============================  ==================================================
+
+On the present RTL the ``tage_loop29`` rows from seeds 7, 8, 19 and 23 give
+8.37 MPKI in both builds, one misprediction per outer iteration of 120
+instructions, and those from seed 9 give 0. The 26 and 21 trip kernels gave
+0 in every run we made, on 18 RAM states in the default build and 8 in the
+``no_uop_cache`` build. The rows that fail are listed in
+``dv/tests/known_issues.txt``.
 
 The review cases of :doc:`design_review` that name the fast path are covered
 as follows: override after steer and the failed provisional dispatch by

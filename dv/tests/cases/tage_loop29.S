@@ -1,0 +1,3 @@
+# Inner loop of 29 trips at 0x80b0002a inside an outer loop at 0x80b00022
+  .set trips, 29
+  .include "tage_loop_far.inc"

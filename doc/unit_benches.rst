@@ -652,8 +652,10 @@ a bench of its own because the top-level tests seldom raise both redirects
 in one cycle: the fast block must wait a cycle for its allocation while the
 slow block behind it reaches predecode. The earlier full run reached that
 case once, and after the timing changes of the steer stage and the ITLB the
-tests in the list no longer reach it. The bench drives 20,000 random pairs
-of distinct blocks at most 47 entries apart, on either side of a wrap of the
+tests in the list no longer reached it. The ``early_order`` rows now drive
+the situation behind it, a fast block that waits while the slow block after
+it reaches predecode, with heavy back-end stalls (see :doc:`verification`).
+The bench drives 20,000 random pairs of distinct blocks at most 47 entries apart, on either side of a wrap of the
 FTQ index, with each port valid three times in four. In one cycle in three
 it also drives a squash that keeps one of the two blocks, a random block of
 the window or none of them. While a redirect is passed on, it squashes as

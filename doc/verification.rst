@@ -591,7 +591,7 @@ groups:
 Group                                   Rows  Builds
 ======================================  ====  =================================
 default build, injected traffic         16    ``default``
-default build                           110   ``default``
+default build                           116   ``default``
 other builds                            24    ``no_indirect``, ``no_prefetch``,
                                               ``no_uop_cache``, ``reduced``
 unit benches                            13    one model per bench
@@ -620,8 +620,9 @@ seed their random numbers from ``+seed``. ``unit_early_arb`` reads no
 We checked this on the two seeds of the timing trial below (1998 and 1999).
 For each of the 151 rows then in the list the two logs differ in more than
 the lines that print the seed and the drawn configuration. The rows added
-since (``ras_full_skip``, five ``reduced_*`` rows and the far ``tage_loop*``
-rows) were placed in their groups without that check.
+since (``ras_full_skip``, five ``reduced_*`` rows and the ``straddle_jump``,
+``early_order`` and far ``tage_loop*`` rows) were placed in their groups
+without that check.
 
 Run time
 ~~~~~~~~
@@ -1543,9 +1544,46 @@ Test                            Checks
 ``tage_loop26``                 the same kernel with 26 trips, in both builds
                                 (also ``_no_uop_cache``)
 ``tage_loop21``                 the same with 21 trips
+``straddle_jump``               three loops of a cached block that ends in a
+                                ``lui`` across its end and a block that owns an
+                                instruction across a page and so runs on the slow
+                                path. The upper half of the ``lui`` reads as a
+                                ``c.j`` on its own, or as a ``jal`` with the next
+                                parcel. The slow block reaches S2 while the
+                                cached one waits in F2; prediction check,
+                                inclusion
+``straddle_jump_*``             the same with 30 % stalls (``_stall``), stalls of
+                                1 to 6 cycles (``_burst``) and a 60 to 120 cycle
+                                L2 (``_slow_l2``)
+``early_order_stall``           eight cached blocks of 32-bit code whose starts
+                                share a BTB set, each ending in a ``jal`` that F2
+                                cuts when the BTB has lost it, and behind four of
+                                them a fallthrough across a page whose ``jal``
+                                only the wrong path fetches, so predecode cuts it
+                                too, with 85 % stalls; the two early redirects
+                                must take effect in FTQ order (the arbiter's
+                                assertions), prediction check, inclusion
+``early_order_burst``           the same with stalls of 1 to 20 cycles at 50 %
 ==============================  ==================================================
 
-On the present RTL the ``tage_loop29`` rows from seeds 7, 8, 19 and 23 give
+The ``straddle_jump`` rows check the entry parcel of :doc:`slow_path`
+("Instruction starts") when the block before comes from the fast path. The
+block after the ``lui`` has entry parcel 1, so its parcel 0 must never be
+read as an instruction. When it is, S2 raises an early redirect to the false
+jump's target, but the block is checked again after the squash and still
+delivers up to its ``c.bnez``. The scoreboard then takes the micro-ops at
+the jump's target for a wrong predicted target and redirects at the branch,
+which only the prediction check fails ("back-end redirect at a branch
+predicted taken to another target"). Without ``+cut_check=1`` the same run
+passes with a few hundred chain breaks. The ``early_order`` rows need their
+stalls, which keep the cached blocks waiting in F2 for room in the queue.
+With the back end always ready the same program passes on the present RTL.
+
+On the present RTL every ``straddle_jump`` row fails at the first such
+redirect, at cycle 351 (``straddle_jump``), 367, 215 and 474, always the
+block at ``0x8000_0fe8`` at offset 13. Both ``early_order`` rows stop on the
+assertion ``RegisteredOnce`` of ``cu_early_arb``, after about 1,300 and
+1,450 cycles. The ``tage_loop29`` rows from seeds 7, 8, 19 and 23 give
 8.37 MPKI in both builds, one misprediction per outer iteration of 120
 instructions, and those from seed 9 give 0. The 26 and 21 trip kernels gave
 0 in every run we made, on 18 RAM states in the default build and 8 in the

@@ -663,16 +663,20 @@ leaves alive and passes the older one a cycle later. Its only state is those
 registers, so the bench has no directed or reset cases. It is
 a bench of its own because at the top level both paths raise only for the
 next block to allocate, so the two redirects never meet in one cycle there,
-and ``CoverBoth`` and ``CoverFastOlder`` are reached by this bench alone. The bench drives 20,000 random pairs
-of distinct blocks at most 47 entries apart, on either side of a wrap of the
-FTQ index, with each port valid three times in four. In one cycle in three
-it also drives a squash that keeps one of the two blocks, a random block of
-the window or none of them. While a redirect is passed on, it squashes as
-recovery does, keeping at most the older raised block. It expects in the next
-cycle the older block by FTQ order among those older than the kept block, with
-every field passing through. It fails unless each of both kept with the fast
-block older, both kept with the slow block older, slow only, fast only, a raise
-dropped by the squash, a raise of exactly the kept block and pairs across a
+and ``CoverBoth`` and ``CoverFastOlder`` are reached by this bench alone. The
+``early_order`` rows drive the top-level case closest to it, a fast block
+that waits while the slow block after it reaches predecode, with heavy
+back-end stalls (see :doc:`verification`). The bench drives 20,000 random
+pairs of distinct blocks at most 47 entries apart, on either side of a wrap
+of the FTQ index, with each port valid three times in four. In one cycle in
+three it also drives a squash that keeps one of the two blocks, a random
+block of the window or none of them. While a redirect is passed on, it
+squashes as recovery does, keeping at most the older raised block. It
+expects in the next cycle the older block by FTQ order among those older
+than the kept block, with every field passing through. It fails unless each
+of both kept with the fast block older, both kept with the slow block older,
+slow only, fast only, a raise dropped by the squash, a raise of exactly the
+kept block and pairs across a
 wrap was reached at least 100 times. The seed is not used.
 
 .. list-table::

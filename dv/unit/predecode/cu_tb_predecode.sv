@@ -1268,8 +1268,10 @@ module cu_tb_predecode;
            s2 != null,
            insn_ready_i
            ));
-    if (alloc_valid_o) begin
-      if (s2 == null) fail("alloc_valid with no block in S2");
+    // The queue ignores the record of a block that is not next, and behind a
+    // fast-path block that has not allocated it may still use the old entry parcel.
+    if (alloc_valid_o && s2 == null) fail("alloc_valid with no block in S2");
+    if (alloc_valid_o && s2.wait_older == 0) begin
       if (alloc_o.ptr != s2.blk.ptr || alloc_o.count != BlockUopCntWidth'(e.count) ||
           alloc_o.first_pc != e.first_pc || (e.check_exit && alloc_o.exit_pc != e.exit_pc) ||
           alloc_o.fell_through != e.fell || alloc_o.from_fast)
@@ -1385,6 +1387,12 @@ module cu_tb_predecode;
     rb = rereq_block();
     ub = unsent_block(1);
     head_gone = 0;
+
+    // the older fast-path block allocates
+    if (fast_end_valid_i && !(squash_i.valid && squash_i.all)) begin
+      rec_straddle = fast_end_straddle_i;
+      rec_end = fast_end_pc_i;
+    end
 
     // S2 fires, or its block is cancelled
     if (alloc_valid_o && alloc_ready_i) begin

@@ -1595,7 +1595,8 @@ module cu_tb_uc;
     alloc_ready_i = $urandom() % 100 < ready_pct;
     if (fq.size() != 0 && fq[0].blk.ptr != older_head) begin
       older_head = fq[0].blk.ptr;
-      older_wait = ($urandom() % 100 < 15) ? 1 + $urandom() % 3 : 0;
+      older_wait = ($urandom() % 100 < ((fq[0].resolved && fq[0].early) ? 60 : 15)) ?
+          1 + $urandom() % 3 : 0;
     end
     older_now = fq.size() != 0 && older_wait > 0;
     alloc_next_ptr_i = (fq.size() != 0) ? fq[0].blk.ptr : '0;

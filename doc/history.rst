@@ -72,7 +72,7 @@ Table ``t`` is indexed and tagged with the block start ``pc`` and the
 checkpoint ``h`` of the history before the block::
 
    index(t) = pc[10:1] ^ pc[20:11] ^ h.folds[t].idx ^ rotl(h.path[9:0], t)
-   tag(t)   = pc[11:1] ^ h.folds[t].tag0 ^ {h.folds[t].tag1, 1'b0}
+   tag(t)   = pc[11:1] ^ h.folds[t].tag0 ^ {1'b0, h.folds[t].tag1, 1'b0}
 
 ``rotl(x, t)`` rotates the 10-bit value left by ``t`` places, so table 0 uses
 the path bits as they are. The folds are those of the history section below.
@@ -514,13 +514,13 @@ Folded histories
 ~~~~~~~~~~~~~~~~
 
 Table ``t`` uses the newest ``L`` bits (8, 16, 32, 64, 128 and 256) folded into
-three registers: the index fold of 10 bits and the tag folds of 11 and 10 bits.
-With ``h0`` the newest bit, a fold of width ``W`` equals the XOR of ``hi`` placed
-at bit ``i mod W`` for every ``i`` below ``L``. It is kept up to date one bit at
-a time: the fold rotates left by one, the new bit is XORed into bit 0, and the
-bit that leaves the window (the one at ``ptr - L`` before the shift) is XORed
-into bit ``L mod W``. With two new bits the second step takes its leaving bit
-from ``ptr + 1 - L``.
+three registers: the index fold of 10 bits (``idx``) and the tag folds of 11
+and 9 bits (``tag0`` and ``tag1``). With ``h0`` the newest bit, a fold of width
+``W`` equals the XOR of ``hi`` placed at bit ``i mod W`` for every ``i`` below
+``L``. It is kept up to date one bit at a time: the fold rotates left by one,
+the new bit is XORed into bit 0, and the bit that leaves the window (the one at
+``ptr - L`` before the shift) is XORed into bit ``L mod W``. With two new bits
+the second step takes its leaving bit from ``ptr + 1 - L``.
 
 The two leaving bits of each table travel in the checkpoint (``leaving``), so
 an update never reads the buffer behind a late count. The current state's
@@ -529,16 +529,29 @@ leaving bits are read from the buffer at the registered ``ptr`` and put into
 from a restart record into the folds is then the source multiplexer, at most
 two XOR steps per fold bit and the multiplexer on ``count``.
 
-=====  =====  ==========================  ==========================
-Table  L      ``L mod 10`` (idx, tag1)    ``L mod 11`` (tag0)
-=====  =====  ==========================  ==========================
-0      8      8                           8
-1      16     6                           5
-2      32     2                           10
-3      64     4                           9
-4      128    8                           7
-5      256    6                           3
-=====  =====  ==========================  ==========================
+=====  =====  ======================  =======================  ======================
+Table  L      ``L mod 10`` (``idx``)  ``L mod 11`` (``tag0``)  ``L mod 9`` (``tag1``)
+=====  =====  ======================  =======================  ======================
+0      8      8                       8                        8
+1      16     6                       5                        7
+2      32     2                       10                       5
+3      64     4                       9                        1
+4      128    8                       7                        2
+5      256    6                       3                        4
+=====  =====  ======================  =======================  ======================
+
+The three widths must differ. Two folds of one width over the same bits are
+equal, so a tag fold as wide as the index fold would tell apart only the
+histories that the index already tells apart. Loops show why this matters,
+because their history is periodic. For example, in a loop exit kernel with 29
+trips the history repeats every 30 bits, a multiple of 10, and the whole
+periods in a window cancel in pairs in the index fold. The exit and the 18th
+trip of the inner block then have the same index fold in T3, T4 and T5, and the
+same 11-bit fold as well, because the exit comes exactly 11 history bits after
+that trip. Only the 9-bit fold differs, and it gives the exit a tag of its own.
+``cu_ghist`` refuses to elaborate when the index width, which follows from
+``CU_TAGE_ROWS``, equals the width of a tag fold, as it would for 512 or 2,048
+rows. The reduced build has 256 rows and an index fold of 8 bits.
 
 The buffer and all folds are reset to zero, which is consistent: an empty
 history folds to zero and the bits leaving the window are zero too.
@@ -562,7 +575,7 @@ Field         Bits  Contents
 ``ptr``       9     bits since reset, modulo 512
 ``recent``    16    the newest 16 bits, newest in bit 0
 ``path``      16    path history
-``folds``     186   index fold and two tag folds for each of six tables
+``folds``     180   index fold and two tag folds for each of six tables
 ``leaving``   12    per table, the bits at ``ptr - L`` (bit 0) and
                     ``ptr + 1 - L`` (bit 1)
 ============  ====  =====================================================

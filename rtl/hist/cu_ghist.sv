@@ -29,7 +29,7 @@ module cu_ghist
 
   localparam int unsigned IdxFoldWidth = TageIdxWidth;
   localparam int unsigned Tag0FoldWidth = TageTagWidth;
-  localparam int unsigned Tag1FoldWidth = TageTagWidth - 1;
+  localparam int unsigned Tag1FoldWidth = TageTag1Width;
   localparam int unsigned FoldMaxWidth = TageTagWidth;
   localparam int unsigned FoldPosWidth = $clog2(FoldMaxWidth);
   localparam int unsigned UpdBits = HistUpdBits;
@@ -196,6 +196,13 @@ module cu_ghist
   end
 
   assign ckpt_o = current;
+
+  // A tag fold as wide as the index fold holds the same bits, so the tag would
+  // tell apart no history that the index does not, and a loop exit could share
+  // its entry with an earlier trip.
+  if ((IdxFoldWidth == Tag0FoldWidth) || (IdxFoldWidth == Tag1FoldWidth)) begin : g_width_check
+    $error("cu_ghist: the index fold must differ in width from both tag folds");
+  end
 
   // Assertions
   `CU_ASSERT_KNOWN(SpecValidKnown, spec_valid_i)

@@ -88,7 +88,7 @@ package cu_tage_pkg;
 
   function automatic logic [TageTagWidth-1:0] tage_tag(int unsigned t, logic [VaddrWidth-1:0] start,
                                                        hist_ckpt_t hist);
-    return start[TageTagWidth:1] ^ hist.folds[t].tag0 ^ {hist.folds[t].tag1, 1'b0};
+    return start[TageTagWidth:1] ^ hist.folds[t].tag0 ^ TageTagWidth'({hist.folds[t].tag1, 1'b0});
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -87,6 +87,8 @@ package cu_pkg;
   localparam int unsigned TageTableEntries = `CU_TAGE_ROWS;
   localparam int unsigned TageIdxWidth = $clog2(TageTableEntries);
   localparam int unsigned TageTagWidth = 11;
+  // second tag fold, narrower than the index fold of the full tables
+  localparam int unsigned TageTag1Width = TageTagWidth - 2;
   localparam int unsigned TageCtrWidth = 3;
   localparam int unsigned TageUsefulWidth = 2;
   // provider and alternate numbers: 0 is the bimodal base, t + 1 is tagged table t
@@ -304,9 +306,9 @@ package cu_pkg;
   } br_slot_t;
 
   typedef struct packed {
-    logic [TageIdxWidth-1:0] idx;
-    logic [TageTagWidth-1:0] tag0;
-    logic [TageTagWidth-2:0] tag1;
+    logic [TageIdxWidth-1:0]  idx;
+    logic [TageTagWidth-1:0]  tag0;
+    logic [TageTag1Width-1:0] tag1;
   } tage_fold_t;
 
   // history state before a block

@@ -8,6 +8,7 @@ module cu_tb_tage;
   localparam int unsigned WrongPathBits = 96;
   localparam int unsigned StartPool = 24;
   localparam int FoldLength[TageTables] = '{8, 16, 32, 64, 128, 256};
+  localparam int Tag1FoldWidth = 9;
   localparam int TagPool = 6;
   localparam int AgePeriod = 8192;
 
@@ -97,7 +98,7 @@ module cu_tb_tage;
     if (newest_bit(len, i)) begin
       c.folds[t].idx[i%TageIdxWidth]      = ~c.folds[t].idx[i%TageIdxWidth];
       c.folds[t].tag0[i%TageTagWidth]     = ~c.folds[t].tag0[i%TageTagWidth];
-      c.folds[t].tag1[i%(TageTagWidth-1)] = ~c.folds[t].tag1[i%(TageTagWidth-1)];
+      c.folds[t].tag1[i%Tag1FoldWidth]    = ~c.folds[t].tag1[i%Tag1FoldWidth];
     end
     return c;
   endfunction
@@ -264,7 +265,7 @@ module cu_tb_tage;
 
   function automatic logic [TageTagWidth-1:0] tagged_tag(int t, logic [VaddrWidth-1:0] start,
                                                          hist_ckpt_t h);
-    return start[11:1] ^ h.folds[t].tag0 ^ {h.folds[t].tag1, 1'b0};
+    return start[11:1] ^ h.folds[t].tag0 ^ {1'b0, h.folds[t].tag1, 1'b0};
   endfunction
 
   function automatic void model_reset();

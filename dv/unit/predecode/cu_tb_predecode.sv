@@ -1016,6 +1016,7 @@ module cu_tb_predecode;
       fast_end_valid_i = 1;
       fast_end_pc_i = s2.fin.start;
       fast_end_straddle_i = 1;
+      if (trace) $display("  fast end %h before S2 %h", fast_end_pc_i, s2.blk.ptr);
     end
     if (squash_i.valid) begin
       squash_this = 1;

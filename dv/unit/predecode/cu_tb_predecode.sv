@@ -35,15 +35,16 @@ module cu_tb_predecode;
   logic alloc_ready_i;
   uopq_alloc_t alloc_o;
   uopq_ptr_t alloc_slot_i;
+  // next block the queue takes; an older fast-path block may still be ahead
+  ftq_ptr_t alloc_next_ptr_i;
   logic [MaxBlockInsns-1:0] insn_valid_o;
   pd_insn_t [MaxBlockInsns-1:0] insn_o;
   logic insn_ready_i;
   logic early_valid_o;
   early_redirect_t early_o;
-  // fill tap and the fast path's block end, unused here
+  // fill tap, unused here
   logic fill_valid_o;
   pd_fill_t fill_o;
-  logic fast_end_valid_i = 1'b0;
   logic [1:0] kill_valid_i = '0;
   cu_uc_pkg::uc_kill_set_t kill_set_i = '0;
   cu_uc_pkg::uc_kill_way_t kill_way_i = '0;
@@ -51,8 +52,10 @@ module cu_tb_predecode;
   logic cancel_valid_i;
   ftq_ptr_t cancel_ptr_i;
   offer_cancel_t offer_cancel_i;
-  logic [VaddrWidth-1:0] fast_end_pc_i = '0;
-  logic fast_end_straddle_i = 1'b0;
+  // end of an older block allocated by the fast path
+  logic fast_end_valid_i;
+  logic [VaddrWidth-1:0] fast_end_pc_i;
+  logic fast_end_straddle_i;
 
   cu_predecode dut (.*);
 
@@ -98,6 +101,10 @@ module cu_tb_predecode;
     bit in_s2;
     bit answered;
     int early_delay;
+    // cycles in S2 behind an older block that has not allocated
+    int wait_older;
+    // that older block is a fast-path block straddling into this one
+    bit fast_before;
     cu_expect exp;
   endclass
 
@@ -192,6 +199,8 @@ module cu_tb_predecode;
   int seen_unsent_sent = 0;
   int seen_unsent_rereq = 0;
   int seen_squash_offer = 0;
+  int seen_early_wait = 0;
+  int seen_fast_straddle = 0;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -877,6 +886,9 @@ module cu_tb_predecode;
   endfunction
 
   function automatic void drive_idle();
+    fast_end_valid_i = 0;
+    fast_end_pc_i = '0;
+    fast_end_straddle_i = 0;
     blk_valid_i = 0;
     blk_may_valid_i = 0;
     blk_i = '0;
@@ -948,6 +960,11 @@ module cu_tb_predecode;
     insn_ready_i   = !chance(25);
     alloc_slot_i   = uopq_ptr_t'($urandom());
     if (s2 != null && s2.exp.redirect && !s2.answered && s2.early_delay > 0) alloc_ready_i = 0;
+    alloc_next_ptr_i = (s2 != null) ? s2.blk.ptr : steer_ptr;
+    if (s2 != null && s2.wait_older > 0) begin
+      alloc_next_ptr_i = ftq_dec(s2.blk.ptr);
+      alloc_ready_i = 0;
+    end
 
     // the cancel of last cycle's P2 offer, which no squash holds back
     if (offer_victim != null) begin
@@ -992,6 +1009,14 @@ module cu_tb_predecode;
       squash_i.valid = 1;
       squash_i.all = 0;
       squash_i.keep_ptr = ftq_dec(s2.blk.ptr);
+    end
+
+    // the older block allocates from the fast path in the last cycle of the wait
+    if (s2 != null && s2.fast_before && s2.wait_older == 1 && !squash_i.valid) begin
+      fast_end_valid_i = 1;
+      fast_end_pc_i = s2.fin.start;
+      fast_end_straddle_i = 1;
+      if (trace) $display("  fast end %h before S2 %h", fast_end_pc_i, s2.blk.ptr);
     end
     if (squash_i.valid) begin
       squash_this = 1;
@@ -1058,7 +1083,9 @@ module cu_tb_predecode;
   function automatic void answer_early();
     cu_block s2;
     s2 = s2_block();
-    if (squash_this || s2 == null || !s2.exp.redirect || s2.answered || s2.early_delay > 0) return;
+    if (squash_this || s2 == null || !s2.exp.redirect || s2.answered || s2.early_delay > 0 ||
+        s2.wait_older > 0)
+      return;
     if (!early_valid_o) return;
     early_squash = 1;
     squash_this = 1;
@@ -1193,12 +1220,12 @@ module cu_tb_predecode;
     end
     e = s2 == null ? null : s2.exp;
 
-    // early redirect
-    if (early_valid_o !== (e != null && e.redirect && !s2.answered))
+    // early redirect, raised only once every older block has allocated
+    if (early_valid_o !== (e != null && e.redirect && !s2.answered && s2.wait_older == 0))
       fail($sformatf(
            "early_valid %b, expected %b (early_o off %0d len %0d %s taken %b target %h false %b)",
            early_valid_o,
-           (e != null && e.redirect && !s2.answered),
+           (e != null && e.redirect && !s2.answered && s2.wait_older == 0),
            early_o.offset,
            early_o.len,
            early_o.br_type.name(),
@@ -1242,8 +1269,10 @@ module cu_tb_predecode;
            s2 != null,
            insn_ready_i
            ));
-    if (alloc_valid_o) begin
-      if (s2 == null) fail("alloc_valid with no block in S2");
+    // The queue ignores the record of a block that is not next, and behind a
+    // fast-path block that has not allocated it may still use the old entry parcel.
+    if (alloc_valid_o && s2 == null) fail("alloc_valid with no block in S2");
+    if (alloc_valid_o && s2.wait_older == 0) begin
       if (alloc_o.ptr != s2.blk.ptr || alloc_o.count != BlockUopCntWidth'(e.count) ||
           alloc_o.first_pc != e.first_pc || (e.check_exit && alloc_o.exit_pc != e.exit_pc) ||
           alloc_o.fell_through != e.fell || alloc_o.from_fast)
@@ -1359,6 +1388,12 @@ module cu_tb_predecode;
     rb = rereq_block();
     ub = unsent_block(1);
     head_gone = 0;
+
+    // the older fast-path block allocates
+    if (fast_end_valid_i && !(squash_i.valid && squash_i.all)) begin
+      rec_straddle = fast_end_straddle_i;
+      rec_end = fast_end_pc_i;
+    end
 
     // S2 fires, or its block is cancelled
     if (alloc_valid_o && alloc_ready_i) begin
@@ -1534,7 +1569,9 @@ module cu_tb_predecode;
 
     // waiting early redirect
     s2 = s2_block();
-    if (s2 != null && s2.early_delay > 0 && !squash_i.valid) begin
+    if (s2 != null && s2.wait_older > 0 && !squash_i.valid) begin
+      s2.wait_older--;
+    end else if (s2 != null && s2.early_delay > 0 && !squash_i.valid) begin
       s2.early_delay--;
       if (s2.early_delay == 0) s2.early_delay = -1;
     end
@@ -1548,7 +1585,16 @@ module cu_tb_predecode;
       if (b.final_known && b.final_cycle <= now && resp_ok) begin
         b.in_s2 = 1;
         b.exp = model_block(b.fin, b.blk.ptr, (rec_straddle && b.fin.start == rec_end) ? 1 : 0);
+        b.wait_older = chance(15) ? 1 + $urandom() % 3 : 0;
+        b.fast_before = b.wait_older > 0 && chance(50);
+        if (b.fast_before) begin
+          cu_expect plain;
+          plain = b.exp;
+          b.exp = model_block(b.fin, b.blk.ptr, 1);
+          if (plain.redirect != b.exp.redirect || plain.early != b.exp.early) seen_fast_straddle++;
+        end
         b.early_delay = (b.exp.redirect && chance(25)) ? 1 + $urandom() % 4 : 0;
+        if (b.exp.redirect && b.wait_older > 0) seen_early_wait++;
         if (trace)
           $display(
               "  S2 %h: start %h len %0d slots %h taken %b/%0d target %h entry %0d: %0d insns, %0d uops, %s, early off %0d len %0d target %h false %b",
@@ -2165,6 +2211,8 @@ module cu_tb_predecode;
         "P2 offers cancelled %0d (request flushed %0d, taken again at once %0d), kept by the fast path %0d, both in one cycle %0d",
         seen_offer_cancel, seen_offer_flush, seen_offer_reload, seen_uc_cancel, seen_both_cancels);
     $display("fast-path keeps that found the block in S2 %0d", seen_s2_cancel);
+    $display("early redirects held behind an older block %0d, outcomes changed by a fast-path straddle %0d",
+             seen_early_wait, seen_fast_straddle);
     $display(
         "blocks taken with the request held %0d (cache busy %0d, behind a re-request %0d, behind a held request %0d), held requests sent %0d, re-requested %0d, P2 offers dropped on arrival %0d",
         seen_waits, seen_wait_cache, seen_wait_rereq, seen_wait_unsent, seen_unsent_sent,
@@ -2175,7 +2223,8 @@ module cu_tb_predecode;
         seen_fast_offers == 0 || seen_offer_cancel == 0 || seen_offer_flush == 0 ||
         seen_offer_reload == 0 || seen_uc_cancel == 0 || seen_both_cancels == 0 || seen_s2_cancel == 0 ||
         seen_waits == 0 || seen_wait_cache == 0 || seen_wait_rereq == 0 || seen_wait_unsent == 0 ||
-        seen_unsent_sent == 0 || seen_squash_offer == 0)
+        seen_unsent_sent == 0 || seen_squash_offer == 0 || seen_early_wait == 0 ||
+        seen_fast_straddle == 0)
       fail("a case was never reached");
     $display("TEST PASSED");
     $finish;

@@ -37,6 +37,7 @@ module cu_tb_uopq;
   squash_t squash_i;
   logic cont_valid_o;
   cont_redirect_t cont_o;
+  ftq_ptr_t next_ptr_o;
   logic [DeliverWidth-1:0] deliver_valid_o;
   uop_t [DeliverWidth-1:0] deliver_uop_o;
   logic deliver_ready_i;
@@ -201,6 +202,10 @@ module cu_tb_uopq;
       $fatal(1, "ev_uops %0d with %0d lanes (cycle %0d)", ev_uops_o, n, cycle);
     if (ev_idle_o !== (deliver_ready_i && n == 0))
       $fatal(1, "ev_idle %b (cycle %0d)", ev_idle_o, cycle);
+
+    // the paths' early redirects wait for this pointer
+    if (!squash_i.valid && next_ptr_o !== next_ptr)
+      $fatal(1, "next_ptr_o %h, expected %h (cycle %0d)", next_ptr_o, next_ptr, cycle);
 
     mismatch = alloc_valid_i && rec_valid && rec_fell && alloc_i.first_pc != rec_exit;
     if (mismatch) begin

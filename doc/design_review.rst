@@ -611,3 +611,66 @@ of :doc:`synthesis`, "Bottom-up run of the P2 offer".
        earliest steer.
      - ``reduced_ras_inval`` (fails with the old checker) and
        ``reduced_ras_deep`` with the stack at two entries.
+
+Review of the entry parcel and the loop-exit hash
+-------------------------------------------------
+
+Two faults of the design were found in simulation, and the change that mends
+the first was read by a reviewer who had no part in it, against the
+specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A cached block whose last 32-bit instruction straddles its end
+       allocates from F2 in the cycle its successor sits in S2. S2 still
+       holds the end of the block before, checks its block for entry parcel
+       0, reads the upper half of the straddling instruction as a jump and
+       raises an early redirect to a wrong target. The stream leaves the
+       program's path, or the continuity check refuses and restarts the same
+       wrong block forever.
+     - high
+     - The micro-op queue gives the pointer of the next block it takes
+       (``next_ptr_o``). Predecode and F2 raise an early redirect only while
+       it names their block, so the entry parcel is final.
+     - ``straddle_jump`` and its three variants, ``unit_predecode`` (a
+       straddling fast-path end during the wait), ``unit_uc``,
+       ``unit_uopq`` (the pointer against the bench's model).
+   * - A slow block raises its early redirect while the older fast block in
+       F2 has not raised its own, so the younger redirect takes effect
+       first and ``RegisteredOnce`` fires.
+     - medium
+     - The same gate. Both paths raise only for the next block, in FTQ
+       order, and ``RegisteredOnce`` holds in every build.
+     - ``early_order_stall``, ``early_order_burst``.
+   * - The second tag fold of TAGE had the index fold's width and length, so
+       it repeated the index. A loop exit of 29 trips shared its entry of the
+       longest tables with the 18th trip, and with the exit's entry in the
+       longest table it missed once per outer iteration (8.33 misses per
+       1,000 instructions against 1).
+     - medium (target)
+     - The second tag fold is 9 bits wide, so the index and both tag folds
+       differ in width, and elaboration stops when they do not. A model of
+       the hash found no trip of the documented loop-exit kernels (20 to 30
+       trips) that shares the exit's entry.
+     - ``tage_loop29`` on five RAM states in the default and
+       ``no_uop_cache`` builds, ``tage_loop21``, ``tage_loop26``.
+   * - The registered early-redirect arbiter was never laid out, and its
+       hold repair after clock tree synthesis stopped at the flow's cap of
+       20 % of the instances.
+     - low (layout)
+     - The arbiter's layout runs that repair with a cap of 100 %.
+     - ``make pnr CU_UNIT=cu_early_arb``, full size and reduced
+       (:doc:`layout`).
+   * - The predecode bench tied the fast path's end to 0 and the queue's
+       bench did not check ``next_ptr_o``, so exporting the
+       next-cycle pointer instead would have passed every unit bench and
+       brought the fault back.
+     - medium (verification)
+     - Both benches now check it, as in the first row.
+     - ``unit_predecode``, ``unit_uopq``.

@@ -39,6 +39,13 @@ Setting                Layout
                        has 1,439 pins on 112 um² of cells and uses 8 %, so
                        that ``place_pins`` finds a position for every pin at
                        its default spacing of two tracks.
+hold buffer cap        The repair after clock tree synthesis inserts at most
+                       20 % of the instances as buffers. ``cu_early_arb``
+                       loads about 140 input bits straight into flops, which
+                       all need hold buffers, so for it ``syn/layout.mk``
+                       skips the flow's repair in that step and
+                       ``syn/cts_repair.tcl`` runs the same repair with a cap
+                       of 100 %.
 =====================  ========================================================
 
 Unlike the unit runs of synthesis, the layout keeps every port delay of the
@@ -146,7 +153,9 @@ detailed routing wherever it was kept.
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
 Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold WC  Hold BC  DRC  Run time  Memory    Result
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
-``cu_early_arb``  392     0      0       74 %         +524      +810      +157     +118     0    9 min     not kept  pass
+``cu_early_arb``  1,072   144    0       61 %         +1,130    +1,557    +8       +46      0    14 min    1.3 GB    pass
+``cu_early_arb``  860     138    0       67 %         +1,207    +1,582    +5       +45      0    5 min     1.2 GB    pass
+(r)
 ``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    not kept  pass
 ``cu_prefetch``   10,481  1,142  0       41 %         +534      +824      +20      +26      0    29 min    4.2 GB    pass
 ``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    not kept  pass
@@ -159,9 +168,14 @@ CU_UNIT=cu_itlb``, see Reduced parameter set), alone on the machine with
 ``NUM_CORES=4``, and its flops are those that the Yosys read of the reduced
 build counts. Its run time is that of this third run only.
 
-``cu_early_arb`` and ``cu_recovery`` ran on the RTL as it was before the
-review fixes of the same landing. Their result is that of the check as it
-was then, without the port delay and STA warning checks. ``cu_prefetch`` was
+``cu_early_arb`` ran on the current RTL, with its registered redirects and
+the hold buffer cap of Configuration, at full size and in the reduced build
+(``CU_BUILD=reduced make pnr CU_UNIT=cu_early_arb``), whose smaller FTQ
+pointer removes six flops. Both ran with ``NUM_CORES=2`` under ``nice -n
+15`` beside simulator builds, and the full-size run time includes a clock
+tree step that stopped at the default cap. ``cu_recovery`` ran on the RTL as
+it was before the review fixes of its landing, and its result is that of the
+check as it was then, without the port delay and STA warning checks. ``cu_prefetch`` was
 laid out again on the current RTL, in which the prefetcher no longer keeps
 its own copy of the final-seen bits, and its synthesis mapped 10,565 cells.
 ``cu_csr`` ran on the RTL with its ready flop and its PMP registers legalized
@@ -173,8 +187,8 @@ routing. The worst paths are:
 ================  ===================================  ===================================
 Unit              Worst setup path (WC)                Worst hold path
 ================  ===================================  ===================================
-``cu_early_arb``  ``fast_i`` through the choice into   ``fast_i`` to ``early_o`` through
-                  ``early_o``                          one gate (WC)
+``cu_early_arb``  ``fast_q`` into ``early_o`` through  ``slow_valid_i`` into
+                  the choice                           ``slow_valid_q`` (WC)
 ``cu_recovery``   ``be_redirect_valid_i`` into         removal check from ``rst_ni`` at
                   ``restart_o``                        the continuity register (WC)
 ``cu_prefetch``   ``steer_ptr_i`` into ``ftq_idx_o``   ``ftq_trans_i`` into the candidate
@@ -187,15 +201,19 @@ Unit              Worst setup path (WC)                Worst hold path
                   register (``search_trans_q``)
 ================  ===================================  ===================================
 
-The worst setup path of the first three units runs from an input to an
-output, because only those paths carry both port delays. None of them comes
-close to the 1,062 ps that the constraints leave for it. ``cu_csr`` registers
+The worst setup path of ``cu_recovery`` and ``cu_prefetch`` runs from an
+input to an output, because only those paths carry both port delays, and
+neither comes close to the 1,062 ps that the constraints leave for it. The
+arbiter's runs from a data register through the older-first choice to
+``early_o``. ``cu_csr`` registers
 its outputs, so its worst path ends at a register, and two thirds of it is
 the buffer chain that placement built for an address bit with about 300
 loads (five buffers in series, 660 ps at WC).
 
-The small arbiter reaches 74 % because the flow puts a buffer on each of its
-217 data ports, which more than doubles its 200 cells of logic. The recovery
+The small arbiter reaches 61 % because the flow puts a buffer on each of its
+217 data ports and the hold repair after clock tree synthesis adds 287 hold
+buffers (two more after global routing) in front of its 144 flops. The
+recovery
 unit spent most of its time in detailed routing (46 minutes), while the
 machine was short of memory.
 

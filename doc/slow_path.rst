@@ -688,6 +688,13 @@ Assumptions at the boundaries
 * The translation of page 1 (``trans.ppn1`` and ``fault1``) must be valid
   whenever the block's bytes, or the straddling parcel after them, reach the
   next page. S2 reads it without looking at ``crosses``.
+* A block with entry parcel 1 never starts in a faulting page or in a line
+  that PMP denies. Its parcel 0 holds the second half of the last instruction
+  of the block before, which would have faulted there and ended that block
+  without a straddle. S1 relies on this, because it sends no request at all
+  when the start's page faults or its line is denied. A block that starts in
+  the last parcel of its page would then have no bytes for its first
+  instruction on the next page.
 * The decoders' ``insn_ready_i`` and the queue's ``alloc_ready_o`` must not
   depend on the matching valid, because S2 gates each valid with the other
   side's ready.

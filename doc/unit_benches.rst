@@ -464,7 +464,9 @@ older block that has not allocated. The bench then drives
 and expects no early redirect. In half of these waits the older block is a
 fast-path block that allocates in the last cycle of the wait with
 ``fast_end_valid_i`` and a last instruction that straddles into the S2
-block, so the block's outcome is that of entry parcel 1.
+block, so the block's outcome is that of entry parcel 1. This is skipped
+when the S2 block's start page faults or its start line is denied, because
+the straddling instruction would have faulted there.
 
 Recovery answers an early redirect in the cycle it appears, or up to four
 cycles later while the bench holds ``alloc_ready_i`` low. To answer in the

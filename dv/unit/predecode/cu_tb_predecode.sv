@@ -1586,7 +1586,11 @@ module cu_tb_predecode;
         b.in_s2 = 1;
         b.exp = model_block(b.fin, b.blk.ptr, (rec_straddle && b.fin.start == rec_end) ? 1 : 0);
         b.wait_older = chance(15) ? 1 + $urandom() % 3 : 0;
-        b.fast_before = b.wait_older > 0 && chance(50);
+        // Parcel 0 would hold the second half of the older block's last instruction,
+        // so no older block straddles into a start page that faults or a start line
+        // that PMP denies. It would have ended on a fault there instead.
+        b.fast_before = b.wait_older > 0 && chance(50) && b.fin.trans.fault0 == FaultNone &&
+            !b.fin.trans.pmp_deny0;
         if (b.fast_before) begin
           cu_expect plain;
           plain = b.exp;

@@ -997,6 +997,31 @@ run of the whole design takes about 93 minutes on a free machine and did not
 fit after the unit runs. The last joined figures are those of "Joined timing
 after the cut paths" above, on the RTL before the P2 offer.
 
+Unit timing of the entry-parcel gate
+------------------------------------
+
+Predecode and the fast path's F2 stage now raise an early redirect only while
+the micro-op queue's ``next_ptr_o`` names their block (:doc:`slow_path`,
+"Instruction starts"). The new path in ``cu_predecode`` and ``cu_uc_read``
+is an input, a compare of two FTQ pointers and one more input of the AND
+that forms ``early_valid_o``, and ``next_ptr_o`` comes straight from a
+register of ``cu_uopq``. ``cu_predecode`` was mapped again on its own with
+its port delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1
+scripts/synth.sh cu_predecode``) on a machine shared with simulator builds.
+
+================  =======  ======  ========  ========  =======  =======  =================================================
+Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst path (WC)
+================  =======  ======  ========  ========  =======  =======  =================================================
+``cu_predecode``  61,946   2,019   +110.0    +599.4    +63.9    +19.4    ``final_i`` to ``ic_req_o``, straight through
+================  =======  ======  ========  ========  =======  =======  =================================================
+
+``cu_uc`` was started in the same way on the same RTL and had not finished
+technology mapping when this figure was taken, so it has no figure for this
+change. ``cu_uopq`` was not mapped again. The narrower second tag fold of
+TAGE (:doc:`history`) takes six bits out of every checkpoint, in
+``cu_tage``, ``cu_pred``, ``cu_ftq`` and ``cu_recovery``, and adds no logic,
+and these units were not mapped again either. The joined timing was not run.
+
 Earlier runs
 ------------
 

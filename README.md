@@ -136,9 +136,9 @@ Each figure comes from one run of `make test` on main, seed as in
 | Micro-op cache delivery, uncompressed 12 and 17 instructions | at least 6.0 micro-ops a cycle | 6.00 and 5.67 (the 17-instruction loop is bounded at 5.67 by the 32-byte block) | `make test` (`uc_norvc12`, `uc_norvc17`) |
 | Path switch, when the other path delivers the next block and no redirect or override came between | at most one bubble (the specification's limit), a bubble being a cycle with `deliver_ready_i` high and no valid lane between the last micro-op of one block and the first micro-op of the next | worst 1 fast to slow over 407 switches, 0 slow to fast over 405 | `make test` (`uc_switch`) |
 | Prefetch benefit on a 256 KiB footprint, 20-cycle L2 | demand-miss stall cycles down by at least 40% | 97.8% (2,358 against 106,550 stall cycles) | `make test` (`prefetch_benefit`) |
-| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.50, 0.00 and 0.00 | `make test` (`tage_corr`, `tage_loop24`, `tage_hist80`) |
+| Direction accuracy after warm-up (doc/history.rst bounds) | correlated 46.1, loop exit 1, long history 1 misses per 1,000 instructions | 37.50; loop exit 0.00 at 21, 24, 26 and 29 trips, the last on five RAM states in the default and `no_uop_cache` builds; 0.00 | `make test` (`tage_corr`; `tage_loop21`, `tage_loop24`, `tage_loop26`, `tage_loop29*`; `tage_hist80`) |
 | Indirect dispatch loop (doc/pred.rst bound) | at most 1 miss per 1,000 instructions | 0.00 | `make test` (`ind_path`) |
-| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.2% of lines, 99.0% of branches, 266 of 266 cover points | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the plan | 99.3% of lines, 99.0% of branches, 268 of 268 cover points | `make coverage` |
 
 `make test` runs the unit benches, the RV64GC programs at the top level under
 random traffic, checked against the reference model, and the assertion-macro
@@ -203,8 +203,17 @@ Every failing test and missed cover point is listed in
   on the joined netlist.
 - Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
   size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
-  `cu_ras`, the first and the last on their RTL before their outputs were
-  registered, and they were not laid out again. `cu_predecode` (43,189 cells) was stopped in the timing repair
+  `cu_ras`, and in the reduced build for `cu_early_arb` and `cu_itlb`.
+  `cu_early_arb` ran on the current RTL, with a hold buffer cap of its own
+  after clock tree synthesis. `cu_ras` ran on its RTL before its outputs were
+  registered and was not laid out again. The units whose RTL the
+  entry-parcel gate changed (`cu_predecode`, `cu_uc`, `cu_uopq`) and those
+  whose checkpoint the narrower TAGE tag fold shrank (`cu_tage`, `cu_pred`,
+  `cu_ftq`, `cu_recovery`) were not laid out again. All but `cu_recovery`
+  map to more cells than a layout can have here (see below), and
+  `cu_recovery` was left for lack of time. Of them only `cu_predecode` was
+  timed alone with its port delays after the change (`doc/synthesis.rst`,
+  "Unit timing of the entry-parcel gate"). `cu_predecode` (43,189 cells) was stopped in the timing repair
   after clock tree synthesis at -514 ps at WC, because its S2 logic drove the
   allocation, decoder, early redirect and fill outputs without a register.
   Its checks now run in S1 and every output meets its delay when the unit is

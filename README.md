@@ -272,6 +272,19 @@ Every failing test and missed cover point is listed in
   them from a switch cost. A fix for the first was outlined (ask for the
   upper half-line of a provisional block whenever it is in the same line)
   and not built.
+- The TAGE hash keeps the exit of every loop-exit kernel of the history
+  document (20 to 30 trips) apart from its other trips, which a model of the
+  hash checked for inner loops of 1 to 8 instructions. Longer loops can still
+  share the exit's entry of the longest tables with another trip: the same
+  model finds such pairs from 54 trips on.
+- The fast path's entry parcel is guessed from the cached instruction starts
+  and checked only by the queue's continuity check. After a block that ends
+  in a fault the check is skipped, so F2 can raise an early redirect formed
+  for the wrong entry parcel. The back-end redirect of the fault drops it, as
+  far as a reading of the RTL shows; no test drives the case.
+- Predecode relies on a block with entry parcel 1 never starting in a
+  faulting page or a denied line (`doc/slow_path.rst`, "Assumptions at the
+  boundaries"). No assertion checks it.
 - The micro-op queue's formal properties are bounded: 4 cycles at 32
   entries and 5 cycles at 8 entries, where the head wraps. An unbounded
   proof did not finish (`doc/verification.rst`, "Formal").

@@ -1015,9 +1015,9 @@ Unit              Cells    Flops   Setup WC  Setup BC  Hold WC  Hold BC  Worst p
 ``cu_predecode``  61,946   2,019   +110.0    +599.4    +63.9    +19.4    ``final_i`` to ``ic_req_o``, straight through
 ================  =======  ======  ========  ========  =======  =======  =================================================
 
-``cu_uc`` was started in the same way on the same RTL and had not finished
-technology mapping when this figure was taken, so it has no figure for this
-change. ``cu_uopq`` was not mapped again. The narrower second tag fold of
+``cu_uc`` was started in the same way on the same RTL and was stopped in
+technology mapping after about 65 minutes, to leave the machine to the test
+runs, so it has no figure for this change. ``cu_uopq`` was not mapped again. The narrower second tag fold of
 TAGE (:doc:`history`) takes six bits out of every checkpoint, in
 ``cu_tage``, ``cu_pred``, ``cu_ftq`` and ``cu_recovery``, and adds no logic,
 and these units were not mapped again either. The joined timing was not run.

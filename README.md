@@ -159,10 +159,13 @@ Every failing test and missed cover point is listed in
 
 - The 40-seed sweep of the release (`make sweep`, `doc/verification.rst`,
   "Seed sweep") has not run in full on the final RTL. Its row list
-  (`dv/tests/sweep.txt`) covers every row of the test list but one, and a
-  whole sweep takes about 3.5 to 4.6 hours with four jobs. On the RTL of
-  commit `a71caff`, which differs from the final RTL only by the registered
-  incrementer of the fast path's F2 check, the 16 random rows of the default
+  (`dv/tests/sweep.txt`) lists which rows it covers, and a whole sweep takes
+  about 3.5 to 4.6 hours with four jobs. No sweep ran on the RTL with the
+  entry-parcel gate and the narrower TAGE tag fold. Beyond the test list,
+  `unit_predecode` passed seeds 3000 to 3015 and `unit_uc` seeds 2000 to
+  2002, and the new `tage_loop*` rows run five RAM states. On the RTL of
+  commit `a71caff`, before both changes and the registered incrementer of
+  the fast path's F2 check, the 16 random rows of the default
   build passed 40 seeds each (640 runs) and the 21 rows of the other builds
   passed every seed that ran (31 to 34 seeds each, 690 runs, none failed)
   before the sweep was stopped. The 107 other rows of the default build and the unit

@@ -167,7 +167,7 @@ module cu_predecode
 
   // The end of the block before is final only once that block has allocated,
   // which the queue shows by naming ours as the next block. Until then the entry
-  // parcel may still change, so nothing that depends on it leaves S2.
+  // parcel may still change, so nothing that depends on it is taken or raised.
   assign s2_next = s2_blk_q.ptr == alloc_next_ptr_i;
   assign entry = prev_straddle_q && (s2_blk_q.start == prev_end_q);
 

@@ -765,7 +765,7 @@ package cu_pkg;
     EvDeliverIdle  = 4'd7,
     // blocks steered to the micro-op cache and confirmed there
     EvUcBlocks     = 4'd8,
-    // steered blocks whose path differs from the previous steered block's
+    // delivered micro-ops whose path differs from the micro-op delivered before
     EvPathSwitch   = 4'd9,
     // cycles the slow path waits on a demand miss
     EvIcacheStall  = 4'd10,

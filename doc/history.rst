@@ -346,18 +346,18 @@ stop it, and of those the cycles a training write took.
 =============================================  ========================
 Figure (``perf_train``, seed 41)               Value
 =============================================  ========================
-instructions, cycles                           4,366 in 3,714
-back-end mispredictions                        248 (57 MPKI)
-committed blocks                               758
-records written (with a direction change)      515 (502)
-cycles with P1 free to move                    2,931
-of which taken by a training write             5 (0.17%)
-blocks predicted per free cycle                0.998
+instructions, cycles                           4,366 in 3,724
+back-end mispredictions                        243 (56 MPKI)
+committed blocks                               749
+records written (with a direction change)      503 (490)
+cycles with P1 free to move                    2,929
+of which taken by a training write             4 (0.14%)
+blocks predicted per free cycle                0.999
 =============================================  ========================
 
 Most records are written in the cycles after a misprediction, when the front
 end waits for the restart anyway, so even a kernel that changes the tables on
-68% of its blocks loses almost no prediction cycles.
+67% of its blocks loses almost no prediction cycles.
 
 Timing
 ~~~~~~

@@ -36,7 +36,7 @@ Setting                Layout
                        removal checks are timed in the layout.
 ``CORE_UTILIZATION``   40 % as in synthesis, except for a unit whose pins do
                        not fit around a core of that size. ``cu_recovery``
-                       has 1,439 pins on 112 um² of cells and uses 8 %, so
+                       has 1,427 pins on 111 um² of cells and uses 8 %, so
                        that ``place_pins`` finds a position for every pin at
                        its default spacing of two tracks.
 hold buffer cap        The repair after clock tree synthesis inserts at most
@@ -140,10 +140,11 @@ Results
 
 Every unit below was laid out one at a time with ``make pnr
 CU_UNIT=<unit>``, at full size in the default build except the row marked
-(r), which ran in the reduced build. All but ``cu_ras`` ran on a machine
-shared with a synthesis run and several simulator builds, with
-``NUM_CORES=2`` under ``nice -n 15`` (``cu_early_arb`` and ``cu_recovery``)
-or ``nice -n 10``. ``cu_ras`` ran alone with ``NUM_CORES=4``. Cells are the
+(r), which ran in the reduced build. ``cu_ras`` ran alone with
+``NUM_CORES=4`` and ``cu_recovery`` alone with ``NUM_CORES=8``. The others
+ran on a machine shared with a synthesis run and several simulator builds,
+with ``NUM_CORES=2`` under ``nice -n 15`` (``cu_early_arb``) or ``nice -n
+10``. Cells are the
 final cells without fill and tap cells, so they include the flow's port,
 timing and clock buffers. The utilization is the final one of the final
 report. Slack is in ps and the run time is the wall time of ``make pnr``,
@@ -156,7 +157,7 @@ Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold W
 ``cu_early_arb``  1,072   144    0       61 %         +1,130    +1,557    +8       +46      0    14 min    1.3 GB    pass
 ``cu_early_arb``  860     138    0       67 %         +1,207    +1,582    +5       +45      0    5 min     1.2 GB    pass
 (r)
-``cu_recovery``   1,222   8      0       9 %          +178      +642      +20      +43      0    64 min    not kept  pass
+``cu_recovery``   1,222   8      0       9 %          +179      +633      +25      +44      0    4 min     2.9 GB    pass
 ``cu_prefetch``   10,481  1,142  0       41 %         +534      +824      +20      +26      0    29 min    4.2 GB    pass
 ``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    not kept  pass
 ``cu_ras``        22,438  3,642  0       42 %         +413      +1,471    +47      +28      0    41 min    7.9 GB    pass
@@ -173,9 +174,10 @@ the hold buffer cap of Configuration, at full size and in the reduced build
 (``CU_BUILD=reduced make pnr CU_UNIT=cu_early_arb``), whose smaller FTQ
 pointer removes six flops. Both ran with ``NUM_CORES=2`` under ``nice -n
 15`` beside simulator builds, and the full-size run time includes a clock
-tree step that stopped at the default cap. ``cu_recovery`` ran on the RTL as
-it was before the review fixes of its landing, and its result is that of the
-check as it was then, without the port delay and STA warning checks. ``cu_prefetch`` was
+tree step that stopped at the default cap. ``cu_recovery`` ran on the
+current RTL, whose restart carries the 180 fold bits of the history
+checkpoint, and passed every check above. Its only output tied to a constant
+is the valid bit of ``resolve_o``. ``cu_prefetch`` was
 laid out again on the current RTL, in which the prefetcher no longer keeps
 its own copy of the final-seen bits, and its synthesis mapped 10,565 cells.
 ``cu_csr`` ran on the RTL with its ready flop and its PMP registers legalized

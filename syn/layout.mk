@@ -13,7 +13,7 @@ export SDC_FILE = $(CU_ROOT)/syn/layout.sdc
 
 # A unit with many ports and little logic is limited by its pins, so its core
 # is sized for place_pins to find a position for every pin at the default
-# spacing of two tracks (cu_recovery has 1,439 pins on 112 um^2 of cells).
+# spacing of two tracks (cu_recovery has 1,427 pins on 111 um^2 of cells).
 CU_UTILIZATION_cu_recovery = 8
 ifneq ($(CU_UTILIZATION_$(CU_UNIT)),)
 export CORE_UTILIZATION = $(CU_UTILIZATION_$(CU_UNIT))

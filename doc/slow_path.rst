@@ -64,8 +64,8 @@ The free entry loads the offered block in every cycle in which
 ``blk_may_valid_i`` and ``blk_ready_o`` are both high, whether or not the
 block comes to the slow path. Only the entry's valid bit and the pending
 request wait for ``blk_valid_i``, which follows the micro-op cache's hit.
-Before this, the hit reached the entry records in the joined netlist
-(``make synth-units``) and missed the clock by 240.4 ps at WC.
+This keeps the hit, which comes late from the micro-op cache's tag compare,
+off the wide path into the entry records.
 
 S2 fires when the queue takes the block (``alloc_ready_i``, see "Micro-op
 queue") and the decoders are ready (``insn_ready_i``). Allocation and the
@@ -367,14 +367,13 @@ Allocation field          Value
 Check ahead of S2
 -----------------
 
-S2 used to predecode and check the block itself and drive the allocation,
-the lanes, the early redirect and the fill record straight from that logic.
-Its layout missed the clock by 514 ps at WC (see :doc:`layout`, "Failed
-runs"), because every output also carries the 833 ps output delay. We now
-run ``cu_pdcheck`` with ``CheckInS1`` set on the aligned block that S2 loads
-(``s2_load``), from the cache response, and register the result
-(``pd_check_t``) beside ``s2_blk_q``. No stage is added, because the check
-only moves into the second half of S1, which before held the rotation alone.
+We run ``cu_pdcheck`` with ``CheckInS1`` set on the aligned block that S2
+loads (``s2_load``), from the cache response, and register the result
+(``pd_check_t``) beside ``s2_blk_q``. The allocation, the lanes, the early
+redirect and the fill record all leave the unit with the 833 ps output delay,
+so the predecode and the check cannot sit between S2's registers and those
+outputs. No stage is added, because the check fills the second half of S1,
+where otherwise only the rotation runs.
 
 The entry parcel of a block depends on the block ahead of it, which may
 still be in S2 or in the fast path's F2 in the same cycle. We therefore
@@ -419,52 +418,9 @@ the parcel's pc, which is ready long before the bytes arrive, so the 48-bit
 target adders only feed the redirect target and stay off the path into the
 cut.
 
-``cu_predecode`` was synthesized alone with the constraint file's port
-delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh
-cu_predecode``). Its timing log (``1_3_timing.log``) gives a worst setup
-slack of +119.8 ps at WC and +655.4 ps at BC, and a worst hold slack of
-+63.9 ps at WC and +19.5 ps at BC. The netlist has 60,843 cells and 2,017
-flops, against 43,189 cells and 1,532 flops before the change. The log
-groups the endpoints by the path's route as follows (WC, ps).
-
-==============================  =========  ==================================
-Route                           Slack      Worst path
-==============================  =========  ==================================
-input to register               +119.8     ``ic_resp_i`` through the rotation
-                                           and the check into the redirect
-                                           target of the record
-input to output                 +223.1     ``final_i`` into ``ic_req_o``
-register to output              +833.8     S2 register into ``insn_o``
-==============================  =========  ==================================
-
-The worst slack of each output group was read from the same netlist with
-OpenSTA (``find_timing_paths -to`` on each group, in the flow's ``run``
-target on ``1_synth.odb``). The ``blk_ready_o`` row predates the ready from
-occupancy alone, and the unit has not been synthesized again since.
-
-======================  ========
-Output group            WC slack
-======================  ========
-``alloc_o``             +876.2
-``alloc_valid_o``       +1,015.3
-``insn_o``              +683.0
-``insn_valid_o``        +928.6
-``early_o``             +999.3
-``early_valid_o``       +1,098.2
-``fill_o``              +953.7
-``fill_valid_o``        +589.3
-``ic_req_o``            +223.1
-``ic_req_valid_o``      +391.2
-``ic_req_may_valid_o``  +391.2
-``ic_flush_o``          +562.0
-``blk_ready_o``         +412.5
-======================  ========
-
-A first version that still compared the added target with the predicted
-one missed the clock by 245.4 ps at WC on 152 bits of the record, all
-behind the cut. The outputs met the clock in that run as well. The unit was
-not laid out again. At 60,843 cells it is now above the size up to which
-we lay out a unit (about 45,000 cells, see :doc:`layout`).
+The unit's timing alone with its port delays is given in :doc:`synthesis`,
+"Results". It maps to more cells than we lay out in one run, so it has no
+layout (see :doc:`layout`, "Units not laid out").
 
 Decoders
 --------
@@ -644,26 +600,13 @@ Register            Size                         Contents
 ``tail_after_q``    one pointer per FTQ entry    tail after the block's allocation
 ==================  ===========================  ====================================
 
-The queue alone maps to more cells than one layout run holds, so it is laid
-out as its modules. The sizes below come from synthesis with the port delays
-kept (``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh <module>``, ideal
-clock, no wires). The last row maps ``cu_uopq`` with the banks as black boxes
-and counts them as eight cells. That netlist does not link, so it was not
-timed. No layout has been run.
-
-======================================  =======  ======  ========  ========  =======  =======
-Module                                  Cells    Flops   WC setup  BC setup  WC hold  BC hold
-======================================  =======  ======  ========  ========  =======  =======
-``cu_uopq_bank``                        20,022   1,568   +850.4    +961.6    +89.0    +32.4
-``cu_uopq`` with its banks              221,820  13,276  +627.9    +848.1    +59.0    +16.4
-``cu_uopq`` with the banks as boxes     21,303   732     not run   not run   not run  not run
-======================================  =======  ======  ========  ========  =======  =======
-
-Slacks are in ps. The worst path of a bank runs straight through it, from
-``read_row_i`` to ``read_entry_o`` (212 ps of logic against about 1,062 ps),
-and its write inputs reach the entry flops with 1,578 ps to spare. The worst
-path of the whole queue is the fast block's FTQ pointer compare into
-``cont_valid_o``, which does not pass a bank.
+The queue alone maps to more cells than one layout run holds, so its entries
+sit in eight ``cu_uopq_bank`` modules that can be laid out on their own. No
+layout has been run. The only path straight through a bank is its read
+(``read_row_i`` to ``read_entry_o``), an AND-OR of the eight rows under the
+one-hot select from ``cu_uopq``, and it must fit in the about 1,062 ps that
+the port delays leave of the cycle. The timing of ``cu_uopq`` with its banks
+is given in :doc:`synthesis`, "Results".
 
 Continuity check
 ----------------

@@ -192,6 +192,12 @@ the lines ``[0, 4)`` and ``[6, 14)``. A fill ``[0, 16)`` is cut to
 written as the lines ``[4, 12)`` and ``[12, 16)``, which join ``[0, 4)`` into
 one chain over the whole window.
 
+The five registered steps do not follow the rules one for one. The trims
+follow the kept chain through two adjacency steps instead of searching it,
+the running micro-op count is made with the window's lines, the cut after
+each parcel is found beside the trim, and eviction and way choice are
+separate steps.
+
 The largest window, 15 compressed instructions and an AMO at parcel 15, has
 17 micro-ops and becomes three lines of 8, 7 and 2. Its last line ends at
 parcel 17 and carries the next line's way when the window is a high one.
@@ -203,7 +209,8 @@ Each new line takes, in order of preference, the lowest-numbered way that is
 invalid or was freed in step 1 or 5, and otherwise the least recently used
 way that holds no kept line of the window. A line of another window chosen
 this way is evicted. All ways to clear are sent on ``inv_o`` in the first
-cycle of the window's writes, together with its first line write.
+cycle of the window's writes, together with its first line write. Way
+choice uses the ages read for the eviction a cycle earlier.
 
 Replacement state
 ~~~~~~~~~~~~~~~~~
@@ -449,21 +456,5 @@ in the next cycle). The random part of this testbench fills the ring often
 enough to reach the rule with seed 1, and so does the top-level test
 ``steer_set_fill`` on its own seed.
 
-Timed alone with the constraint file's port delays
-(``CU_PORT_DELAYS=1 SYNTH_MODE=part scripts/synth.sh cu_uc_fill``), the unit
-maps to 147,989 cells and meets the clock at +45.5 ps WC and +1,394.6 ps BC,
-with hold slack of +66.9 ps and +22.6 ps. Its worst path runs from a
-collector record through the scan into the closed-window queue. The squash
-and the flush no longer enter that path. These figures were taken before the
-kinds and the held cut were added, and the unit has not been timed since.
-
-Open points
------------
-
-* The placement used to take three steps, with removal, both trims and the
-  line cuts in one cycle. It now takes five. The trims follow the kept chain
-  through two adjacency steps instead of searching, the running micro-op
-  count is made with the lines of the window, the cut that follows each
-  parcel is found beside the trim, and eviction and way choice are separate
-  steps. Way choice uses the ages read for the eviction a cycle earlier. The
-  unit has not been through ``make synth`` since.
+The unit's timing alone with its port delays is given in :doc:`synthesis`,
+"Results".

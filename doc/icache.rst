@@ -185,10 +185,10 @@ before the FTQ has chosen its path (see :doc:`slow_path` and :doc:`ftq`).
 
 We do it this way for timing. The request of a block waits on the micro-op
 cache's tag compare and hit, because only a block that misses there is
-offered to the slow path. When the fill watched the handshake, that hit
-reached the fill, the kills, the LRU state, the valid bits and the MSHR's
-release in one cycle, and the joined netlist missed 360 MHz on that path by
-up to 1,577 ps. Now none of these depends on the hit.
+offered to the slow path. If the fill watched the handshake, that hit would
+reach the fill, the kills, the LRU state, the valid bits and the MSHR's
+release in the cycle of the hit, which leaves them too little time. None of
+these depends on the hit.
 
 The data banks and the demand register follow the same rule. The banks are
 read, and the register's fields (line, hit ways, ``done`` and the other
@@ -198,33 +198,13 @@ per-half bits) load, in every cycle in which ``fetch_may_valid_i`` and
 whenever the cache is ready, so a load for a block that goes to the fast
 path overwrites nothing that is still needed, and every use of the fields is
 gated by one of the two valid bits. The cost is a bank read for blocks that
-go to the fast path. Before this change the joined netlist (``make
-synth-units``) missed the clock by 310.5 ps at WC on 129 endpoints from the
-hit into the demand register.
+go to the fast path. The hit then reaches only the two valid bits and not
+the wide demand register.
 
-``cu_icache`` was then synthesized alone with the constraint file's port
-delays (``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1 scripts/synth.sh
-cu_icache``). Its timing log (``1_3_timing.log``) gives a worst setup slack
-of +129.1 ps at WC and +621.9 ps at BC, and a worst hold slack of +60.4 ps
-at WC and +18.0 ps at BC, with 217,630 cells, 29,067 flops and 16 macros.
-The worst path runs straight through the unit, from ``pf_line_i`` through
-the probe compare to ``kill_valid_o``. The slacks into the registers that
-changed were read from the same netlist with OpenSTA (``find_timing_paths
--to`` on their inputs, in the flow's ``run`` target on ``1_synth.odb``).
-
-==================================  ========
-Endpoint                            WC slack
-==================================  ========
-``demand_q``                        +858.2
-``demand_same_line_q``              +964.4
-``demand_valid_q``                  +1,797.2
-``demand_first_q``                  +1,830.1
-data bank addresses and enables     +816.9
-==================================  ========
-
-These figures hold the unit's inputs at the port delay, so they do not show
-the joined path from the micro-op cache's compare. The joined netlist was
-not timed again.
+The unit's timing alone with its port delays is given in :doc:`synthesis`,
+"Results". Those figures hold the unit's inputs at the port delay, so they
+do not show the path from the micro-op cache's compare. That path is timed
+only in the joined netlist.
 
 Two other cuts were looked at and not taken. Issuing the read of every
 steered block whatever its path, and cancelling it for fast blocks, frees the

@@ -386,29 +386,10 @@ counter step. The grant that validates the write is late, because it depends
 on whether P1 moves, so in its cycle it only reaches the RAM ports and each
 table's state register. The ring holds 656 flops (eight entries of 80 bits,
 their valid bits and two 4-bit pointers whose upper bits only the assertions
-read), and the answer registers 118. The synthesis document gives the timing
-of the ring before the allocation fields and the drop were added.
-
-We synthesized ``cu_tage`` alone with the port delays of the constraint file
-(ideal clock, no wires), as ``CU_PORT_DELAYS=1 SYNTH_MODE=part NUM_CORES=1
-scripts/synth.sh cu_tage``. Slack is in ps.
-
-=================================================  ======  ========
-Path                                               Corner  Slack
-=================================================  ======  ========
-worst setup path, ``chk_i`` to the answer          WC      +712.8
-registers (1,142 ps inside the unit)
-``chk_change_o``, from ``use_alt_q``               WC      +1,284.1
-``wr_valid_i`` to the RAM address pins             WC      +1,393.8
-worst setup path                                   BC      +1,333.0
-worst hold path                                    WC      +55.6
-worst hold path                                    BC      +15.5
-=================================================  ======  ========
-
-The rows for ``chk_change_o`` and ``wr_valid_i`` come from ``report_checks``
-on the same netlist. Before the answer was registered, the path from
-``chk_i`` to ``chk_change_o`` ran straight through the unit in about
-1,430 ps, where the port delays leave 1,062 ps, and missed by 363.7 ps.
+read), and the answer registers 118. We register the answer because a check
+from ``chk_i`` straight to ``chk_change_o`` would run through the whole unit,
+where the port delays leave only about 1,062 ps of the cycle. The unit's
+timing alone with its port delays is given in :doc:`synthesis`, "Results".
 
 Direction-accuracy bounds
 -------------------------

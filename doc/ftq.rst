@@ -252,9 +252,9 @@ follows them in the two paths.
 P2 offer
 ~~~~~~~~
 
-A block offered in its P2 cycle is not steered by its own compare. In the
-first timings its translation, P3's override and the restart reached the
-compare and the path choice in that cycle from other units. The offer is
+A block offered in its P2 cycle is not steered by its own compare. Its
+translation, P3's override and the restart come from other units in that
+cycle and would otherwise reach the compare and the path choice. The offer is
 therefore formed through a few gates from ``p2_offer_valid_i``, ``full_q``,
 the paths' readies, ``uc_enable_i``, the force bit of a refetch for
 ``tail_ptr_q`` and the fault bits of ``enq_i.trans``. It never reads

@@ -68,8 +68,7 @@ for its answer it is searched again, and otherwise the block presented on
 in a cycle with a walker response or an ``sfence.vma``, because it may miss
 an entry being installed or hit one being removed. It is also dropped when
 its key was the held request and a new request or ``flush_i`` arrived, or
-when its key was ``req_i`` and ``req_valid_i`` stayed low. The timing of a
-unit run on ASAP7 is given in :doc:`synthesis` (Unit runs).
+when its key was ``req_i`` and ``req_valid_i`` stayed low.
 
 On a hit of every needed page, ``resp_valid_o`` is high in the cycle after
 the request, as in this example.
@@ -212,8 +211,9 @@ denied.
 
 The check adds two 50-bit comparisons per entry and a 16-way priority select
 behind the PPN mux of the search. Both run in P1 and end in the answer
-registers, so the PMP bits are the latest inputs of those registers (see
-:doc:`synthesis`, Unit runs).
+registers, so the PMP bits are the latest inputs of those registers. The
+ITLB's timing alone with its port delays is given in :doc:`synthesis`,
+"Results".
 
 sfence.vma
 ----------

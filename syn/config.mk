@@ -28,12 +28,10 @@ export SYNTH_SLANG_ARGS = --unroll-limit=65536
 export ADDER_MAP_FILE =
 
 # Yosys finds arrays over 4,096 bits outside cu_ram_1p, all of them flops by
-# design: the FTQ entries, the micro-op queue, the MSHR line buffers and the
-# even and odd arrays of both tag copies, which it merges across the eight
-# ways. They are read and written in the same cycle, so they stay flops and the
-# limit sits just above the old FTQ entry array (35,648 bits). The FTQ keeps
-# its prediction metadata in an array of its own, so neither of its arrays
-# passes the limit, which is not raised again.
+# design because they are read and written in the same cycle: the FTQ entries,
+# the MSHR line buffers and the even and odd arrays of both tag copies, which
+# it merges across the eight ways. The limit sits above the largest of them,
+# the FTQ entry array of 26,640 bits.
 export SYNTH_MEMORY_MAX_BITS = 36864
 
 # Memory macros

@@ -32,7 +32,7 @@ timing() {
 
 # Units of cu_ifu in the build, the slowest to map first
 units() {
-  local list=(cu_ftq cu_uopq cu_icache cu_uc cu_uc_fill cu_decode cu_pred cu_tage
+  local list=(cu_uc cu_ftq cu_uopq cu_icache cu_uc_fill cu_decode cu_pred cu_tage
     cu_predecode cu_itlb cu_prefetch cu_recovery cu_ras cu_csr cu_early_arb)
   for unit in "${list[@]}"; do
     case "$unit" in

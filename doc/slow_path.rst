@@ -54,8 +54,8 @@ own registers. The port is not free when
 The port serves a re-request first, then the oldest unsent request, then the
 offered block. A block whose start page faults needs no request and holds
 only its fault status. An accepted block therefore waits in S1 for exactly
-the cycles it used to wait at the steer stage when the ready looked at the
-port, and the cache takes its request in the same cycle as before. For
+the cycles it would wait at the steer stage if the ready looked at the port,
+and the cache takes its request in the same cycle as it would then. For
 example, block A misses at t and block B is offered at t+1. B is accepted
 into the second entry with its request unsent, and the cache takes that
 request at t+k, in the cycle A's response arrives.

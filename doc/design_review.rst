@@ -162,8 +162,9 @@ Timing review
 -------------
 
 The first joined timing of the whole design (``make synth-units``, see
-:doc:`synthesis`) was read in the same way, as cases that break the clock
-rather than the function. The fixes changed no budget of the plan.
+:doc:`synthesis`, "Run record") was read in the same way, as cases that
+break the clock rather than the function. The fixes changed no budget of the
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +191,7 @@ rather than the function. The fixes changed no budget of the plan.
      - ``unit_ftq`` and ``unit_uc`` (lookup choice, hold copies, write wait),
        the FTQ properties ``LookupAfter`` and ``LookupNext`` in
        ``make formal``, the ``uc_*`` delivery and latency tests, and the
-       second bottom-up run.
+       joined timing (:doc:`synthesis`, "Results").
    * - The ITLB translated the block at P2 from ``satp`` and the PMP
        registers, and a provisional dispatch carried the answer on through
        the steer bypass, the slow path's request and the cache's fill choice
@@ -201,10 +202,11 @@ rather than the function. The fixes changed no budget of the plan.
        against the kills of its allocation cycle one cycle later. An ITLB
        miss now costs one cycle more.
      - ``unit_itlb``, ``unit_uc_fill``, ``satp_write``, the ``paging_*`` and
-       ``pmp_*`` tests, and the second bottom-up run.
+       ``pmp_*`` tests, and the joined timing (:doc:`synthesis`,
+       "Results").
    * - The register unit drove ``csr_ready_o`` from ``rst_ni``, and the top
        gated eight valid and ready outputs with ``rst_ni``. Before placement
-       the reset net reaches about 186,000 flops unbuffered, so it sat in
+       the reset net reached about 186,000 flops unbuffered, so it sat in
        port-to-register paths. The joined netlist showed ``csr_valid_i`` to
        ``csr_resp_o`` at -2,547 ps through one inverter of 3,481 ps.
      - high
@@ -214,8 +216,8 @@ rather than the function. The fixes changed no budget of the plan.
        first cycle of each port after reset is given in
        :doc:`interface` ("Clock, reset and build options").
      - ``reset_alone``, ``reset_from_time_zero``, ``reset_mid_traffic``,
-       ``reset_first_access`` and the top's ``QuietInReset`` property. The
-       joined timing has not been run on the change.
+       ``reset_first_access``, the top's ``QuietInReset`` property and the
+       joined timing (:doc:`synthesis`, "Results").
    * - The micro-op cache's hit chose the steered block's path, the slow
        path's request followed the choice, and the instruction cache's fill
        yielded to that request's handshake. In one cycle the hit reached the
@@ -230,13 +232,15 @@ rather than the function. The fixes changed no budget of the plan.
        over-approximation of the real request, and assertions check it. The
        review's suggestion (send every block down the slow path and cancel
        it) was not taken, because the cancel flushes the request stage and a
-       fast-to-slow switch would cost a second bubble.
+       fast-to-slow switch would cost a second bubble. The data banks and the
+       demand register's fields follow the possible request as well, so only
+       the register's two valid bits wait for the real one (:doc:`icache`,
+       "Fill choice").
      - ``unit_icache`` (a fill waits on offers alone), ``unit_ftq``,
        ``unit_predecode``, the FTQ properties ``MayValid`` and
        ``OfferMayValid`` in ``make formal``, ``uc_switch``, ``perf_redirect``,
-       the ``uc_redirect_*`` and ``inval_*`` tests. The joined timing has not
-       been run on the change, and the hit still reaches the cache's demand
-       registers and bank enables through the real request.
+       the ``uc_redirect_*`` and ``inval_*`` tests, and the joined timing
+       (:doc:`synthesis`, "Results").
    * - The micro-op cache's F2 micro-op count fed the queue's fast-path ready,
        which fed back into the cache's read advance and the data macros'
        enables in the same cycle (-1,140 ps in the joined netlist).
@@ -257,17 +261,20 @@ rather than the function. The fixes changed no budget of the plan.
      - ``unit_uopq``, the queue's formal properties (``AllocProgress``) and
        every top-level test.
    * - Laid out alone (``make pnr CU_UNIT=cu_predecode``), predecode's S2
-       drives the allocation record, the decoder lanes, the early redirect
+       drove the allocation record, the decoder lanes, the early redirect
        and the fill record from one cycle of logic without a register, and
-       with the 833 ps output delay it misses by 514 ps at WC after clock
-       tree synthesis. The micro-op count adds up the instructions parcel by
-       parcel behind the chain that finds the cut.
+       with the 833 ps output delay it missed by 514 ps at WC after clock
+       tree synthesis. The micro-op count added up the instructions parcel
+       by parcel behind the chain that finds the cut.
      - high
-     - Not fixed yet. A count picked from per-parcel running totals at the
-       cut, and the cacheable page check picked the same way, would take
-       the adder off the cut chain. The early redirect and exit PC need a
-       register or an earlier target compare.
-     - ``make pnr CU_UNIT=cu_predecode`` (not passing).
+     - Predecode runs its checks in the second half of S1, for both entry
+       parcels, and registers the outcomes beside the S2 block, so S2 only
+       picks one (:doc:`slow_path`, "Check ahead of S2"). No stage is
+       added.
+     - ``unit_predecode``, and the unit timing of ``cu_predecode``
+       (:doc:`synthesis`, "Results"), in which it meets its port delays
+       alone. The unit is above the cell limit of a layout (:doc:`layout`,
+       "Units not laid out"), so it is not laid out.
    * - The steer chain. The FTQ's steer pointer selected the offered block
        out of the 48 entries, the micro-op cache compared its tags with that
        block, and the hit chose the path and moved the steer pointer, F1,
@@ -284,8 +291,8 @@ rather than the function. The fixes changed no budget of the plan.
        whenever F1 can take a block, and only its valid bit follows the
        handshake.
      - ``unit_ftq``, ``unit_uc``, the ``steer_*`` rows and every top-level
-       test with the micro-op cache. The joined timing has not been run on
-       the change (see :doc:`synthesis`).
+       test with the micro-op cache, and the joined timing
+       (:doc:`synthesis`, "Results").
    * - Head steered on a guessed range. A P2 block is not taken for one cycle
        because the fast path's ready is low and becomes the head. In its P3
        cycle the main BTB shortens it from [0x1000, 0x1020) to
@@ -319,10 +326,13 @@ rather than the function. The fixes changed no budget of the plan.
        delays leave about 1,062 ps.
      - high (clock)
      - Both operands are registers of the micro-op cache for a queued head.
-       A block offered in its P2 cycle still takes its translation and
-       range from the predictor's P2 registers, so that case keeps a path
-       from the cache's inputs through the compare to its hit outputs.
-     - ``cu_uc`` timed alone with the port delays (:doc:`synthesis`).
+       A block offered in its P2 cycle took its translation and range from
+       the predictor's P2 registers, which left a path from the cache's
+       inputs through the compare to its hit outputs until the head's
+       outputs got a compare of their own (see Review of the P2 offer's
+       RTL).
+     - ``cu_uc`` timed alone with the port delays (:doc:`synthesis`,
+       "Results").
 
 Review of the P2 offer
 ----------------------
@@ -523,7 +533,8 @@ The RTL of the P2 offer was read as it landed, as a reviewer reads a change,
 against the plan's rules for timing between units. No functional fault was
 found or confirmed by a test. The findings below are paths, assertions and
 one flow effect, with what was done about each. The timing figures are those
-of :doc:`synthesis`, "Bottom-up run of the P2 offer".
+of the first bottom-up run on the P2 offer, before these actions
+(:doc:`synthesis`, "Run record").
 
 .. list-table::
    :header-rows: 1
@@ -562,8 +573,8 @@ of :doc:`synthesis`, "Bottom-up run of the P2 offer".
        alone).
      - medium (timing)
      - The check reads its own copy of the start and the entry parcel.
-     - Assertion ``CheckCopies``. The run of ``cu_uc`` on this RTL is in
-       :doc:`synthesis`.
+     - Assertion ``CheckCopies``, and the unit timing of ``cu_uc``
+       (:doc:`synthesis`, "Results").
    * - Yosys merges flops of the same type whose inputs are the same. The
        lookup's replicated registers (the parity copies, the row copies and
        the per-bank start) each came out of synthesis as one flop, so the
@@ -579,7 +590,8 @@ of :doc:`synthesis`, "Bottom-up run of the P2 offer".
        skid data registers load on enables that carry the final record and
        the queue's ready.
      - low (timing)
-     - None yet. F1's internal paths have +348.8 ps. A prefix-count version
+     - None yet. The slack of F1's internal paths is in the unit timing of
+       ``cu_uc`` (:doc:`synthesis`, "Results"). A prefix-count version
        with replicated selects passed every test, but mapping its lane
        compares took Yosys's abc far longer than the old form on a small
        wrapper, so it was not merged.

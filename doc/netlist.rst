@@ -2,12 +2,12 @@ Netlist simulation
 ==================
 
 We simulate the gate-level netlists of the bottom-up synthesis run
-(``make synth-units``, see :doc:`synthesis`) in two ways. The reset check
-starts the whole netlist from an unknown state in Icarus and checks that it
-leaves reset with its control outputs known. The netlist test runs one
-top-level test of the testbench in Verilator with the netlist in place of the
-RTL. Both are started from ``scripts/netlist_sim.sh``, which also checks
-our flop cell models on their own:
+(``make synth-units``, see :doc:`synthesis`, "Bottom-up run") in two ways.
+The reset check starts the whole netlist from an unknown state in Icarus
+and checks that it leaves reset with its control outputs known. The netlist
+test runs one top-level test of the testbench in Verilator with the netlist
+in place of the RTL. Both are started from ``scripts/netlist_sim.sh``,
+which also checks our flop cell models on their own:
 
 ======================  ========================================================
 Make target             Run
@@ -231,23 +231,21 @@ and reset cases passed there. Each Verilator build took about 20 s and
 Results
 -------
 
-No netlist of the default build was synthesized for these checks.
+The checks ran on netlists of earlier RTL, which are named below for each
+check.
 
 Netlist test
 ~~~~~~~~~~~~
 
 The netlist test passes on the reduced build with the RTL of ``cu_uc`` alone
-and our flop models. We synthesized the reduced build again from main at the
-commit "Move the mutant rows after the predictor's new port", with
-``CU_BUILD=reduced SYNTH_JOBS=3 make synth-units`` beside the synthesis of
-another branch. The top and 14 of the 15 units were mapped within 71
-minutes. ``cu_uc`` was still in ABC after 100 minutes, so the test takes its
-RTL.
-
-Every library was built as soon as its unit's netlist was written, two or
-three at a time while the synthesis ran, with the Verilator flags of
-``netlist_sim.sh`` and a cap of 7,000,000 KB. The script then kept them as
-newer than their netlists and models.
+and our flop models. Its netlists were mapped with ``CU_BUILD=reduced
+SYNTH_JOBS=3 make synth-units`` from the RTL of the commit "Move the mutant
+rows after the predictor's new port", with the reduced counts of that RTL
+(16 FTQ entries and 8 MSHRs, against the present counts in :doc:`layout`,
+"Reduced parameter set"). The top and 14 of the 15 units were mapped. The
+synthesis of ``cu_uc`` did not finish, so the test takes its RTL. Each
+unit's library was built with the Verilator flags of ``netlist_sim.sh`` and
+a cap of 7,000,000 KB.
 
 ================  =========  ========  ===========
 Netlist           Cells      Library   Peak memory
@@ -292,19 +290,20 @@ All three runs took 872 cycles with 4 redirects, 1,745 instructions and
 Reset check
 ~~~~~~~~~~~
 
-The reset check was not run on the new netlists. It passed on the full-size netlist of the current RTL and on
-the reduced netlist, once Icarus had the memory it needs. The full-size
-netlist is that of the bottom-up run of the current RTL in :doc:`synthesis`
-(1,975,256 cells). The reduced netlist (1,308,819 cells) was mapped from the RTL
-before the micro-op queue's slow-path ready change. Both ran on the machine alone, with
-``SYN_DIR`` at the run's folder.
+The reset check passed on two netlists. The full-size one is the joined
+netlist of the bottom-up run of the RTL before the steer restructuring
+(1,975,256 cells, see :doc:`synthesis`, "Run record"). The reduced one
+(1,308,819 cells) was mapped from the RTL before the micro-op queue's
+slow-path ready change. Both ran on the machine alone, with ``SYN_DIR`` at
+the run's folder. The check was not run on the reduced netlists of the
+netlist test above or on later netlists (see Not run).
 
 ====================  ===========================================  ========================  ======================
 Netlist               Run                                          Compile (Icarus)          Run (``vvp``, 200
                                                                                              cycles after reset)
 ====================  ===========================================  ========================  ======================
-full size, current    ``NETLIST_MEM_KB=21500000 make netlist-x``   177 s, 19,579 MiB         212 s, 7,104 MiB,
-RTL                                                                                          passed
+full size, before     ``NETLIST_MEM_KB=21500000 make netlist-x``   177 s, 19,579 MiB         212 s, 7,104 MiB,
+steer restructuring                                                                          passed
 reduced build         ``CU_BUILD=reduced NETLIST_MEM_KB=18000000   95 s, 12,720 MiB          109 s, 4,546 MiB,
                       make netlist-x``                                                       passed
 ====================  ===========================================  ========================  ======================
@@ -314,40 +313,22 @@ after it, and every payload was known whenever its valid was high. The
 full-size netlist sent a request, a delivery or a trace on 48 of the 200
 cycles, the reduced one on 16.
 
-The first attempts, with the default cap or less, did not fit. Icarus needs about
-9.6 KB per cell to compile a netlist with these cell models (3.4 GB for
-``cu_uopq`` alone and 1.3 GB for ``cu_uc_fill`` alone, measured by hand with
-``iverilog``), so the reduced netlist would need about 12.5 GB and the
-full-size one about 20 GB. The runtime, ``vvp``, needed 1.2 GB for
-``cu_uopq`` alone.
-
-====================  ========================================  =================
-Netlist               Run                                       Result
-====================  ========================================  =================
-reduced build         ``CU_BUILD=reduced                        out of memory
-                      NETLIST_MEM_KB=8000000 make netlist-x``   after 34 s at
-                                                                7,809 MiB
-full size             ``make netlist-x`` with ``SYN_DIR`` at    out of memory
-                      the earlier run, cap 10,000,000 KB        after 43 s at
-                                                                9,762 MiB
-====================  ========================================  =================
-
-The full-size netlist is that of an earlier bottom-up run of slightly older
-RTL.
-
-The testbench was tried by hand in Icarus on the top netlist of that earlier
-run, with seven of its fifteen units replaced by modules that only declare
-their ports. The run failed and named the five control outputs that those
-modules left unknown, while the outputs of the units that were present were
-low in reset and known after it.
+Icarus needs about 9.6 KB per cell to compile a netlist with these cell
+models (3.4 GB for ``cu_uopq`` alone and 1.3 GB for ``cu_uc_fill`` alone,
+measured by hand with ``iverilog``), so a reduced netlist needs about
+12.5 GB and a full-size one about 20 GB, and ``NETLIST_MEM_KB`` must be
+raised above its default. The runtime, ``vvp``, needed 1.2 GB for
+``cu_uopq`` alone. With lower caps the compile ran out of memory, after
+34 s at 7,809 MiB on the reduced netlist (8,000,000 KB) and after 43 s at
+9,762 MiB on a full-size netlist of slightly older RTL (10,000,000 KB).
 
 Counter mismatch
 ----------------
 
-The netlist run of ``reduced_alu_straight`` on the earlier reduced netlists,
-with the RTL of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``, read 1,819 from
-``cuuops`` where 1,843 micro-ops had been delivered. The platform's flop
-models caused it, and the netlist counts correctly.
+The netlist run of ``reduced_alu_straight`` on the reduced netlists of the
+reset check, with the RTL of ``cu_uopq``, ``cu_uc`` and ``cu_uc_fill``, read
+1,819 from ``cuuops`` where 1,843 micro-ops had been delivered. The
+platform's flop models caused it, and the netlist counts correctly.
 
 The count reaches the counter through the top. ``event_inc`` of ``cu_ifu``
 adds the queue's micro-ops of a cycle unless ``be_q_valid`` is set, and
@@ -357,16 +338,17 @@ primitive, Verilator updates ``be_q_valid`` at the edge before the
 micro-ops of every cycle that hands over a back-end redirect
 (``be_redirect_valid_i`` high), which the back end has taken.
 
-To show this on the new netlists, we built the test model of the first row
-above twice by hand, once as the script builds it and once with the
-platform's cell files for the top netlist. The libraries kept our models in
-both. A probe bound into ``cu_ifu`` and ``cu_csr`` printed the delivery
-handshake, ``be_redirect_valid_i`` and the settled ``event_inc`` between
-the edges of every cycle, after the testbench had driven its inputs. With the platform's models in the top, the row failed
-as before: ``cuuops`` read 1,808 where 1,824 micro-ops were delivered. Two
-of its four handover cycles delivered 8 micro-ops each, which are exactly
-the 16 missing. The settled ``event_inc`` added up to 1,824, so the loss is
-in the sampling at the edge and not in the logic.
+To show this on the reduced netlists of the netlist test, we built the test
+model of its first row twice by hand, once as the script builds it and once
+with the platform's cell files for the top netlist. The libraries kept our
+models in both. A probe bound into ``cu_ifu`` and ``cu_csr`` printed the
+delivery handshake, ``be_redirect_valid_i`` and the settled ``event_inc``
+between the edges of every cycle, after the testbench had driven its inputs.
+With the platform's models in the top, the row failed as before: ``cuuops``
+read 1,808 where 1,824 micro-ops were delivered. Two of its four handover
+cycles delivered 8 micro-ops each, which are exactly the 16 missing. The
+settled ``event_inc`` added up to 1,824, so the loss is in the sampling at
+the edge and not in the logic.
 
 Note that with our models the same row delivers nothing in its four handover
 cycles, so that run alone would pass with the race too. We therefore ran
@@ -390,19 +372,20 @@ delivered in handover cycles. The 5 assertion failures are in the RTL of
 ``cu_uc``, which takes inputs from flops of the top, and were not looked
 into further.
 
-Before the new synthesis, 500 runs of the RTL under other seeds and initial
-array states (the six ``reduced_*`` rows on seeds 1 to 50, and
-``reduced_alu_straight`` on Verilator seeds 1 to 200) never showed the
-mismatch, and all 1,173 exact counter reads matched.
+On the RTL, 500 runs under other seeds and initial array states (the six
+``reduced_*`` rows on seeds 1 to 50, and ``reduced_alu_straight`` on
+Verilator seeds 1 to 200) never showed the mismatch, and all 1,173 exact
+counter reads matched.
 
 Not run
 -------
 
-The netlist test has not run on the whole netlist, because the synthesis of
-``cu_uc`` did not finish in the time and its library was not built. The
-library of ``cu_uopq`` took 58 minutes and 6.4 GB, and ``cu_uc`` has a
-similar cell count (317,011 in the earlier run). The reset check was not run
-on the new netlists, and it needs about 13 GB for the reduced build and
-20 GB at full size, so the machine must be free. Verilator was not tried on
-the full-size netlist. Every figure is for zero-delay cells, and no timing
-annotation (SDF) was simulated.
+The netlists of :doc:`synthesis`, "Results", were not checked from X and not
+simulated. The reset check needs about
+13 GB for the reduced build and 20 GB at full size, so the machine must be
+free. The netlist test has not run on a whole netlist, because the reduced
+netlists of the netlist test have no ``cu_uc`` and no library of ``cu_uc``
+has been built. The library of ``cu_uopq`` took 58 minutes and 6.4 GB, and
+``cu_uc`` has a similar cell count (317,011 in the reduced netlist of the
+reset check). Verilator was not tried on a full-size netlist. Every figure
+is for zero-delay cells, and no timing annotation (SDF) was simulated.

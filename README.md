@@ -240,23 +240,16 @@ Every failing test and missed cover point is listed in
   `cu_uopq_bank` modules of 20,022 cells each, which meet their port delays
   alone. None of these was laid
   out.
-- Netlist checks (`doc/netlist.rst`): the full-size netlist of the RTL
-  before the P2 offer changes leaves reset with every control output known when started from X in
-  Icarus (`NETLIST_MEM_KB=21500000 make netlist-x`, 20 GB to compile, so it
-  needs the machine to itself), and so does the reduced build's netlist. The
-  top-level test on the whole netlist has not run, because the reduced
-  `cu_uc` was not synthesized in the time. With `cu_uc` as RTL and every
-  other unit as its reduced netlist, simulated with our own flop models,
-  `reduced_alu_straight` passes on seeds 1 to 20 and the micro-op counter
-  agrees with the delivered stream (`CU_BUILD=reduced
-  NETLIST_RTL_UNITS=cu_uc make netlist-test`, `doc/netlist.rst`, "Counter
-  mismatch"), and so it does on seeds 1 to 40 with `cu_uopq` and
-  `cu_uc_fill` as RTL too. With the platform's flop models on the top
-  netlist that sweep read short in 35 of 40 runs, by exactly the micro-ops delivered in
-  redirect handover cycles, so those models caused the earlier mismatch
-  (1,819 read where 1,843 were delivered). These reduced netlists are of
-  the RTL before the P2 offer changes, and the reset check from X was not
-  repeated on them.
+- Netlist checks (`doc/netlist.rst`): the reset check from X in Icarus
+  (`make netlist-x`) passed on the full-size joined netlist of the RTL
+  before the steer restructuring and on a reduced netlist of older RTL. It
+  needs a higher memory cap than the default and the machine to itself. The
+  top-level test (`make netlist-test`) has run only on reduced netlists of
+  older RTL, with `cu_uc` as RTL because its reduced netlist was not mapped
+  with the others, and passes there with our own flop models. The platform's
+  flop models miscount the micro-ops of redirect handover cycles in
+  Verilator (`doc/netlist.rst`, "Counter mismatch"). Neither check has run
+  on netlists of the current RTL.
 - The top-level inclusion check allows a micro-op cache hit on a line that
   has left the instruction cache when its block could have been steered
   before the kill. The ports give no steer time, so the checker takes the

@@ -31,7 +31,8 @@ export ADDER_MAP_FILE =
 # design because they are read and written in the same cycle: the FTQ entries,
 # the MSHR line buffers and the even and odd arrays of both tag copies, which
 # it merges across the eight ways. The limit sits above the largest of them,
-# the FTQ entry array of 26,640 bits.
+# the FTQ entry array, which Yosys counts as 64 rows of 555 bits (35,520).
+# The FTQ keeps its prediction metadata in an array of its own to stay under.
 export SYNTH_MEMORY_MAX_BITS = 36864
 
 # Memory macros

@@ -48,10 +48,10 @@ hold buffer cap        The repair after clock tree synthesis inserts at most
                        of 100 %.
 =====================  ========================================================
 
-Unlike the unit runs of synthesis, the layout keeps every port delay of the
-constraint file, so a path from a unit's input to its output has 2,778 ps
-less the 50 ps of setup uncertainty and the 833 ps on each side, which leaves
-1,062 ps inside the unit. Every input except ``clk_i`` has a maximum delay of
+The layout keeps every port delay of the constraint file, as a unit run of
+synthesis does only with ``CU_PORT_DELAYS=1``. A path from a unit's input to
+its output therefore has 2,778 ps less the 50 ps of setup uncertainty and the
+833 ps on each side, which leaves 1,062 ps inside the unit. Every input except ``clk_i`` has a maximum delay of
 833 ps and a minimum of 100 ps, and every output a maximum of 833 ps and a
 minimum of 0 ps. The check of every layout reads these delays back from the
 timer on the routed design (see Checks below).
@@ -62,9 +62,9 @@ layout as in synthesis. The flow takes the clock period from the first
 names and does not follow ``source``, so ``syn/layout.sdc`` repeats the
 ``set clk_period`` of ``syn/constraint.sdc``. Yosys then receives the period
 as ``abc -D``, but the flow's own abc script has no place for it, so the
-mapping is the same as without it (see :doc:`synthesis`). The layouts of
-``cu_early_arb``, ``cu_recovery`` and ``cu_csr`` ran before the period was
-named ``clk_period``, with an empty period file.
+mapping is the same as without it (see :doc:`synthesis`). Of the layouts
+in Results, only that of ``cu_csr`` ran before the period was named
+``clk_period``, with an empty period file.
 
 Checks
 ------

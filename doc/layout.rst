@@ -139,13 +139,12 @@ Results
 -------
 
 Every unit below was laid out one at a time with ``make pnr
-CU_UNIT=<unit>``, at full size in the default build except the row marked
-(r), which ran in the reduced build. ``cu_ras`` ran alone with
-``NUM_CORES=4`` and ``cu_recovery`` alone with ``NUM_CORES=8``. The others
-ran on a machine shared with a synthesis run and several simulator builds,
-with ``NUM_CORES=2`` under ``nice -n 15`` (``cu_early_arb``) or ``nice -n
-10``. Cells are the
-final cells without fill and tap cells, so they include the flow's port,
+CU_UNIT=<unit>``, at full size in the default build except the rows marked
+(r), which ran in the reduced build. ``cu_ras`` and ``cu_itlb`` (r) ran alone
+on the machine with ``NUM_CORES=4`` and ``cu_recovery`` with ``NUM_CORES=8``.
+The others ran with ``NUM_CORES=2`` beside synthesis runs or simulator
+builds, under ``nice -n 15`` (``cu_early_arb``) or ``nice -n 10``. Cells are
+the final cells without fill and tap cells, so they include the flow's port,
 timing and clock buffers. The utilization is the final one of the final
 report. Slack is in ps and the run time is the wall time of ``make pnr``,
 synthesis included. The peak memory is that of the largest step, which was
@@ -164,27 +163,27 @@ Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold W
 ``cu_itlb`` (r)   29,793  1,899  0       43 %         +35       +1,054    +52      +18      0    51 min    10.0 GB   pass
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
 
-``cu_itlb`` (r) ran in the reduced build (``CU_BUILD=reduced make pnr
-CU_UNIT=cu_itlb``, see Reduced parameter set), alone on the machine with
-``NUM_CORES=4``, and its flops are those that the Yosys read of the reduced
-build counts. Its run time is that of this third run only.
-
-``cu_early_arb`` ran on the current RTL, with its registered redirects and
-the hold buffer cap of Configuration, at full size and in the reduced build
+``cu_early_arb``, ``cu_recovery``, ``cu_prefetch`` and ``cu_csr`` ran on
+the current RTL. ``cu_early_arb`` ran with its registered redirects and the
+hold buffer cap of Configuration, at full size and in the reduced build
 (``CU_BUILD=reduced make pnr CU_UNIT=cu_early_arb``), whose smaller FTQ
-pointer removes six flops. Both ran with ``NUM_CORES=2`` under ``nice -n
-15`` beside simulator builds, and the full-size run time includes a clock
-tree step that stopped at the default cap. ``cu_recovery`` ran on the
-current RTL, whose restart carries the 180 fold bits of the history
-checkpoint, and passed every check above. Its only output tied to a constant
-is the valid bit of ``resolve_o``. ``cu_prefetch`` was
-laid out again on the current RTL, in which the prefetcher no longer keeps
-its own copy of the final-seen bits, and its synthesis mapped 10,565 cells.
-``cu_csr`` ran on the RTL with its ready flop and its PMP registers legalized
-at the 64-byte grain. The kernel killed its detailed router for lack of
-memory after 27 minutes, and a second ``make pnr`` started detailed routing
-again, so its run time is the sum of both runs and includes the lost
-routing. The worst paths are:
+pointer removes six flops. Its full-size run time includes a clock tree step
+that stopped at the default cap (see Run record). The restart of
+``cu_recovery`` carries the 180 fold bits of the history checkpoint, and its
+only output tied to a constant is the valid bit of ``resolve_o``. The
+synthesis step of the ``cu_prefetch`` layout mapped 10,565 cells. The run
+time of ``cu_csr`` is the sum of its two ``make pnr`` runs and includes the
+detailed routing that the first one lost (see Run record).
+
+The layout of ``cu_ras`` is of its RTL before its full flag and its
+return-target compare were registered. Both changes came after the layout,
+and the unit was not laid out on the current RTL, so its row and worst paths
+are of the older RTL. ``cu_itlb`` (r) ran with ``CU_BUILD=reduced make pnr
+CU_UNIT=cu_itlb`` on the earlier reduced set (see Reduced parameter set), and
+its flops are those that the Yosys read of the reduced build counts. Its RTL
+has not changed since.
+
+The worst paths are:
 
 ================  ===================================  ===================================
 Unit              Worst setup path (WC)                Worst hold path
@@ -192,7 +191,7 @@ Unit              Worst setup path (WC)                Worst hold path
 ``cu_early_arb``  ``fast_q`` into ``early_o`` through  ``slow_valid_i`` into
                   the choice                           ``slow_valid_q`` (WC)
 ``cu_recovery``   ``be_redirect_valid_i`` into         removal check from ``rst_ni`` at
-                  ``restart_o``                        the continuity register (WC)
+                  ``restart_o[42]``                    ``cont_q_valid`` (WC)
 ``cu_prefetch``   ``steer_ptr_i`` into ``ftq_idx_o``   ``ftq_trans_i`` into the candidate
                                                        line register (WC)
 ``cu_csr``        ``csr_i`` address bit into the read  ``event_inc_i`` into an event
@@ -204,94 +203,17 @@ Unit              Worst setup path (WC)                Worst hold path
 ================  ===================================  ===================================
 
 The worst setup path of ``cu_recovery`` and ``cu_prefetch`` runs from an
-input to an output, because only those paths carry both port delays, and
-neither comes close to the 1,062 ps that the constraints leave for it. The
-arbiter's runs from a data register through the older-first choice to
-``early_o``. ``cu_csr`` registers
-its outputs, so its worst path ends at a register, and two thirds of it is
-the buffer chain that placement built for an address bit with about 300
-loads (five buffers in series, 660 ps at WC).
+input to an output, because only those paths carry both port delays, which
+leave 1,062 ps inside the unit. The arbiter's runs from a data register
+through the older-first choice to ``early_o``. ``cu_csr`` registers its
+outputs, so its worst path ends at a register, and two thirds of it is the
+buffer chain that placement built for an address bit with about 300 loads
+(five buffers in series, 660 ps at WC). The worst hold path of
+``cu_recovery`` at BC is ``cont_q[2]`` onto itself.
 
 The small arbiter reaches 61 % because the flow puts a buffer on each of its
 217 data ports and the hold repair after clock tree synthesis adds 287 hold
-buffers (two more after global routing) in front of its 144 flops. The
-recovery
-unit spent most of its time in detailed routing (46 minutes), while the
-machine was short of memory.
-
-``cu_ras`` was run twice on the current RTL beside other work and did not
-finish: the kernel killed the first run in synthesis and the second in
-detailed routing, both for lack of memory. The third run, the one in the
-table, had the machine to itself with ``NUM_CORES=4`` under ``nice -n 5``,
-and its router peaked at about 7.9 GB. It ran after ``syn/layout.sdc`` gained
-``set clk_period``, which does not change the mapping (see Configuration).
-
-Failed runs
------------
-
-Two runs did not finish. Both ran with ``NUM_CORES=2`` under ``nice -n 10`` on
-a machine shared with synthesis runs and simulator builds. Cells are the
-mapped cells of the unit's synthesis, the utilization is the last one the flow
-reported, and the run time is the wall time of every ``make pnr`` of the unit,
-synthesis included.
-
-================  =======  ======  =====  ===========  ========================  ========  ======
-Unit              Build    Cells   Flops  Utilization  Stopped in                Run time  Memory
-================  =======  ======  =====  ===========  ========================  ========  ======
-``cu_predecode``  full     43,189  1,532  46 %         clock tree repair,        23 min    1.1 GB
-                                                       setup -514 ps (WC)
-``cu_itlb``       reduced  28,112  1,899  43 %         detailed routing, killed  87 min    9.3 GB
-                                                       for lack of memory
-                                                       (twice)
-================  =======  ======  =====  ===========  ========================  ========  ======
-
-``cu_predecode`` ran with ``make pnr CU_UNIT=cu_predecode`` on the current
-RTL. None of the reduced counts is its own, so it ran in the default build. It
-misses the clock on the paths from its S2 register to its outputs, so we
-stopped the run in the timing repair after clock tree synthesis, and it has no
-routed figures. The worst setup slack at WC was:
-
-============================  ========  =========
-Step                          Slack     Endpoints
-============================  ========  =========
-floorplan, after repair       -34 ps    44
-placement                     -341 ps   181
-clock tree, when stopped      -514 ps   275
-============================  ========  =========
-
-The floorplan and clock tree figures are those of the flow's own repair. The
-placement figure was read in a separate OpenROAD run on the placed database,
-with the placement parasitics and an ideal clock.
-
-S2 predecodes and checks the block in one cycle and drives the allocation
-record, the decoder lanes, the early redirect and the fill record straight
-from that logic. Every output carries the 833 ps output delay, which leaves
-1,895 ps at WC from the S2 register. At the floorplan the worst path is the
-micro-op count (``alloc_o.count`` and ``fill_o.count``), which adds up the
-delivered instructions one parcel after another behind the chain that finds
-the cut point. After placement the failing endpoints were bits of
-``early_o`` (61), ``alloc_o`` (54), ``insn_o`` (31), ``ic_req_o`` (12),
-``fill_o`` (12), ``insn_valid_o`` (10) and ``early_valid_o``. The worst was
-``fill_o.cacheable`` (-341 ps), because its page check waits for the exit
-of the cut. The ``ic_req_o`` bits come from the aligner in S1 and missed by
-at most 16 ps. Predecode now runs its checks in S1 and registers them
-(:doc:`slow_path`). Timed alone with its port delays it meets the clock,
-with every output at +223 ps or more at WC (:doc:`synthesis`, "Second round
-of unit timing"), but it maps to 60,843 cells, above the size a layout can
-have here, so it was not laid out again.
-
-``cu_itlb`` was laid out in the reduced build with ``CU_BUILD=reduced make pnr
-CU_UNIT=cu_itlb``, and its 1,899 flops are those that the Yosys read of the
-reduced build counts (see Reduced parameter set). Placement, clock tree
-synthesis and global routing found no setup violation. The global routing
-report gives a worst setup slack of +73 ps at WC, from ``req_i`` into the
-search register, and a worst hold slack of +20 ps at BC, both estimated before
-detailed routing. The kernel killed the detailed router twice for lack of
-memory, while other runs on the machine grew beside it. The first time was
-after 48 minutes of routing, in its third pass with 1,495 violations left, and
-the second after 23 minutes of a second ``make pnr`` that started detailed
-routing again. The router peaked at 9.3 GB. A third run, alone on the machine with
-``NUM_CORES=4``, routed it and passed (see Results, where its figures are).
+buffers (two more after global routing) in front of its 144 flops.
 
 Reduced parameter set
 ---------------------
@@ -380,6 +302,11 @@ interface allows, and the checker now takes the trace record before the
 block's own as the earliest steer (see :doc:`verification`, "Inclusion").
 With that checker every ``reduced_*`` row passes at two entries
 (``TESTS='reduced_.*' dv/run_tests.sh``, 11 rows).
+
+An earlier reduced set had 16 FTQ entries and 8 MSHRs, and kept the return
+stack, the prefetcher, the update buffer and the fill unit at full size. The
+reduced layout of ``cu_itlb`` (see Results) and the reduced netlists of
+:doc:`netlist` are of that set.
 
 Some counts keep their full size:
 
@@ -488,3 +415,40 @@ reduced build and is over the limit at full size. ``cu_predecode`` grew over the
 when its checks moved into S1, and none of the reduced counts is its own. Only ``cu_itlb`` (60,320
 cells at full size, 28,112 reduced) comes below the limit in the reduced build
 (see Failed runs).
+
+Run record
+----------
+
+The layouts that Results does not show are listed here, oldest first. They
+did not finish, or their unit was laid out again. The first three passed the
+check as it was then, which did not yet read the port delays or the STA
+warnings. Slack is the worst setup slack at WC.
+
+================  ======================  ===============================  ========================================
+Unit              RTL                     Command                          Result
+================  ======================  ===============================  ========================================
+``cu_early_arb``  before its redirects    ``make pnr                       pass, 392 cells, +524 ps
+                  were registered         CU_UNIT=cu_early_arb``
+``cu_recovery``   before the review       ``make pnr                       pass, +178 ps, 64 min beside other
+                  fixes of its landing,   CU_UNIT=cu_recovery``            work
+                  186 fold bits
+``cu_prefetch``   with its own copy of    ``make pnr                       pass, 10,953 cells, +486 ps
+                  the final-seen bits     CU_UNIT=cu_prefetch``
+``cu_csr``        current                 ``make pnr CU_UNIT=cu_csr``      detailed router killed for lack of
+                                                                           memory after 27 min, then routed again
+                                                                           by a second ``make pnr`` (Results)
+``cu_ras``        as in Results           ``make pnr CU_UNIT=cu_ras``,     killed for lack of memory in synthesis,
+                                          twice beside other work          then in detailed routing
+``cu_predecode``  checks in S2            ``make pnr                       stopped in the repair after clock tree
+                                          CU_UNIT=cu_predecode``           synthesis at -514 ps on 275 endpoints
+                                                                           (-34 ps after the floorplan, -341 ps
+                                                                           after placement), on the paths from
+                                                                           the S2 register to the outputs,
+                                                                           43,189 cells mapped
+``cu_itlb`` (r)   earlier reduced set     ``CU_BUILD=reduced make pnr      detailed router killed twice for lack
+                                          CU_UNIT=cu_itlb``, beside        of memory at 9.3 GB, after 48 and
+                                          other work                       23 min of routing
+``cu_early_arb``  registered redirects    ``make pnr                       hold repair after clock tree synthesis
+                                          CU_UNIT=cu_early_arb`` with      stopped at the cap with -36 ps left
+                                          the default hold buffer cap
+================  ======================  ===============================  ========================================

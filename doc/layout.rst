@@ -430,8 +430,7 @@ Unit              RTL                     Command                          Resul
 ``cu_early_arb``  before its redirects    ``make pnr                       pass, 392 cells, +524 ps
                   were registered         CU_UNIT=cu_early_arb``
 ``cu_recovery``   before the review       ``make pnr                       pass, +178 ps, 64 min beside other
-                  fixes of its landing,   CU_UNIT=cu_recovery``            work
-                  186 fold bits
+                  fixes of its landing    CU_UNIT=cu_recovery``            work
 ``cu_prefetch``   with its own copy of    ``make pnr                       pass, 10,953 cells, +486 ps
                   the final-seen bits     CU_UNIT=cu_prefetch``
 ``cu_csr``        current                 ``make pnr CU_UNIT=cu_csr``      detailed router killed for lack of

@@ -345,11 +345,14 @@ it with ``CU_SYNTHESIS`` and ``CU_ASAP7_MACROS``, and ``proc``, ``flatten``
 and ``memory_collect`` follow, with the macros as black boxes. We count the
 bits of every flop cell and of every flop array. This is a read, not a
 mapping, and gives an idea of the gain before synthesis. The I-cache read,
-for example, counts more bits than its mapped netlist has flops (47,539
-against 29,067 in the bottom-up run). The read of the whole ``cu_ifu``
-gives 240,449 bits in the default build and 102,472 in the reduced one. The
-reduced figures were read with a return stack of four entries, before it went
-to two, and were not read again.
+for example, counts more bits than its mapped netlist has flops (see
+:doc:`synthesis`, "Results"). The read of the whole ``cu_ifu`` gives 240,449
+bits in the default build and 102,472 in the reduced one. Every figure was
+read on the RTL of the commit "Shrink the reduced build to the smallest
+counts its structures allow", in whose reduced build the return stack still
+had four entries. The entry-parcel gate, the 9-bit second tag fold and other
+changes have since altered ``cu_uc``, ``cu_predecode``, ``cu_uopq``,
+``cu_tage``, ``cu_pred`` and ``cu_ftq``, and no unit was read again.
 
 ================  =======  =======
 Unit              Default  Reduced
@@ -379,42 +382,31 @@ Units not laid out
 ------------------
 
 We lay out a unit only when it maps to fewer than about 45,000 cells. The
-memory of a layout grows with its size. The detailed router peaked near 7.9 GB
-for ``cu_ras`` (22,636 cells mapped) and at 9.3 GB for the reduced ``cu_itlb``
-(28,112 cells). A 60,000-cell layout needs about 18 GB, which one run cannot
-have on our 24 GiB machines beside other work. The mapped size of each larger
-unit is given below, at full size from the last bottom-up run (see
-:doc:`synthesis`, "Joined timing after the cut paths") and in the reduced build from the synthesis step of the
-layout flow, run on its own with ``CU_BUILD=reduced``. The reduced figures
-are those of an earlier reduced set, with 16 FTQ entries, 8 MSHRs and the
-return stack, prefetcher, update buffer and fill unit at full size. The
-current set was not synthesized, so its gain is known only from the Yosys
+memory of a layout grows with its size, and the detailed router needed
+7.9 GB for ``cu_ras`` and 10.0 GB for the reduced ``cu_itlb`` (see Results).
+A 60,000-cell layout needs about 18 GB, which one run cannot have on our
+24 GiB machines beside other work.
+
+``cu_tage``, ``cu_pred``, ``cu_ftq``, ``cu_icache``, ``cu_uc_fill``,
+``cu_uopq``, ``cu_uc``, ``cu_decode`` and ``cu_predecode`` map to more than
+that at full size, and so does ``cu_itlb`` (see :doc:`synthesis`, "Results",
+for their cell counts). None of them was laid out at full size.
+
+In the reduced build only ``cu_itlb`` comes below the limit. The reduced
+sizes are those of the netlists in (:doc:`netlist`, "Netlist test"), which
+were mapped on the earlier reduced set (see Reduced parameter set). Every
+other unit of the list above stays over 45,000 cells there, and the reduced
+synthesis of ``cu_uc`` did not finish in that run. An earlier reduced synthesis mapped
+``cu_uc`` far above the limit (:doc:`netlist`, "Not run"). The current
+reduced set was not synthesized, so its gain is known only from the Yosys
 read (see Reduced parameter set).
 
-================  =======  =========  ======  ======
-Unit              Full     Reduced    Flops   Macros
-================  =======  =========  ======  ======
-``cu_tage``       156,461  61,551     6,195   22
-``cu_pred``       141,568  68,329     10,537  8
-``cu_ftq``        243,848  80,892     9,339   0
-``cu_icache``     217,630  115,808    15,121  16
-``cu_uc_fill``    150,313  137,712    8,523   0
-``cu_uopq``       371,476  (same)
-``cu_uc``         525,879  not known
-``cu_decode``     52,115   not run
-``cu_predecode``  60,843   not run
-================  =======  =========  ======  ======
-
-Flops and macros are those of that reduced netlist. None of these units was
-laid out. Every one that was synthesized in the reduced build stays above
-45,000 cells, and ``cu_uopq`` has the same size in both builds, so it was not
-synthesized again. The reduced synthesis of ``cu_uc`` was stopped in abc after
-26 minutes to free memory for a layout, so its size is not known. None of the
-reduced counts is that of ``cu_decode``, which was not synthesized in the
-reduced build and is over the limit at full size. ``cu_predecode`` grew over the limit
-when its checks moved into S1, and none of the reduced counts is its own. Only ``cu_itlb`` (60,320
-cells at full size, 28,112 reduced) comes below the limit in the reduced build
-(see Failed runs).
+``cu_predecode`` runs its checks in S1 and registers their result beside the
+block that S2 loads (:doc:`slow_path`, "Check ahead of S2"). With the checks
+in S2, every output was driven through them and also carried the 833 ps
+output delay, and the layout missed the clock (see Run record). The added
+flops and logic put the unit over the limit, and the reduced build does not
+bring it under, because none of the reduced counts is its own.
 
 Run record
 ----------

@@ -397,9 +397,9 @@ sizes are those of the netlists in (:doc:`netlist`, "Netlist test"), which
 were mapped on the earlier reduced set (see Reduced parameter set). Every
 other unit of the list above stays over 45,000 cells there, and the reduced
 synthesis of ``cu_uc`` did not finish in that run. An earlier reduced synthesis mapped
-``cu_uc`` far above the limit (:doc:`netlist`, "Not run"). The current
-reduced set was not synthesized, so its gain is known only from the Yosys
-read (see Reduced parameter set).
+``cu_uc`` far above the limit (:doc:`netlist`, "Not run"). These units were
+not synthesized in the current reduced set, so its gain on them is known only
+from the Yosys read (see Reduced parameter set).
 
 ``cu_predecode`` runs its checks in S1 and registers their result beside the
 block that S2 loads (:doc:`slow_path`, "Check ahead of S2"). With the checks

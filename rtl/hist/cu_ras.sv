@@ -77,6 +77,7 @@ module cu_ras
 
   // Registered restart
   logic                                           restart_valid_q;
+  logic                                           hold_n_q;
   ras_ckpt_t                                      restart_ckpt_q;
   ras_op_e                                        restart_op_q;
   logic      [    VaddrWidth-1:0]                 restart_push_addr_q;
@@ -103,6 +104,20 @@ module cu_ras
       restart_valid_q <= 1'b1;
     end else if (restart_apply) begin
       restart_valid_q <= 1'b0;
+    end
+  end
+
+  // The hold output has a flop of its own, so that the many loads of
+  // restart_valid_q are not buffered in front of the port. It is stored
+  // inverted, with a reset to one, only so that synthesis keeps it apart,
+  // because Yosys merges flops of the same type whose inputs are the same.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_n_q <= 1'b1;
+    end else if (restart_valid_i) begin
+      hold_n_q <= 1'b0;
+    end else if (restart_apply) begin
+      hold_n_q <= 1'b1;
     end
   end
 
@@ -326,7 +341,7 @@ module cu_ras
   assign ckpt_o.top_addr    = top_addr_q;
   // The predictor's P2 enqueue waits on the full flag, so it leaves a flop.
   assign full_o             = full_q;
-  assign hold_o             = restart_valid_q;
+  assign hold_o             = !hold_n_q;
   assign top_differs_new_o  = differs_new_q;
   assign top_differs_held_o = differs_held_q;
 
@@ -337,6 +352,7 @@ module cu_ras
   `CU_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
   `CU_ASSERT_KNOWN(FullKnown, full_o)
   `CU_ASSERT_KNOWN(HoldKnown, hold_o)
+  `CU_ASSERT(HoldCopyMatches, hold_o == restart_valid_q)
   `CU_ASSERT_KNOWN(CountsKnown, {alloc_q, free_q, base_q, depth_q})
   `CU_ASSERT(NoPushWhenFull, (p3_valid_i && (p3_op_i == RasPush)) |-> !full_o)
   `CU_ASSERT(NoP3WhileHeld, hold_o |-> !p3_valid_i)

@@ -307,7 +307,10 @@ top, so a restart knows exactly which entries the squashed blocks allocated.
 
 The restart record reaches the stack late in its cycle, so it is only
 registered there, and ``hold_o`` is high from the next cycle until the record
-has been applied. P3 completes nothing while ``hold_o`` is high. A restart
+has been applied. ``hold_o`` leaves a flop of its own, a copy of the
+record's valid bit, so that the many loads of that bit inside the stack are
+not buffered in front of the port, which the P2 offer reads in the predictor
+and the FTQ. P3 completes nothing while ``hold_o`` is high. A restart
 empties P1 to P3, and its own block cannot reach P3 before the third cycle
 after the restart, so applying the record one cycle late changes nothing that
 P3 sees. A P3 operation in the restart cycle itself still reaches the stack.

@@ -431,16 +431,18 @@ module cu_uc
   // Replacement touches go out a cycle after the dispatch, which keeps the
   // steer handshake out of the fill unit's age flops. A late touch only
   // changes which other way is least recently used. A P2 block that F1 drops
-  // or the FTQ cancels touches nothing.
+  // or the FTQ cancels touches nothing. Its stale flag is registered on its
+  // own and applied after the touch register, because a kill reaches it late
+  // through the instruction cache's invalidation port.
   uc_touch_t [1:0] touch_d;
   uc_touch_t [1:0] touch_q;
   ftq_ptr_t        touch_ptr_q;
+  logic            touch_stale_q;
   logic            touch_cancelled;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      touch_d[i].valid = fast_fire && (|hit_way[i]) &&
-          !(p2_offer && (!hit.first || hit.fault || hit.stale));
+      touch_d[i].valid = fast_fire && (|hit_way[i]) && !(p2_offer && (!hit.first || hit.fault));
       touch_d[i].index.bank = parity ^ 1'(i);
       touch_d[i].index.row = row_data[parity^1'(i)];
       touch_d[i].ways = hit_way[i];
@@ -449,11 +451,13 @@ module cu_uc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      touch_q     <= '0;
-      touch_ptr_q <= '0;
+      touch_q       <= '0;
+      touch_ptr_q   <= '0;
+      touch_stale_q <= 1'b0;
     end else begin
-      touch_q     <= touch_d;
-      touch_ptr_q <= steer_block_i.ptr;
+      touch_q       <= touch_d;
+      touch_ptr_q   <= steer_block_i.ptr;
+      touch_stale_q <= hit.stale;
     end
   end
 
@@ -461,7 +465,7 @@ module cu_uc
   always_comb begin
     touch_o = touch_q;
     for (int i = 0; i < 2; i++) begin
-      touch_o[i].valid = touch_q[i].valid && !touch_cancelled;
+      touch_o[i].valid = touch_q[i].valid && !touch_cancelled && !touch_stale_q;
     end
   end
 

@@ -686,3 +686,45 @@ specification and the RTL.
      - medium (verification)
      - Both benches now check it, as in the first row.
      - ``unit_predecode``, ``unit_uopq``.
+
+Joined timing after the entry-parcel gate
+-----------------------------------------
+
+The bottom-up run on the RTL with the entry-parcel gate and the 9-bit tag fold
+timed every unit alone and the joined netlist (:doc:`synthesis`, "Results").
+Two paths between units failed, although every unit on them but the
+micro-op cache meets its port delays alone, and the cache's own miss is a
+different path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The return stack's ``hold_o`` was its restart valid bit, which also
+       selects every source of the stack's next state. abc buffered that
+       bit as a chain of nine buffers, so the hold left the stack at about
+       660 ps, and the P2 offer formed from it crossed the FTQ, the lookup
+       and the FTQ again into the micro-op cache's replacement touch and the
+       fill collector (-332.2 ps at WC on more than 8,000 endpoints).
+     - high (clock)
+     - ``hold_o`` leaves a flop of its own that follows the restart valid
+       bit. It is stored inverted, with a reset to one, so that Yosys does
+       not merge the two flops.
+     - Assertion ``HoldCopyMatches``, ``unit_ras``, the ``ras_*`` tests,
+       and the joined timing.
+   * - With the hold mended, an invalidation at the top's port reached the
+       replacement touch through the instruction cache's kill, the
+       micro-op cache's valid bits and a P2 block's stale flag in one cycle
+       (-58.1 ps at WC on two endpoints). Each unit alone meets its port
+       delays on this path, because the kill leaves the instruction cache
+       straight from an input.
+     - medium (clock)
+     - The stale flag of a P2 block is registered beside the touch and
+       clears the touch's valid bit after the register. The touch that
+       leaves the unit is the same in every cycle.
+     - ``unit_uc``, the ``uc_*`` and ``inval_*`` tests, and the joined
+       timing.

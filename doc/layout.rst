@@ -140,8 +140,9 @@ Results
 
 Every unit below was laid out one at a time with ``make pnr
 CU_UNIT=<unit>``, at full size in the default build except the rows marked
-(r), which ran in the reduced build. ``cu_ras`` and ``cu_itlb`` (r) ran alone
-on the machine with ``NUM_CORES=4`` and ``cu_recovery`` with ``NUM_CORES=8``.
+(r), which ran in the reduced build. ``cu_itlb`` (r) ran alone on the
+machine with ``NUM_CORES=4`` and ``cu_recovery`` with ``NUM_CORES=8``.
+``cu_ras`` ran with ``NUM_CORES=6`` beside one single-core synthesis run.
 The others ran with ``NUM_CORES=2`` beside synthesis runs or simulator
 builds, under ``nice -n 15`` (``cu_early_arb``) or ``nice -n 10``. Cells are
 the final cells without fill and tap cells, so they include the flow's port,
@@ -159,12 +160,12 @@ Unit              Cells   Flops  Macros  Utilization  Setup WC  Setup BC  Hold W
 ``cu_recovery``   1,222   8      0       9 %          +179      +633      +25      +44      0    4 min     2.9 GB    pass
 ``cu_prefetch``   10,481  1,142  0       41 %         +534      +824      +20      +26      0    29 min    4.2 GB    pass
 ``cu_csr``        15,303  2,071  0       45 %         +1,057    +1,480    +13      +19      0    82 min    not kept  pass
-``cu_ras``        22,438  3,642  0       42 %         +413      +1,471    +47      +28      0    41 min    7.9 GB    pass
+``cu_ras``        23,091  3,646  0       42 %         +124      +1,294    +37      +21      0    32 min    9.2 GB    pass
 ``cu_itlb`` (r)   29,793  1,899  0       43 %         +35       +1,054    +52      +18      0    51 min    10.0 GB   pass
 ================  ======  =====  ======  ===========  ========  ========  =======  =======  ===  ========  ========  ======
 
-``cu_early_arb``, ``cu_recovery``, ``cu_prefetch`` and ``cu_csr`` ran on
-the current RTL. ``cu_early_arb`` ran with its registered redirects and the
+``cu_early_arb``, ``cu_recovery``, ``cu_ras``, ``cu_prefetch`` and
+``cu_csr`` ran on the current RTL. ``cu_early_arb`` ran with its registered redirects and the
 hold buffer cap of Configuration, at full size and in the reduced build
 (``CU_BUILD=reduced make pnr CU_UNIT=cu_early_arb``), whose smaller FTQ
 pointer removes six flops. Its full-size run time includes a clock tree step
@@ -175,10 +176,8 @@ synthesis step of the ``cu_prefetch`` layout mapped 10,565 cells. The run
 time of ``cu_csr`` is the sum of its two ``make pnr`` runs and includes the
 detailed routing that the first one lost (see Run record).
 
-The layout of ``cu_ras`` is of its RTL before its full flag and its
-return-target compare were registered. Both changes came after the layout,
-and the unit was not laid out on the current RTL, so its row and worst paths
-are of the older RTL. ``cu_itlb`` (r) ran with ``CU_BUILD=reduced make pnr
+The ``hold_o`` of ``cu_ras`` leaves a flop of its own (:doc:`pred`,
+"Checkpoint and restart"). ``cu_itlb`` (r) ran with ``CU_BUILD=reduced make pnr
 CU_UNIT=cu_itlb`` on the earlier reduced set (see Reduced parameter set), and
 its flops are those that the Yosys read of the reduced build counts. Its RTL
 has not changed since.
@@ -196,8 +195,8 @@ Unit              Worst setup path (WC)                Worst hold path
                                                        line register (WC)
 ``cu_csr``        ``csr_i`` address bit into the read  ``event_inc_i`` into an event
                   data register (``csr_resp_o``)       counter register (WC)
-``cu_ras``        a restart register into the          ``p3_push_addr_i`` into an entry
-                  ``top_addr_o`` register              address register (WC)
+``cu_ras``        the restart's top pointer into       ``restart_ckpt_i`` into the restart
+                  ``top_differs_held_o``               register (WC)
 ``cu_itlb`` (r)   ``req_i`` into the search            ``walk_killed_q`` onto itself (BC)
                   register (``search_trans_q``)
 ================  ===================================  ===================================
@@ -383,7 +382,7 @@ Units not laid out
 
 We lay out a unit only when it maps to fewer than about 45,000 cells. The
 memory of a layout grows with its size, and the detailed router needed
-7.9 GB for ``cu_ras`` and 10.0 GB for the reduced ``cu_itlb`` (see Results).
+9.2 GB for ``cu_ras`` and 10.0 GB for the reduced ``cu_itlb`` (see Results).
 A 60,000-cell layout needs about 18 GB, which one run cannot have on our
 24 GiB machines beside other work.
 
@@ -428,8 +427,10 @@ Unit              RTL                     Command                          Resul
 ``cu_csr``        current                 ``make pnr CU_UNIT=cu_csr``      detailed router killed for lack of
                                                                            memory after 27 min, then routed again
                                                                            by a second ``make pnr`` (Results)
-``cu_ras``        as in Results           ``make pnr CU_UNIT=cu_ras``,     killed for lack of memory in synthesis,
-                                          twice beside other work          then in detailed routing
+``cu_ras``        before its outputs      ``make pnr CU_UNIT=cu_ras``,     killed for lack of memory in synthesis,
+                  were registered         twice beside other work          then in detailed routing
+``cu_ras``        as above                ``make pnr CU_UNIT=cu_ras``,     pass, 22,438 cells, +413 ps
+                                          alone
 ``cu_predecode``  checks in S2            ``make pnr                       stopped in the repair after clock tree
                                           CU_UNIT=cu_predecode``           synthesis at -514 ps on 275 endpoints
                                                                            (-34 ps after the floorplan, -341 ps

@@ -158,88 +158,43 @@ Every failing test and missed cover point is listed in
 `dv/tests/known_issues.txt` with its reason.
 
 - The 40-seed sweep of the release (`make sweep`, `doc/verification.rst`,
-  "Seed sweep") has not run in full on the final RTL. Its row list
-  (`dv/tests/sweep.txt`) lists which rows it covers, and a whole sweep takes
-  about 3.5 to 4.6 hours with four jobs. No sweep ran on the RTL with the
-  entry-parcel gate and the narrower TAGE tag fold. Beyond the test list,
-  `unit_predecode` passed seeds 3000 to 3015 and `unit_uc` seeds 2000 to
-  2002, and the new `tage_loop*` rows run five RAM states. On the RTL of
-  commit `a71caff`, before both changes and the registered incrementer of
-  the fast path's F2 check, the 16 random rows of the default
-  build passed 40 seeds each (640 runs) and the 21 rows of the other builds
-  passed every seed that ran (31 to 34 seeds each, 690 runs, none failed)
-  before the sweep was stopped. The 107 other rows of the default build and the unit
-  benches were not swept on this RTL. One seed of `uc_inclusion_probe`
-  (1999) failed on a testbench fault, which is fixed, and the seed is kept
-  as a row.
+  "Seed sweep") has not run in full, and no sweep ran on the
+  current RTL. Its row list (`dv/tests/sweep.txt`) lists which rows it
+  covers, and a whole sweep takes about 3.5 to 4.6 hours with four jobs.
+  The last sweep ran on the RTL of commit `a71caff` and was stopped: the 16
+  random rows of the default build passed 40 seeds each (640 runs) and the
+  21 rows of the other builds passed every seed that ran (31 to 34 seeds
+  each, 690 runs). The 107 other rows of the default build and the unit
+  benches were not swept. One seed of `uc_inclusion_probe` (1999) failed on
+  a testbench fault, which is fixed, and the seed is kept as a row.
 
 - The uncompressed 17-instruction loop is bounded at 5.67 micro-ops a cycle
   by the 32-byte block, a known miss of the 6.0 target.
-- Timing closure at 360 MHz is not reached. The joined timing of the P2
-  offer with its review fixes (`CU_PORT_DELAYS=1 make synth-units`, run in
-  parts; `doc/synthesis.rst`, "Second bottom-up run of the P2 offer") misses
-  the clock by 138.6 ps at WC (total -4,753.9 ps) in one group of 2,415
-  endpoints and meets it at BC (+1,005.5 ps), with positive hold slack at
-  both corners. That group is the P2 offer's valid, formed from the return
-  stack's hold flag and P3's registers, which crosses the FTQ into the
-  micro-op cache's lookup and back into the FTQ before the cache takes the
-  dispatch into its replacement touch. It was -240.4 ps in the first run on
-  the P2 offer and -138.6 ps in this second one, and it is listed here with
-  that figure. The first run missed by 801.9 ps, on the ITLB's answer through
-  the head's hit outputs and on the keep-or-drop formed in F1, both fixed.
-  Every unit meets the clock alone with its port delays except `cu_uc`,
-  whose F2 prediction check misses its output delay on the way to `early_o`
-  (63 endpoints). It was -238.1 ps in the first run, -291.9 ps with a copy
-  of the start for the check, and -315.4 ps with the start's incremented
-  upper bits registered beside it as well, so -238.1 ps is its best figure
-  and it is listed here after those attempts. The check is about 2,100 ps
-  of logic from F2's registers, so the next step is structural: register
-  the early redirect's data in `cu_uc` and drop the data register that
-  `cu_early_arb` keeps for it, which adds no cycle (`doc/synthesis.rst`,
-  "Third run of the micro-op cache"). In the joined netlist that path has a
-  whole cycle into the arbiter's register and does not fail.
-  abc maps without a delay target, because the flow's abc script ignores the
-  period Yosys passes it, and Yosys merges flops of the same type with the
-  same inputs, so registers replicated in the RTL reach the netlist as one
-  flop unless something keeps them apart (`doc/design_review.rst`, "Review
-  of the P2 offer's RTL"). Placement and the flow's buffering were not run
-  on the joined netlist.
-- Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`) has passed at full
-  size for `cu_early_arb`, `cu_recovery`, `cu_prefetch`, `cu_csr` and
-  `cu_ras`, and in the reduced build for `cu_early_arb` and `cu_itlb`.
-  `cu_early_arb` ran on the current RTL, with a hold buffer cap of its own
-  after clock tree synthesis. `cu_ras` ran on its RTL before its outputs were
-  registered and was not laid out again. The units whose RTL the
-  entry-parcel gate changed (`cu_predecode`, `cu_uc`, `cu_uopq`) and those
-  whose checkpoint the narrower TAGE tag fold shrank (`cu_tage`, `cu_pred`,
-  `cu_ftq`, `cu_recovery`) were not laid out again. All but `cu_recovery`
-  map to more cells than a layout can have here (see below), and
-  `cu_recovery` was left for lack of time. Of them only `cu_predecode` was
-  timed alone with its port delays after the change (`doc/synthesis.rst`,
-  "Unit timing of the entry-parcel gate"). `cu_predecode` (43,189 cells) was stopped in the timing repair
-  after clock tree synthesis at -514 ps at WC, because its S2 logic drove the
-  allocation, decoder, early redirect and fill outputs without a register.
-  Its checks now run in S1 and every output meets its delay when the unit is
-  synthesized alone, but it maps to 60,843 cells and was not laid out again.
-  The reduced build (`CU_BUILD=reduced`) of the earlier, larger counts
-  brought only `cu_itlb` under the 45,000 cells that a layout can have here,
-  and it passed in that build (29,793 cells, +35 ps setup and +18 ps hold at
-  the worst corners, no DRC violation) on a machine it had to itself, after
-  two runs beside other work had been killed for memory. In that build
-  `cu_tage`, `cu_pred`, `cu_ftq`, `cu_icache` and `cu_uc_fill` mapped to
-  61,551 to 137,712 cells. The reduced counts have since gone down to the
-  smallest each structure allows (the FTQ to 8 entries, the MSHRs to 4, the
-  return stack to 2, and new counts for the prefetch queue, the update buffer
-  and the fill unit's records), which a Yosys read puts at 102,472 flop bits
-  against 118,938 before (`doc/layout.rst`, "Reduced parameter set"). The new
-  set was not synthesized. `cu_uopq` is not reduced (its depth must be a
-  power of two, and 32 was left out to keep room for two blocks of 17
-  micro-ops), and `cu_decode` has no count to reduce. The micro-op queue maps
-  to 221,820 cells even with its banked storage, because every entry must
-  take any of the eight decoder lanes, so it is split into eight
-  `cu_uopq_bank` modules of 20,022 cells each, which meet their port delays
-  alone. None of these was laid
-  out.
+- Timing closure at 360 MHz is not reached. Every unit meets the clock
+  alone with its port delays except `cu_uc` (`CU_PORT_DELAYS=1 make
+  synth-units`, `doc/synthesis.rst`, "Results"). Its F2 prediction check
+  misses its output delay on the way to `early_o` by 225.6 ps at WC
+  (63 endpoints), its best figure after three attempts on the path
+  (`doc/synthesis.rst`, "Run record"). The check is about 2,100 ps of logic
+  from F2's registers, so the next step is structural: register the early
+  redirect's data in `cu_uc` and drop the data register that `cu_early_arb`
+  keeps for it, which adds no cycle. It was not built. The joined netlist
+  of the same run meets the clock at both corners (+18.2 ps setup at WC,
+  +1,012.9 ps at BC, hold +53.7 ps and +14.2 ps), where that path has the
+  whole cycle into the arbiter's register. These figures are for an ideal
+  clock and no wires: placement and the flow's buffering were not run on
+  the joined netlist, abc maps without a delay target, and Yosys merges
+  flops of the same type with the same inputs (`doc/synthesis.rst`,
+  "Constraints").
+- Layout (`make pnr CU_UNIT=<unit>`, `doc/layout.rst`, "Results") has
+  passed at full size for `cu_early_arb`, `cu_recovery`, `cu_ras`,
+  `cu_prefetch` and `cu_csr`, all on the current RTL, and in the reduced
+  build for `cu_early_arb` and for `cu_itlb` (on the earlier reduced set).
+  Every other unit maps to more than the 45,000 cells that one layout run
+  can have here and was not laid out (`doc/layout.rst`, "Units not laid
+  out"). Of the current reduced set only `cu_early_arb` was synthesized,
+  in its layout. No layout needed an ECO or a metal change, so the tree
+  holds no such script or patch.
 - Netlist checks (`doc/netlist.rst`): the reset check from X in Icarus
   (`make netlist-x`) passed on the full-size joined netlist of the RTL
   before the steer restructuring and on a reduced netlist of older RTL. It

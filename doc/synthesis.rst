@@ -235,9 +235,8 @@ register every cycle (``fast_q``), so ``cu_uc`` could register the data
 itself and the arbiter could use it straight from its port. That changes the
 interface of both units and was not built. In the joined netlist the path
 has the whole cycle into ``fast_q`` and is not among the 3,000 worst
-endpoints below. The
-compare of the queue's ``next_ptr_o`` enters only the AND that forms
-``early_valid_o``.
+endpoints below. The compare of the queue's ``next_ptr_o`` enters only the
+AND that forms ``early_valid_o``.
 
 Joined netlist
 ~~~~~~~~~~~~~~
@@ -277,12 +276,12 @@ Endpoints  Worst slack  Units passed                                Path
                         the slow path and the prefetcher            counter
 =========  ===========  ==========================================  ================================================
 
-The P2 offer's valid no longer leads the list. It starts at the return
-stack's ``hold_o``, which now leaves a flop of its own instead of the end of
-a chain of nine buffers on the restart valid bit, about 550 ps earlier. The
-stale flag of a P2 block, which an invalidation at the top's port reaches
-through the instruction cache's kill, ends in a register of its own beside
-the replacement touch (:doc:`design_review`, "Joined timing after the
+The P2 offer's valid starts at the return stack's ``hold_o``, which leaves
+a flop of its own rather than the restart valid bit behind its chain of nine
+buffers. The stale flag of a P2 block, which an invalidation at the top's
+port reaches through the instruction cache's kill, ends in a register of its
+own beside the replacement touch. Both paths failed the joined timing
+without these registers (:doc:`design_review`, "Joined timing after the
 entry-parcel gate").
 
 Not run
